@@ -1,0 +1,2 @@
+rtl/atw_ptp.v
+rtl/atw_port.v
