@@ -1,0 +1,9 @@
+# Elaboration checks of the default build
+read_slang -Irtl --top atw_ptp -f rtl/atw.f
+hierarchy -check -top atw_ptp
+proc
+flatten
+opt_clean
+check -assert -noinit
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+tee -o build/elab/stat.txt stat
