@@ -1,0 +1,56 @@
+// FIFO checker
+
+module atw_fifo_chk #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4,
+    parameter LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               s_valid,
+    input logic               s_ready,
+    input logic               m_valid,
+    input logic               m_ready,
+    input logic [LEVEL_W-1:0] level
+);
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Flow control
+    assert property (s_ready == (!clear && level != DEPTH))
+        else $error("atw_fifo: s_ready does not match level %0d", level);
+    assert property ((level == DEPTH) |-> !(s_valid && s_ready))
+        else $error("atw_fifo: push while full");
+    assert property ((level == 0) |-> !m_valid)
+        else $error("atw_fifo: m_valid while empty");
+    assert property ((level == 0) |-> !(m_valid && m_ready))
+        else $error("atw_fifo: pop while empty");
+
+    // Level bounds and tracking
+    assert property (level <= DEPTH)
+        else $error("atw_fifo: level %0d above depth %0d", level, DEPTH);
+    assert property (clear |=> (level == 0))
+        else $error("atw_fifo: clear left level %0d", level);
+    assert property (!clear |=> (level == $past(level) + ($past(s_valid && s_ready) ? 1 : 0)
+                                          - ($past(m_valid && m_ready) ? 1 : 0)))
+        else $error("atw_fifo: level %0d does not follow push and pop", level);
+
+endmodule
+
+bind atw_fifo atw_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_atw_fifo_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .clear  (clear),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .level  (level)
+);
