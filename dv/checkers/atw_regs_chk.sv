@@ -1,0 +1,66 @@
+// APB and register bus checker
+
+module atw_regs_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_apb_psel,
+    input logic        s_apb_penable,
+    input logic        s_apb_pwrite,
+    input logic [15:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
+    input logic [3:0]  s_apb_pstrb,
+    input logic        s_apb_pready,
+    input logic        s_apb_pslverr,
+    input logic        reg_valid,
+    input logic        reg_write
+);
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    wire access = s_apb_psel && s_apb_penable;
+
+    // Responses only in the access phase
+    assert property (s_apb_pready |-> access)
+        else $error("atw_regs: PREADY outside an access phase");
+    assert property (s_apb_pslverr |-> s_apb_pready)
+        else $error("atw_regs: PSLVERR without PREADY");
+
+    // Requester holds the transfer until it completes
+    assert property (access && !s_apb_pready |=> access && $stable(s_apb_paddr) && $stable(s_apb_pwrite))
+        else $error("atw_regs: address or direction changed during the access phase");
+    assert property (access && !s_apb_pready && s_apb_pwrite |=> $stable(s_apb_pwdata) && $stable(s_apb_pstrb))
+        else $error("atw_regs: write data changed during the access phase");
+    assert property (s_apb_psel && !s_apb_penable |=> s_apb_penable)
+        else $error("atw_regs: setup cycle not followed by the access phase");
+
+    // Three access cycles, ready in the last
+    assert property (s_apb_psel && !s_apb_penable |=> !s_apb_pready ##1 !s_apb_pready ##1 s_apb_pready)
+        else $error("atw_regs: access did not take exactly three cycles");
+
+    // One bus pulse per accepted access, none for a partial write
+    assert property (reg_valid |=> !reg_valid)
+        else $error("atw_regs: reg_valid longer than one cycle");
+    assert property (s_apb_psel && !s_apb_penable && !(s_apb_pwrite && s_apb_pstrb != 4'hF) |=> reg_valid && reg_write == $past(s_apb_pwrite))
+        else $error("atw_regs: access not issued on the register bus");
+    assert property (s_apb_psel && !s_apb_penable && s_apb_pwrite && s_apb_pstrb != 4'hF |=> !reg_valid ##2 s_apb_pslverr)
+        else $error("atw_regs: partial write reached the register bus or was accepted");
+
+endmodule
+
+bind atw_regs atw_regs_chk u_atw_regs_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_paddr  (s_apb_paddr),
+    .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_pstrb  (s_apb_pstrb),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .reg_valid    (reg_valid),
+    .reg_write    (reg_write)
+);

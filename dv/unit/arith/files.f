@@ -1,0 +1,4 @@
+rtl/atw_rr_arb.v
+rtl/atw_arith.v
+dv/checkers/atw_arith_chk.sv
+dv/unit/arith/tb_arith.sv

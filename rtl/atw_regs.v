@@ -1,0 +1,359 @@
+// APB4 slave and global registers
+
+`include "atw_defs.vh"
+
+module atw_regs #(
+    parameter NUM_PORTS   = 4,
+    parameter NUM_DOMAINS = 4,
+    parameter FIFO_DEPTH  = 16
+) (
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+
+    input  wire                                  s_apb_psel,
+    input  wire                                  s_apb_penable,
+    input  wire                                  s_apb_pwrite,
+    input  wire [`ATW_REG_ADDR_W-1:0]            s_apb_paddr,
+    input  wire [`ATW_REG_DATA_W-1:0]            s_apb_pwdata,
+    input  wire [3:0]                            s_apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [2:0]                            s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [`ATW_REG_DATA_W-1:0]            s_apb_prdata,
+    output wire                                  s_apb_pready,
+    output wire                                  s_apb_pslverr,
+    output wire                                  irq,
+
+    output wire                                  reg_valid,
+    output wire                                  reg_write,
+    output wire [`ATW_REG_ADDR_W-1:0]            reg_addr,
+    output wire [`ATW_REG_DATA_W-1:0]            reg_wdata,
+    input  wire [`ATW_REG_DATA_W-1:0]            reg_rdata,
+    input  wire                                  reg_hit,
+    output wire [`ATW_REG_DATA_W-1:0]            regs_rdata,
+    output wire                                  regs_hit,
+
+    input  wire [NUM_PORTS-1:0]                  port_link_up,
+    input  wire [`ATW_IRQ_W-1:0]                 irq_event,
+
+    output wire [`ATW_CLKID_W-1:0]               cfg_clock_id,
+    output wire [NUM_DOMAINS-1:0]                cfg_dom_enable,
+    output wire [NUM_DOMAINS*8-1:0]              cfg_dom_number,
+    output wire [NUM_DOMAINS*4-1:0]              cfg_dom_major_sdo,
+    output wire [NUM_DOMAINS*8-1:0]              cfg_dom_minor_sdo,
+    output wire [NUM_PORTS-1:0]                  port_rst,
+    output wire [NUM_DOMAINS-1:0]                dom_rst,
+    output wire [NUM_PORTS*`ATW_EPOCH_W-1:0]     port_epoch,
+    output wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_epoch
+);
+
+    localparam NP = NUM_PORTS;
+    localparam ND = NUM_DOMAINS;
+    localparam DW = `ATW_REG_DATA_W;
+    localparam AW = `ATW_REG_ADDR_W;
+    localparam EW = `ATW_EPOCH_W;
+
+    // Access phases after the setup cycle
+    localparam [1:0] PHASE_IDLE   = 2'd0;
+    localparam [1:0] PHASE_BUS    = 2'd1;
+    localparam [1:0] PHASE_MERGE  = 2'd2;
+    localparam [1:0] PHASE_FINISH = 2'd3;
+
+    localparam [AW-1:0] CFG_BASE = `ATW_R_DOM_CFG0;
+    localparam [AW-5:0] CFG_ROW = CFG_BASE[AW-1:4];
+    localparam [AW-1:0] DOM_EPOCHS_OFFSET = `ATW_R_EPOCHS + 16'h0004;
+
+    localparam integer PORTS_INT   = NUM_PORTS;
+    localparam integer DOMAINS_INT = NUM_DOMAINS;
+    localparam integer DEPTH_INT   = FIFO_DEPTH;
+    localparam [3:0] PARAM_PORTS   = PORTS_INT[3:0];
+    localparam [3:0] PARAM_DOMAINS = DOMAINS_INT[3:0];
+    localparam [7:0] PARAM_DEPTH   = DEPTH_INT[7:0];
+
+    reg  [1:0]         phase_reg;
+    reg  [1:0]         phase_next;
+    reg                bus_valid_reg;
+    reg                bus_write_reg;
+    reg  [AW-1:0]      bus_addr_reg;
+    reg  [DW-1:0]      bus_wdata_reg;
+    reg                strobe_error_reg;
+    reg  [DW-1:0]      prdata_reg;
+    reg                pready_reg;
+    reg                pslverr_reg;
+
+    // Global register state
+    reg  [DW-1:0]      scratch_reg;
+    reg  [`ATW_IRQ_W-1:0] irq_status_reg;
+    reg  [`ATW_IRQ_W-1:0] irq_status_next;
+    reg  [`ATW_IRQ_W-1:0] irq_enable_reg;
+    reg                irq_reg;
+    reg  [`ATW_CLKID_W-1:0] clock_id_reg;
+    reg  [NP-1:0]      port_reset_reg;
+    reg  [ND-1:0]      dom_reset_reg;
+    reg  [ND-1:0]      dom_enable_reg;
+    reg  [ND*8-1:0]    dom_number_reg;
+    reg  [ND*4-1:0]    dom_major_reg;
+    reg  [ND*8-1:0]    dom_minor_reg;
+    reg  [NP-1:0]      port_rst_reg;
+    reg  [NP-1:0]      port_rst_next;
+    reg  [ND-1:0]      dom_rst_reg;
+    reg  [ND-1:0]      dom_rst_next;
+    reg  [NP*EW-1:0]   port_epoch_reg;
+    reg  [ND*EW-1:0]   dom_epoch_reg;
+
+    // Register bus response of this block
+    reg  [DW-1:0]      local_rdata;
+    reg                local_hit;
+    reg  [DW-1:0]      regs_rdata_reg;
+    reg                regs_hit_reg;
+
+    wire setup = s_apb_psel && !s_apb_penable && (phase_reg == PHASE_IDLE);
+    wire strobe_error = s_apb_pwrite && (s_apb_pstrb != 4'hF);
+
+    integer p;
+    integer d;
+
+    // Step through the three access cycles
+    always @(*) begin
+        phase_next = phase_reg;
+        case (phase_reg)
+            PHASE_IDLE: begin
+                if (setup) begin
+                    phase_next = PHASE_BUS;
+                end
+            end
+            PHASE_BUS: begin
+                phase_next = PHASE_MERGE;
+            end
+            PHASE_MERGE: begin
+                phase_next = PHASE_FINISH;
+            end
+            default: begin
+                phase_next = PHASE_IDLE;
+            end
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            phase_reg <= PHASE_IDLE;
+            bus_valid_reg <= 1'b0;
+            bus_write_reg <= 1'b0;
+            bus_addr_reg <= {AW{1'b0}};
+            bus_wdata_reg <= {DW{1'b0}};
+            strobe_error_reg <= 1'b0;
+            prdata_reg <= {DW{1'b0}};
+            pready_reg <= 1'b0;
+            pslverr_reg <= 1'b0;
+        end else begin
+            phase_reg <= phase_next;
+
+            // Issue the bus access, a write with partial strobes stays here
+            bus_valid_reg <= setup && !strobe_error;
+            if (setup) begin
+                bus_write_reg <= s_apb_pwrite;
+                bus_addr_reg <= s_apb_paddr;
+                bus_wdata_reg <= s_apb_pwdata;
+                strobe_error_reg <= strobe_error;
+            end
+
+            // Collect the merged response
+            pready_reg <= (phase_reg == PHASE_MERGE);
+            if (phase_reg == PHASE_MERGE) begin
+                prdata_reg <= bus_write_reg ? {DW{1'b0}} : reg_rdata;
+                pslverr_reg <= strobe_error_reg || !reg_hit;
+            end else begin
+                prdata_reg <= {DW{1'b0}};
+                pslverr_reg <= 1'b0;
+            end
+        end
+    end
+
+    assign reg_valid = bus_valid_reg;
+    assign reg_write = bus_write_reg;
+    assign reg_addr = bus_addr_reg;
+    assign reg_wdata = bus_wdata_reg;
+    assign s_apb_prdata = prdata_reg;
+    assign s_apb_pready = pready_reg;
+    assign s_apb_pslverr = pslverr_reg;
+
+    // Decode global reads
+    wire global_window = (bus_addr_reg & `ATW_WIN_MASK) == `ATW_WIN_GLOBAL;
+    wire [AW-1:0] offset = bus_addr_reg & ~`ATW_WIN_MASK;
+    wire global_write = bus_valid_reg && bus_write_reg && global_window;
+
+    // Domain configuration words at DOM_CFG0 + 4d
+    wire [1:0] cfg_index = offset[3:2];
+    wire cfg_select = (offset[AW-1:4] == CFG_ROW) && (offset[1:0] == 2'b00) &&
+                      ({30'd0, cfg_index} < DOMAINS_INT);
+
+    always @(*) begin
+        local_rdata = {DW{1'b0}};
+        local_hit = 1'b1;
+        case (offset)
+            `ATW_R_ID: begin
+                local_rdata = `ATW_ID_VALUE;
+            end
+            `ATW_R_PARAMS: begin
+                local_rdata = {16'd0, PARAM_DEPTH, PARAM_DOMAINS, PARAM_PORTS};
+            end
+            `ATW_R_SCRATCH: begin
+                local_rdata = scratch_reg;
+            end
+            `ATW_R_IRQ_STATUS: begin
+                local_rdata[`ATW_IRQ_W-1:0] = irq_status_reg;
+            end
+            `ATW_R_IRQ_ENABLE: begin
+                local_rdata[`ATW_IRQ_W-1:0] = irq_enable_reg;
+            end
+            `ATW_R_CLOCK_ID_LO: begin
+                local_rdata = clock_id_reg[31:0];
+            end
+            `ATW_R_CLOCK_ID_HI: begin
+                local_rdata = clock_id_reg[63:32];
+            end
+            `ATW_R_PORT_RESET: begin
+                local_rdata[NP-1:0] = port_reset_reg;
+            end
+            `ATW_R_DOM_RESET: begin
+                local_rdata[ND-1:0] = dom_reset_reg;
+            end
+            `ATW_R_EPOCHS: begin
+                local_rdata[NP*EW-1:0] = port_epoch_reg;
+            end
+            DOM_EPOCHS_OFFSET: begin
+                local_rdata[ND*EW-1:0] = dom_epoch_reg;
+            end
+            default: begin
+                local_hit = cfg_select;
+                for (d = 0; d < ND; d = d + 1) begin
+                    if (cfg_select && cfg_index == d[1:0]) begin
+                        local_rdata = {4'd0, dom_minor_reg[d*8 +: 8], dom_major_reg[d*4 +: 4],
+                                       dom_number_reg[d*8 +: 8], 7'd0, dom_enable_reg[d]};
+                    end
+                end
+            end
+        endcase
+        if (!global_window) begin
+            local_hit = 1'b0;
+            local_rdata = {DW{1'b0}};
+        end
+    end
+
+    // Register the response like every other unit
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            regs_rdata_reg <= {DW{1'b0}};
+            regs_hit_reg <= 1'b0;
+        end else begin
+            regs_hit_reg <= bus_valid_reg && local_hit;
+            regs_rdata_reg <= (bus_valid_reg && local_hit && !bus_write_reg) ? local_rdata : {DW{1'b0}};
+        end
+    end
+
+    assign regs_rdata = regs_rdata_reg;
+    assign regs_hit = regs_hit_reg;
+
+    // Keep an event that meets its own clear
+    always @(*) begin
+        irq_status_next = irq_status_reg;
+        if (global_write && offset == `ATW_R_IRQ_STATUS) begin
+            irq_status_next = irq_status_next & ~bus_wdata_reg[`ATW_IRQ_W-1:0];
+        end
+        irq_status_next = irq_status_next | irq_event;
+    end
+
+    // Write global registers
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            scratch_reg <= {DW{1'b0}};
+            irq_status_reg <= {`ATW_IRQ_W{1'b0}};
+            irq_enable_reg <= {`ATW_IRQ_W{1'b0}};
+            irq_reg <= 1'b0;
+            clock_id_reg <= {`ATW_CLKID_W{1'b0}};
+            port_reset_reg <= {NP{1'b0}};
+            dom_reset_reg <= {ND{1'b0}};
+            dom_enable_reg <= {ND{1'b0}};
+            for (d = 0; d < ND; d = d + 1) begin
+                dom_number_reg[d*8 +: 8] <= d[7:0];
+                dom_major_reg[d*4 +: 4] <= `ATW_SDO_GPTP;
+                dom_minor_reg[d*8 +: 8] <= 8'd0;
+            end
+        end else begin
+            irq_status_reg <= irq_status_next;
+            irq_reg <= |(irq_status_reg & irq_enable_reg);
+            if (global_write) begin
+                case (offset)
+                    `ATW_R_SCRATCH: begin
+                        scratch_reg <= bus_wdata_reg;
+                    end
+                    `ATW_R_IRQ_ENABLE: begin
+                        irq_enable_reg <= bus_wdata_reg[`ATW_IRQ_W-1:0];
+                    end
+                    `ATW_R_CLOCK_ID_LO: begin
+                        clock_id_reg[31:0] <= bus_wdata_reg;
+                    end
+                    `ATW_R_CLOCK_ID_HI: begin
+                        clock_id_reg[63:32] <= bus_wdata_reg;
+                    end
+                    `ATW_R_PORT_RESET: begin
+                        port_reset_reg <= bus_wdata_reg[NP-1:0];
+                    end
+                    `ATW_R_DOM_RESET: begin
+                        dom_reset_reg <= bus_wdata_reg[ND-1:0];
+                    end
+                    default: begin
+                        for (d = 0; d < ND; d = d + 1) begin
+                            if (cfg_select && cfg_index == d[1:0]) begin
+                                dom_enable_reg[d] <= bus_wdata_reg[0];
+                                dom_number_reg[d*8 +: 8] <= bus_wdata_reg[15:8];
+                                dom_major_reg[d*4 +: 4] <= bus_wdata_reg[19:16];
+                                dom_minor_reg[d*8 +: 8] <= bus_wdata_reg[27:20];
+                            end
+                        end
+                    end
+                endcase
+            end
+        end
+    end
+
+    // Derive port and domain resets
+    always @(*) begin
+        port_rst_next = port_reset_reg | ~port_link_up;
+        dom_rst_next = dom_reset_reg | ~dom_enable_reg;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_rst_reg <= {NP{1'b1}};
+            dom_rst_reg <= {ND{1'b1}};
+            port_epoch_reg <= {(NP*EW){1'b0}};
+            dom_epoch_reg <= {(ND*EW){1'b0}};
+        end else begin
+            port_rst_reg <= port_rst_next;
+            dom_rst_reg <= dom_rst_next;
+            for (p = 0; p < NP; p = p + 1) begin
+                if (port_rst_next[p] && !port_rst_reg[p]) begin
+                    port_epoch_reg[p*EW +: EW] <= port_epoch_reg[p*EW +: EW] + 1'b1;
+                end
+            end
+            for (d = 0; d < ND; d = d + 1) begin
+                if (dom_rst_next[d] && !dom_rst_reg[d]) begin
+                    dom_epoch_reg[d*EW +: EW] <= dom_epoch_reg[d*EW +: EW] + 1'b1;
+                end
+            end
+        end
+    end
+
+    assign irq = irq_reg;
+    assign cfg_clock_id = clock_id_reg;
+    assign cfg_dom_enable = dom_enable_reg;
+    assign cfg_dom_number = dom_number_reg;
+    assign cfg_dom_major_sdo = dom_major_reg;
+    assign cfg_dom_minor_sdo = dom_minor_reg;
+    assign port_rst = port_rst_reg;
+    assign dom_rst = dom_rst_reg;
+    assign port_epoch = port_epoch_reg;
+    assign dom_epoch = dom_epoch_reg;
+
+endmodule
