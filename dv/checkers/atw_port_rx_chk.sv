@@ -1,0 +1,282 @@
+// Ingress parser checker
+
+`include "atw_defs.vh"
+
+module atw_port_rx_chk #(
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    port_rst,
+    input logic [NUM_DOMAINS-1:0]                  cfg_dom_enable,
+    input logic [NUM_DOMAINS*8-1:0]                cfg_dom_number,
+    input logic [NUM_DOMAINS*4-1:0]                cfg_dom_major_sdo,
+    input logic [NUM_DOMAINS*8-1:0]                cfg_dom_minor_sdo,
+    input logic                                    s_phy_rx_valid,
+    input logic [`ATW_BEAT_W-1:0]                  s_phy_rx_data,
+    input logic                                    s_phy_rx_sof,
+    input logic                                    s_phy_rx_eof,
+    input logic                                    s_phy_rx_odd,
+    input logic                                    s_phy_rx_err,
+    input logic                                    m_mac_rx_valid,
+    input logic [`ATW_BEAT_W-1:0]                  m_mac_rx_data,
+    input logic                                    m_mac_rx_sof,
+    input logic                                    m_mac_rx_eof,
+    input logic                                    m_mac_rx_odd,
+    input logic                                    m_mac_rx_err,
+    input logic [`ATW_NUM_CLASSES-1:0]             desc_valid,
+    input logic [`ATW_NUM_CLASSES*`ATW_DESC_W-1:0] desc_data,
+    input logic [`ATW_NUM_CLASSES-1:0]             desc_ready,
+    input logic [`ATW_NUM_CLASSES-1:0]             class_push,
+    input logic                                    tr_alloc_req,
+    input logic                                    tr_alloc_grant,
+    input logic [2:0]                              tr_alloc_slot,
+    input logic                                    tr_wr_valid,
+    input logic [2:0]                              tr_wr_slot,
+    input logic                                    tr_done_valid,
+    input logic [2:0]                              tr_done_slot
+);
+
+    localparam int DELAY = 6;
+    localparam int MAX_BYTES = 2048;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Count cycles since reset so the delay line has filled
+    int unsigned since_reset;
+    always @(posedge clk) begin
+        if (!rst_n) since_reset <= 0;
+        else if (since_reset < 1000) since_reset <= since_reset + 1;
+    end
+
+    wire [20:0] phy_beat = {s_phy_rx_valid, s_phy_rx_sof, s_phy_rx_eof, s_phy_rx_odd, s_phy_rx_err,
+                            s_phy_rx_data};
+
+    // MAC RX repeats PHY RX six cycles later
+    assert property (since_reset > DELAY |->
+                     m_mac_rx_valid == $past(s_phy_rx_valid, DELAY))
+        else $error("atw_port_rx: m_mac_rx_valid differs from PHY RX six cycles earlier");
+    assert property (since_reset > DELAY && m_mac_rx_valid |->
+                     {m_mac_rx_valid, m_mac_rx_sof, m_mac_rx_eof, m_mac_rx_odd, m_mac_rx_err,
+                      m_mac_rx_data} == $past(phy_beat, DELAY))
+        else $error("atw_port_rx: MAC RX beat differs from PHY RX six cycles earlier");
+
+    // Independent frame check: FCS, header bounds, version, length and domain
+    byte unsigned frame_bytes[MAX_BYTES];
+    int           frame_size;
+    bit           frame_open;
+    bit           frame_reset;
+    bit           last_frame_ok;
+    bit           last_frame_l2;
+
+    function automatic logic [31:0] crc_of(int count);
+        logic [31:0] crc;
+        crc = 32'hFFFF_FFFF;
+        for (int i = 0; i < count; i++) begin
+            crc = crc ^ {24'd0, frame_bytes[i]};
+            for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+        end
+        return ~crc;
+    endfunction
+
+    function automatic int get16(int first);
+        return (int'(frame_bytes[first]) << 8) | int'(frame_bytes[first+1]);
+    endfunction
+
+    // Offset of the PTP message, -1 when the frame is not PTP
+    function automatic int ptp_offset(output bit layer2);
+        int position;
+        int tags;
+        int ethertype;
+        int udp_first;
+        int end_of_data;
+        layer2 = 0;
+        end_of_data = frame_size - 4;
+        if (end_of_data < 14) return -1;
+        position = 12;
+        tags = 0;
+        ethertype = get16(position);
+        while ((ethertype == 16'h8100 || ethertype == 16'h88A8) && tags < 2) begin
+            position += 4;
+            tags++;
+            ethertype = get16(position);
+        end
+        position += 2;
+        if (ethertype == 16'h88F7) begin
+            layer2 = 1;
+            return (position <= end_of_data) ? position : -1;
+        end
+        if (ethertype == 16'h0800) begin
+            if (frame_bytes[position][7:4] != 4 || frame_bytes[position][3:0] < 5) return -1;
+            if (frame_bytes[position+6][5:0] != 0 || frame_bytes[position+7] != 0) return -1;
+            if (frame_bytes[position+9] != 17) return -1;
+            udp_first = position + 4 * frame_bytes[position][3:0];
+        end else if (ethertype == 16'h86DD) begin
+            if (frame_bytes[position][7:4] != 6 || frame_bytes[position+6] != 17) return -1;
+            udp_first = position + 40;
+        end else begin
+            return -1;
+        end
+        if (udp_first + 8 > end_of_data) return -1;
+        if (get16(udp_first + 2) != 319 && get16(udp_first + 2) != 320) return -1;
+        return udp_first + 8;
+    endfunction
+
+    function automatic bit frame_acceptable(bit err);
+        int first;
+        int avail;
+        int domain;
+        bit layer2;
+        logic [31:0] fcs;
+        logic [3:0] msg_type;
+        logic [3:0] major;
+        first = ptp_offset(layer2);
+        last_frame_l2 = layer2;
+        if (first < 0 || err || frame_size < 5) return 0;
+        fcs = {frame_bytes[frame_size-1], frame_bytes[frame_size-2], frame_bytes[frame_size-3],
+               frame_bytes[frame_size-4]};
+        if (crc_of(frame_size - 4) != fcs) return 0;
+        avail = frame_size - 4 - first;
+        if (avail < 34) return 0;
+        if (frame_bytes[first+1][3:0] != 4'd2) return 0;
+        if (get16(first + 2) > avail) return 0;
+        msg_type = frame_bytes[first][3:0];
+        major = frame_bytes[first][7:4];
+        if (major == 4'd2 && (msg_type == 4'h2 || msg_type == 4'h3 || msg_type == 4'hA)) begin
+            return frame_bytes[first+4] == 0 && frame_bytes[first+5] == 0;
+        end
+        domain = -1;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            if (cfg_dom_enable[d] && cfg_dom_number[d*8 +: 8] == frame_bytes[first+4] && domain < 0)
+                domain = d;
+        end
+        if (domain < 0) return 0;
+        return cfg_dom_major_sdo[domain*4 +: 4] == major &&
+               cfg_dom_minor_sdo[domain*8 +: 8] == frame_bytes[first+5];
+    endfunction
+
+    // Collect the PHY RX bytes of each frame
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            frame_open <= 0;
+            frame_size = 0;
+            last_frame_ok <= 0;
+            last_frame_l2 = 0;
+        end else begin
+            if (port_rst) frame_reset <= 1;
+            if (s_phy_rx_valid && (s_phy_rx_sof || frame_open)) begin
+                if (s_phy_rx_sof) begin
+                    frame_size = 0;
+                    frame_reset <= port_rst;
+                end
+                if (frame_size < MAX_BYTES - 1) begin
+                    frame_bytes[frame_size] = s_phy_rx_data[15:8];
+                    frame_size++;
+                    if (!(s_phy_rx_eof && s_phy_rx_odd)) begin
+                        frame_bytes[frame_size] = s_phy_rx_data[7:0];
+                        frame_size++;
+                    end
+                end
+                frame_open <= !s_phy_rx_eof;
+                if (s_phy_rx_eof) begin
+                    last_frame_ok <= frame_acceptable(s_phy_rx_err) && !frame_reset && !port_rst &&
+                                     !(s_phy_rx_sof && port_rst);
+                end
+            end
+        end
+    end
+
+    // A descriptor only comes from an acceptable layer-2 frame
+    assert property (|class_push |-> last_frame_ok && last_frame_l2)
+        else $error("atw_port_rx: descriptor pushed for a frame that failed a check");
+    assert property (|class_push |-> !port_rst)
+        else $error("atw_port_rx: descriptor pushed during port reset");
+    assert property ($onehot0(class_push))
+        else $error("atw_port_rx: more than one class pushed at once");
+
+    // Descriptor hand-off holds until taken
+    genvar c;
+    generate
+        for (c = 0; c < `ATW_NUM_CLASSES; c = c + 1) begin : g_class
+            assert property (desc_valid[c] && !desc_ready[c] && !port_rst |=>
+                             desc_valid[c] && $stable(desc_data[c*`ATW_DESC_W +: `ATW_DESC_W]))
+                else $error("atw_port_rx: class %0d descriptor dropped or changed while waiting", c);
+        end
+    endgenerate
+
+    // PathTrace writes at most one per four cycles, only into a granted slot
+    assert property (tr_wr_valid |-> !$past(tr_wr_valid, 1) && !$past(tr_wr_valid, 2) &&
+                                     !$past(tr_wr_valid, 3))
+        else $error("atw_port_rx: pathTrace writes closer than four cycles");
+
+    bit [7:0] granted;
+    bit [7:0] forgiven;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            granted <= 0;
+            forgiven <= 0;
+        end else begin
+            bit [7:0] next_granted;
+            bit [7:0] next_forgiven;
+            next_granted = granted;
+            next_forgiven = forgiven;
+            if (tr_done_valid) begin
+                next_granted[tr_done_slot] = 0;
+                next_forgiven[tr_done_slot] = 0;
+            end
+            if (port_rst) begin
+                next_forgiven = next_forgiven | next_granted;
+                next_granted = 0;
+            end
+            if (tr_alloc_grant) next_granted[tr_alloc_slot] = 1;
+            granted <= next_granted;
+            forgiven <= next_forgiven;
+        end
+    end
+
+    assert property (tr_wr_valid |-> granted[tr_wr_slot] || forgiven[tr_wr_slot] || port_rst)
+        else $error("atw_port_rx: pathTrace write to slot %0d that was not granted", tr_wr_slot);
+    assert property (tr_done_valid |-> granted[tr_done_slot] || forgiven[tr_done_slot])
+        else $error("atw_port_rx: pathTrace done for slot %0d that was not granted", tr_done_slot);
+    assert property (tr_alloc_req |=> !tr_alloc_req)
+        else $error("atw_port_rx: slot request longer than one cycle");
+
+endmodule
+
+bind atw_port_rx atw_port_rx_chk #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_atw_port_rx_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .port_rst         (port_rst),
+    .cfg_dom_enable   (cfg_dom_enable),
+    .cfg_dom_number   (cfg_dom_number),
+    .cfg_dom_major_sdo(cfg_dom_major_sdo),
+    .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
+    .s_phy_rx_valid   (s_phy_rx_valid),
+    .s_phy_rx_data    (s_phy_rx_data),
+    .s_phy_rx_sof     (s_phy_rx_sof),
+    .s_phy_rx_eof     (s_phy_rx_eof),
+    .s_phy_rx_odd     (s_phy_rx_odd),
+    .s_phy_rx_err     (s_phy_rx_err),
+    .m_mac_rx_valid   (m_mac_rx_valid),
+    .m_mac_rx_data    (m_mac_rx_data),
+    .m_mac_rx_sof     (m_mac_rx_sof),
+    .m_mac_rx_eof     (m_mac_rx_eof),
+    .m_mac_rx_odd     (m_mac_rx_odd),
+    .m_mac_rx_err     (m_mac_rx_err),
+    .desc_valid       (desc_valid),
+    .desc_data        (desc_data),
+    .desc_ready       (desc_ready),
+    .class_push       (class_push),
+    .tr_alloc_req     (tr_alloc_req),
+    .tr_alloc_grant   (tr_alloc_grant),
+    .tr_alloc_slot    (tr_alloc_slot),
+    .tr_wr_valid      (tr_wr_valid),
+    .tr_wr_slot       (tr_wr_slot),
+    .tr_done_valid    (tr_done_valid),
+    .tr_done_slot     (tr_done_slot)
+);
