@@ -1,0 +1,120 @@
+// Egress editor checker
+
+`include "atw_defs.vh"
+
+module atw_edit_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    port_rst,
+    input logic                    s_valid,
+    input logic                    s_sof,
+    input logic                    s_eof,
+    input logic                    s_ready,
+    input logic                    m_phy_tx_valid,
+    input logic [`ATW_BEAT_W-1:0]  m_phy_tx_data,
+    input logic                    m_phy_tx_sof,
+    input logic                    m_phy_tx_eof,
+    input logic                    m_phy_tx_err,
+    input logic                    m_phy_tx_ready,
+    input logic                    e_move,
+    input logic                    cks_beat,
+    input logic                    corr_beat,
+    input logic [1:0]              corr_word,
+    input logic                    diff_valid_reg,
+    input logic                    diff_ok_reg,
+    input logic                    new_valid_reg,
+    input logic                    cks_valid_reg,
+    input logic                    tx_sof
+);
+
+    logic in_open;
+    logic phy_open;
+
+    // Track open frames on both sides
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            in_open <= 1'b0;
+            phy_open <= 1'b0;
+        end else begin
+            if (port_rst) begin
+                in_open <= 1'b0;
+            end else if (s_valid && s_ready) begin
+                in_open <= (s_sof || in_open) && !s_eof;
+            end
+            if (m_phy_tx_valid && m_phy_tx_ready) begin
+                phy_open <= (m_phy_tx_sof || phy_open) && !m_phy_tx_eof;
+            end
+        end
+    end
+
+    // PHY TX never idles inside a frame
+    a_phy_contiguous: assert property (@(posedge clk) disable iff (!rst_n)
+        phy_open |-> m_phy_tx_valid)
+        else $error("atw_edit: idle cycle inside a PHY TX frame");
+
+    // PHY TX frames run from sof to eof with nothing between them
+    a_phy_nested: assert property (@(posedge clk) disable iff (!rst_n)
+        phy_open && m_phy_tx_valid |-> !m_phy_tx_sof)
+        else $error("atw_edit: sof inside an open PHY TX frame");
+    a_phy_headed: assert property (@(posedge clk) disable iff (!rst_n)
+        !phy_open && m_phy_tx_valid |-> m_phy_tx_sof)
+        else $error("atw_edit: PHY TX beat outside a frame");
+
+    // An offered beat waits unchanged for ready
+    a_phy_stable: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        m_phy_tx_valid && !m_phy_tx_ready |=>
+            m_phy_tx_valid && $stable(m_phy_tx_data) && $stable(m_phy_tx_sof) &&
+            $stable(m_phy_tx_eof) && $stable(m_phy_tx_err))
+        else $error("atw_edit: PHY TX beat changed while not ready");
+
+    // A port reset inside a frame ends it with an error beat
+    a_reset_abort: assert property (@(posedge clk) disable iff (!rst_n)
+        port_rst && phy_open && !(m_phy_tx_valid && m_phy_tx_ready) |=>
+            m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err)
+        else $error("atw_edit: port reset did not end the open PHY TX frame");
+
+    // The input stream is contiguous and is not taken in reset
+    a_in_contiguous: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        in_open |-> s_valid && !s_sof)
+        else $error("atw_edit: idle or nested sof inside an input frame");
+    a_in_reset: assert property (@(posedge clk) disable iff (!rst_n)
+        port_rst |-> !s_ready)
+        else $error("atw_edit: input taken during port reset");
+    a_tsu_reset: assert property (@(posedge clk) disable iff (!rst_n)
+        port_rst |-> !tx_sof)
+        else $error("atw_edit: tx_sof during port reset");
+
+    // Once the egress timestamp is in, the line is long enough for every edit
+    a_corr_ready: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        e_move && corr_beat && corr_word == 2'd0 && diff_valid_reg && diff_ok_reg |-> new_valid_reg)
+        else $error("atw_edit: correctionField reached the edit stage before its new value");
+    a_cks_ready: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        e_move && cks_beat && diff_valid_reg && diff_ok_reg |-> cks_valid_reg)
+        else $error("atw_edit: UDP checksum reached the edit stage before the old correctionField");
+
+endmodule
+
+bind atw_edit atw_edit_chk u_atw_edit_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_rst      (port_rst),
+    .s_valid       (s_valid),
+    .s_sof         (s_sof),
+    .s_eof         (s_eof),
+    .s_ready       (s_ready),
+    .m_phy_tx_valid(m_phy_tx_valid),
+    .m_phy_tx_data (m_phy_tx_data),
+    .m_phy_tx_sof  (m_phy_tx_sof),
+    .m_phy_tx_eof  (m_phy_tx_eof),
+    .m_phy_tx_err  (m_phy_tx_err),
+    .m_phy_tx_ready(m_phy_tx_ready),
+    .e_move        (e_move),
+    .cks_beat      (cks_beat),
+    .corr_beat     (corr_beat),
+    .corr_word     (corr_word),
+    .diff_valid_reg(diff_valid_reg),
+    .diff_ok_reg   (diff_ok_reg),
+    .new_valid_reg (new_valid_reg),
+    .cks_valid_reg (cks_valid_reg),
+    .tx_sof        (tx_sof)
+);

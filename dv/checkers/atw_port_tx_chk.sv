@@ -1,0 +1,117 @@
+// Port egress path checker
+
+`include "atw_defs.vh"
+
+module atw_port_tx_chk (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 port_rst,
+    input logic [`ATW_NUM_TXQ-1:0]              txq_valid,
+    input logic [`ATW_NUM_TXQ*`ATW_TXREQ_W-1:0] txq_data,
+    input logic [`ATW_NUM_TXQ-1:0]              txq_ready,
+    input logic                                 s_mac_tx_valid,
+    input logic                                 s_mac_tx_sof,
+    input logic                                 s_mac_tx_eof,
+    input logic                                 s_mac_tx_ready,
+    input logic                                 m_valid,
+    input logic                                 m_sof,
+    input logic                                 m_eof,
+    input logic                                 m_ready,
+    input logic                                 tr_hold_valid,
+    input logic                                 tr_hold_set,
+    input logic                                 tr_rd_valid,
+    input logic                                 tr_rd_ready,
+    input logic                                 tr_rsp_valid,
+    input logic                                 build_underrun
+);
+
+    localparam QW = `ATW_TXREQ_W;
+
+    logic mac_open;
+    logic out_open;
+    logic hold_open;
+
+    // Track open frames and the trace hold
+    always_ff @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            mac_open <= 1'b0;
+            out_open <= 1'b0;
+            hold_open <= 1'b0;
+        end else begin
+            if (s_mac_tx_valid && s_mac_tx_ready) begin
+                mac_open <= (s_mac_tx_sof || mac_open) && !s_mac_tx_eof;
+            end
+            if (m_valid && m_ready) begin
+                out_open <= (m_sof || out_open) && !m_eof;
+            end
+            if (tr_hold_valid) begin
+                hold_open <= tr_hold_set;
+            end
+        end
+    end
+
+    // Request handshakes hold their payload
+    genvar q;
+    generate
+        for (q = 0; q < `ATW_NUM_TXQ; q = q + 1) begin : g_line
+            a_txq_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+                txq_valid[q] && !txq_ready[q] |=> txq_valid[q] && $stable(txq_data[q*QW +: QW]))
+                else $error("atw_port_tx: TX request line %0d changed before it was taken", q);
+        end
+    endgenerate
+
+    // No MAC TX transfer while the port is in reset
+    a_mac_reset: assert property (@(posedge clk) disable iff (!rst_n)
+        port_rst |-> !s_mac_tx_ready)
+        else $error("atw_port_tx: MAC TX ready during port reset");
+
+    // The MAC presents a beat in every cycle of a frame
+    a_mac_contiguous: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        mac_open |-> s_mac_tx_valid)
+        else $error("atw_port_tx: MAC TX left an idle cycle inside a frame");
+
+    // The stream to the editor has no idle cycle and no nested frame
+    a_out_contiguous: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        out_open |-> m_valid && !m_sof)
+        else $error("atw_port_tx: idle or nested sof inside a frame to the editor");
+    a_out_headed: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        !out_open && m_valid |-> m_sof)
+        else $error("atw_port_tx: beat without sof to the editor");
+
+    // One trace hold per port, set and released in turn
+    a_hold_single: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        tr_hold_valid |-> (tr_hold_set != hold_open))
+        else $error("atw_port_tx: pathTrace hold %s twice", tr_hold_set ? "set" : "released");
+    a_read_held: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        tr_rd_valid && tr_rd_ready |-> hold_open || (tr_hold_valid && tr_hold_set))
+        else $error("atw_port_tx: pathTrace read without a hold");
+
+    // The prefetch always covers the next entry
+    a_no_underrun: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        !build_underrun)
+        else $error("atw_port_tx: pathTrace entry late, frame sent with err");
+
+endmodule
+
+bind atw_port_tx atw_port_tx_chk u_atw_port_tx_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_rst      (port_rst),
+    .txq_valid     (txq_valid),
+    .txq_data      (txq_data),
+    .txq_ready     (txq_ready),
+    .s_mac_tx_valid(s_mac_tx_valid),
+    .s_mac_tx_sof  (s_mac_tx_sof),
+    .s_mac_tx_eof  (s_mac_tx_eof),
+    .s_mac_tx_ready(s_mac_tx_ready),
+    .m_valid       (m_valid),
+    .m_sof         (m_sof),
+    .m_eof         (m_eof),
+    .m_ready       (m_ready),
+    .tr_hold_valid (tr_hold_valid),
+    .tr_hold_set   (tr_hold_set),
+    .tr_rd_valid   (tr_rd_valid),
+    .tr_rd_ready   (tr_rd_ready),
+    .tr_rsp_valid  (tr_rsp_valid),
+    .build_underrun(build_underrun)
+);

@@ -1,0 +1,419 @@
+// Port egress path
+
+`include "atw_defs.vh"
+
+module atw_port_tx #(
+    parameter PORT_INDEX  = 0,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter NUM_DOMAINS = 4
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 port_rst,
+    input  wire [`ATW_EPOCH_W-1:0]              port_epoch,
+    input  wire [`ATW_CLKID_W-1:0]              cfg_clock_id,
+
+    input  wire                                 reg_valid,
+    input  wire                                 reg_write,
+    input  wire [`ATW_REG_ADDR_W-1:0]           reg_addr,
+    input  wire [`ATW_REG_DATA_W-1:0]           reg_wdata,
+    output wire [`ATW_REG_DATA_W-1:0]           reg_rdata,
+    output wire                                 reg_hit,
+
+    input  wire [`ATW_NUM_TXQ-1:0]              txq_valid,
+    input  wire [`ATW_NUM_TXQ*`ATW_TXREQ_W-1:0] txq_data,
+    output reg  [`ATW_NUM_TXQ-1:0]              txq_ready,
+
+    input  wire                                 s_mac_tx_valid,
+    input  wire [`ATW_BEAT_W-1:0]               s_mac_tx_data,
+    input  wire                                 s_mac_tx_sof,
+    input  wire                                 s_mac_tx_eof,
+    input  wire                                 s_mac_tx_odd,
+    input  wire                                 s_mac_tx_err,
+    output wire                                 s_mac_tx_ready,
+    input  wire                                 s_mac_tx_transit,
+    input  wire [`ATW_TS_W-1:0]                 s_mac_tx_ts,
+    input  wire [`ATW_PORT_W-1:0]               s_mac_tx_in_port,
+    input  wire                                 s_mac_tx_sw_req,
+    input  wire [15:0]                          s_mac_tx_sw_tag,
+
+    output wire                                 tr_rd_valid,
+    input  wire                                 tr_rd_ready,
+    output wire [`ATW_PORT_W-1:0]               tr_rd_port,
+    output wire [2:0]                           tr_rd_slot,
+    output wire [5:0]                           tr_rd_index,
+    input  wire                                 tr_rsp_valid,
+    input  wire [63:0]                          tr_rsp_data,
+    output wire                                 tr_hold_valid,
+    output wire [`ATW_PORT_W-1:0]               tr_hold_port,
+    output wire [2:0]                           tr_hold_slot,
+    output wire                                 tr_hold_set,
+
+    output wire                                 m_valid,
+    output wire [`ATW_BEAT_W-1:0]               m_data,
+    output wire                                 m_sof,
+    output wire                                 m_eof,
+    output wire                                 m_odd,
+    output wire                                 m_err,
+    input  wire                                 m_ready,
+    output wire                                 m_local,
+    output wire [`ATW_TXREQ_W-1:0]              m_req,
+    output wire                                 m_transit,
+    output wire [`ATW_TS_W-1:0]                 m_ts,
+    output wire [`ATW_PORT_W-1:0]               m_in_port,
+    output wire                                 m_sw_req,
+    output wire [15:0]                          m_sw_tag
+);
+
+    localparam NQ = `ATW_NUM_TXQ;
+    localparam QW = `ATW_TXREQ_W;
+
+    // Mux selection
+    localparam [1:0] SEL_NONE = 2'd0;
+    localparam [1:0] SEL_LOCAL = 2'd1;
+    localparam [1:0] SEL_MAC = 2'd2;
+
+    // Register offsets
+    localparam [7:0] OFF_SRC_MAC_LO = 8'h00;
+    localparam [7:0] OFF_SRC_MAC_HI = 8'h04;
+    localparam [7:0] OFF_MAC_FAIR = 8'h08;
+    localparam [7:0] OFF_SPACING = 8'h0C;
+    localparam [7:0] OFF_SENT = 8'h20;
+    localparam [7:0] OFF_RESP_DROP = 8'h40;
+    localparam [7:0] OFF_STALE_DROP = 8'h44;
+    localparam [7:0] OFF_HEADLESS = 8'h48;
+    localparam [7:0] OFF_MAC_FRAMES = 8'h4C;
+    localparam [7:0] OFF_UNDERRUN = 8'h50;
+    localparam [15:0] WIN_BASE = `ATW_WIN_PORT0 + PORT_INDEX * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TX;
+
+    integer i;
+
+    // Configuration and counters
+    reg  [47:0]             src_mac_reg;
+    reg  [47:0]             src_mac_next;
+    reg  [7:0]              mac_fair_reg;
+    reg  [7:0]              mac_fair_next;
+    reg  [31:0]             spacing_reg;
+    reg  [31:0]             spacing_next;
+    reg  [NQ*32-1:0]        sent_reg;
+    reg  [NQ*32-1:0]        sent_next;
+    reg  [31:0]             resp_drop_reg;
+    reg  [31:0]             resp_drop_next;
+    reg  [31:0]             stale_drop_reg;
+    reg  [31:0]             stale_drop_next;
+    reg  [31:0]             headless_reg;
+    reg  [31:0]             headless_next;
+    reg  [31:0]             mac_frames_reg;
+    reg  [31:0]             mac_frames_next;
+    reg  [31:0]             underrun_reg;
+    reg  [31:0]             underrun_next;
+    reg  [31:0]             rdata_reg;
+    reg  [31:0]             rdata_next;
+    reg                     hit_reg;
+    reg                     hit_next;
+
+    // Arbiter and mux state
+    reg  [31:0]             since_resp_reg;
+    reg  [31:0]             since_resp_next;
+    reg  [1:0]              sel_reg;
+    reg  [1:0]              sel_next;
+    reg  [7:0]              local_run_reg;
+    reg  [7:0]              local_run_next;
+
+    reg  [NQ-1:0]           stale;
+    reg  [NQ-1:0]           drop;
+    reg  [NQ-1:0]           want;
+    reg  [2:0]              pick;
+    reg                     pick_valid;
+    reg  [QW-1:0]           pick_req;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg  [QW-1:0]           line_req;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg                     too_soon;
+    reg                     mac_wait;
+    reg                     local_wait;
+    reg                     reg_window;
+    reg  [7:0]              reg_offset;
+
+    wire [1:0]              follow_grant;
+    wire                    follow_index;
+    wire                    follow_valid;
+    wire                    build_ready;
+    wire                    build_valid;
+    wire [`ATW_BEAT_W-1:0]  build_data;
+    wire                    build_sof;
+    wire                    build_eof;
+    wire                    build_err;
+    wire [QW-1:0]           build_req;
+    wire                    build_underrun;
+    wire                    build_take = pick_valid && build_ready;
+    wire                    build_fire = build_valid && (sel_reg == SEL_LOCAL) && m_ready;
+    wire                    mac_fire = s_mac_tx_valid && s_mac_tx_ready;
+    wire                    headless = (sel_reg != SEL_MAC) && s_mac_tx_valid && !s_mac_tx_sof;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [1:0]              unused_grant = follow_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Follow_Up and Pdelay_Resp_Follow_Up share one level
+    atw_rr_arb #(
+        .N(2)
+    ) u_follow_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (want[`ATW_TXQ_PD_RFU:`ATW_TXQ_FOLLOW_UP]),
+        .advance    (build_take && (pick == `ATW_TXQ_FOLLOW_UP || pick == `ATW_TXQ_PD_RFU)),
+        .grant      (follow_grant),
+        .grant_index(follow_index),
+        .grant_valid(follow_valid)
+    );
+
+    atw_tx_build #(
+        .PORT_INDEX(PORT_INDEX)
+    ) u_build (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .port_rst     (port_rst),
+        .cfg_clock_id (cfg_clock_id),
+        .src_mac      (src_mac_reg),
+        .s_valid      (pick_valid),
+        .s_ready      (build_ready),
+        .s_line       (pick),
+        .s_req        (pick_req),
+        .tr_rd_valid  (tr_rd_valid),
+        .tr_rd_ready  (tr_rd_ready),
+        .tr_rd_port   (tr_rd_port),
+        .tr_rd_slot   (tr_rd_slot),
+        .tr_rd_index  (tr_rd_index),
+        .tr_rsp_valid (tr_rsp_valid),
+        .tr_rsp_data  (tr_rsp_data),
+        .tr_hold_valid(tr_hold_valid),
+        .tr_hold_port (tr_hold_port),
+        .tr_hold_slot (tr_hold_slot),
+        .tr_hold_set  (tr_hold_set),
+        .m_valid      (build_valid),
+        .m_data       (build_data),
+        .m_sof        (build_sof),
+        .m_eof        (build_eof),
+        .m_err        (build_err),
+        .m_ready      ((sel_reg == SEL_LOCAL) && m_ready),
+        .m_req        (build_req),
+        .underrun     (build_underrun)
+    );
+
+    // Drop stale requests and Pdelay_Resp inside the spacing, then pick by priority
+    always @(*) begin
+        too_soon = (spacing_reg != 32'd0) && (since_resp_reg < spacing_reg);
+        for (i = 0; i < NQ; i = i + 1) begin
+            line_req = txq_data[i*QW +: QW];
+            stale[i] = line_req[`ATW_Q_PORT_EPOCH] != port_epoch;
+        end
+        drop = txq_valid & (stale | ({{(NQ-1){1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
+        want = txq_valid & ~drop;
+
+        pick_valid = 1'b1;
+        if (want[`ATW_TXQ_PD_RESP]) begin
+            pick = `ATW_TXQ_PD_RESP;
+        end else if (want[`ATW_TXQ_SYNC]) begin
+            pick = `ATW_TXQ_SYNC;
+        end else if (follow_valid) begin
+            pick = follow_index ? `ATW_TXQ_PD_RFU : `ATW_TXQ_FOLLOW_UP;
+        end else if (want[`ATW_TXQ_PD_REQ]) begin
+            pick = `ATW_TXQ_PD_REQ;
+        end else if (want[`ATW_TXQ_ANNOUNCE]) begin
+            pick = `ATW_TXQ_ANNOUNCE;
+        end else begin
+            pick = `ATW_TXQ_SIGNALING;
+            pick_valid = want[`ATW_TXQ_SIGNALING];
+        end
+        pick_valid = pick_valid && !port_rst;
+        pick_req = txq_data[pick*QW +: QW];
+
+        for (i = 0; i < NQ; i = i + 1) begin
+            txq_ready[i] = !port_rst && (drop[i] || (build_take && {29'd0, pick} == i));
+        end
+    end
+
+    // Count cycles since the last Pdelay_Resp taken
+    always @(*) begin
+        since_resp_next = since_resp_reg;
+        if (build_take && pick == `ATW_TXQ_PD_RESP) begin
+            since_resp_next = 32'd1;
+        end else if (since_resp_reg != 32'hFFFF_FFFF) begin
+            since_resp_next = since_resp_reg + 1'b1;
+        end
+    end
+
+    // Switch between builder and MAC only at frame boundaries
+    always @(*) begin
+        sel_next = sel_reg;
+        local_run_next = local_run_reg;
+        mac_wait = s_mac_tx_valid && s_mac_tx_sof;
+
+        // A request being taken or built counts as a waiting local frame
+        local_wait = build_valid || !build_ready || pick_valid;
+        case (sel_reg)
+            SEL_NONE: begin
+                if (local_wait && !(mac_wait && local_run_reg >= mac_fair_reg)) begin
+                    if (build_valid) begin
+                        sel_next = SEL_LOCAL;
+                        if (local_run_reg != 8'hFF) begin
+                            local_run_next = local_run_reg + 1'b1;
+                        end
+                    end
+                end else if (mac_wait) begin
+                    sel_next = SEL_MAC;
+                    local_run_next = 8'd0;
+                end
+            end
+            SEL_LOCAL: begin
+                if (build_fire && build_eof) begin
+                    sel_next = SEL_NONE;
+                end
+            end
+            default: begin
+                if (mac_fire && s_mac_tx_eof) begin
+                    sel_next = SEL_NONE;
+                end
+            end
+        endcase
+    end
+
+    // Beats without a sof are taken and dropped
+    assign s_mac_tx_ready = !port_rst && ((sel_reg == SEL_MAC) ? m_ready : headless);
+
+    assign m_valid = (sel_reg == SEL_LOCAL) ? build_valid : (sel_reg == SEL_MAC) && s_mac_tx_valid;
+    assign m_data = (sel_reg == SEL_LOCAL) ? build_data : s_mac_tx_data;
+    assign m_sof = (sel_reg == SEL_LOCAL) ? build_sof : s_mac_tx_sof;
+    assign m_eof = (sel_reg == SEL_LOCAL) ? build_eof : s_mac_tx_eof;
+    assign m_odd = (sel_reg == SEL_LOCAL) ? 1'b0 : s_mac_tx_odd;
+    assign m_err = (sel_reg == SEL_LOCAL) ? build_err : s_mac_tx_err;
+    assign m_local = (sel_reg == SEL_LOCAL);
+    assign m_req = build_req;
+    assign m_transit = (sel_reg == SEL_MAC) && s_mac_tx_transit;
+    assign m_ts = s_mac_tx_ts;
+    assign m_in_port = s_mac_tx_in_port;
+    assign m_sw_req = (sel_reg == SEL_MAC) && s_mac_tx_sw_req;
+    assign m_sw_tag = s_mac_tx_sw_tag;
+
+    assign reg_rdata = rdata_reg;
+    assign reg_hit = hit_reg;
+
+    function [31:0] count_up;
+        input [31:0] value;
+        input        inc;
+        begin
+            count_up = (inc && value != 32'hFFFF_FFFF) ? value + 1'b1 : value;
+        end
+    endfunction
+
+    // Registers and counters
+    always @(*) begin
+        reg_window = (reg_addr & 16'hFF00) == WIN_BASE;
+        reg_offset = reg_addr[7:0];
+        src_mac_next = src_mac_reg;
+        mac_fair_next = mac_fair_reg;
+        spacing_next = spacing_reg;
+        sent_next = sent_reg;
+        resp_drop_next = resp_drop_reg;
+        stale_drop_next = stale_drop_reg;
+        headless_next = headless_reg;
+        mac_frames_next = mac_frames_reg;
+        underrun_next = underrun_reg;
+        hit_next = 1'b0;
+        rdata_next = 32'd0;
+
+        // Clear a counter on any write, keeping an increment of the same cycle
+        if (reg_valid && reg_window) begin
+            hit_next = 1'b1;
+            case (reg_offset)
+                OFF_SRC_MAC_LO: rdata_next = src_mac_reg[31:0];
+                OFF_SRC_MAC_HI: rdata_next = {16'd0, src_mac_reg[47:32]};
+                OFF_MAC_FAIR:   rdata_next = {24'd0, mac_fair_reg};
+                OFF_SPACING:    rdata_next = spacing_reg;
+                OFF_RESP_DROP:  rdata_next = resp_drop_reg;
+                OFF_STALE_DROP: rdata_next = stale_drop_reg;
+                OFF_HEADLESS:   rdata_next = headless_reg;
+                OFF_MAC_FRAMES: rdata_next = mac_frames_reg;
+                OFF_UNDERRUN:   rdata_next = underrun_reg;
+                default: begin
+                    if (reg_offset >= OFF_SENT && reg_offset < OFF_SENT + 4 * NQ && reg_offset[1:0] == 2'd0) begin
+                        rdata_next = sent_reg[(reg_offset[4:2])*32 +: 32];
+                    end else begin
+                        hit_next = 1'b0;
+                    end
+                end
+            endcase
+            if (reg_write) begin
+                rdata_next = 32'd0;
+                case (reg_offset)
+                    OFF_SRC_MAC_LO: src_mac_next[31:0] = reg_wdata;
+                    OFF_SRC_MAC_HI: src_mac_next[47:32] = reg_wdata[15:0];
+                    OFF_MAC_FAIR:   mac_fair_next = reg_wdata[7:0];
+                    OFF_SPACING:    spacing_next = reg_wdata;
+                    OFF_RESP_DROP:  resp_drop_next = 32'd0;
+                    OFF_STALE_DROP: stale_drop_next = 32'd0;
+                    OFF_HEADLESS:   headless_next = 32'd0;
+                    OFF_MAC_FRAMES: mac_frames_next = 32'd0;
+                    OFF_UNDERRUN:   underrun_next = 32'd0;
+                    default: begin
+                        if (hit_next) begin
+                            sent_next[(reg_offset[4:2])*32 +: 32] = 32'd0;
+                        end
+                    end
+                endcase
+            end
+        end
+
+        for (i = 0; i < NQ; i = i + 1) begin
+            sent_next[i*32 +: 32] = count_up(sent_next[i*32 +: 32], build_take && {29'd0, pick} == i);
+        end
+        resp_drop_next = count_up(resp_drop_next, !port_rst && drop[`ATW_TXQ_PD_RESP] && !stale[`ATW_TXQ_PD_RESP]);
+        stale_drop_next = count_up(stale_drop_next, !port_rst && |(drop & stale));
+        headless_next = count_up(headless_next, headless && s_mac_tx_ready);
+        mac_frames_next = count_up(mac_frames_next, mac_fire && s_mac_tx_sof && sel_reg == SEL_MAC);
+        underrun_next = count_up(underrun_next, build_underrun);
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            src_mac_reg <= 48'd0;
+            mac_fair_reg <= 8'd4;
+            spacing_reg <= 32'd0;
+            sent_reg <= {NQ*32{1'b0}};
+            resp_drop_reg <= 32'd0;
+            stale_drop_reg <= 32'd0;
+            headless_reg <= 32'd0;
+            mac_frames_reg <= 32'd0;
+            underrun_reg <= 32'd0;
+            rdata_reg <= 32'd0;
+            hit_reg <= 1'b0;
+        end else begin
+            src_mac_reg <= src_mac_next;
+            mac_fair_reg <= mac_fair_next;
+            spacing_reg <= spacing_next;
+            sent_reg <= sent_next;
+            resp_drop_reg <= resp_drop_next;
+            stale_drop_reg <= stale_drop_next;
+            headless_reg <= headless_next;
+            mac_frames_reg <= mac_frames_next;
+            underrun_reg <= underrun_next;
+            rdata_reg <= rdata_next;
+            hit_reg <= hit_next;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            since_resp_reg <= 32'hFFFF_FFFF;
+            sel_reg <= SEL_NONE;
+            local_run_reg <= 8'd0;
+        end else begin
+            since_resp_reg <= since_resp_next;
+            sel_reg <= sel_next;
+            local_run_reg <= local_run_next;
+        end
+    end
+
+endmodule
