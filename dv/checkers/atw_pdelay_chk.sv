@@ -1,0 +1,159 @@
+// Peer delay engine checker
+
+`include "atw_defs.vh"
+
+module atw_pdelay_chk #(
+    parameter NUM_PORTS = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [NUM_PORTS-1:0]                  port_rst,
+    input logic [NUM_PORTS-1:0]                  desc_valid,
+    input logic [NUM_PORTS-1:0]                  desc_ready,
+    input logic [NUM_PORTS-1:0]                  rec_valid,
+    input logic [NUM_PORTS-1:0]                  rec_ready,
+    input logic [NUM_PORTS-1:0]                  resp_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]     resp_data,
+    input logic [NUM_PORTS-1:0]                  resp_ready,
+    input logic [NUM_PORTS-1:0]                  rfu_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]     rfu_data,
+    input logic [NUM_PORTS-1:0]                  rfu_ready,
+    input logic [NUM_PORTS-1:0]                  req_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]     req_data,
+    input logic [NUM_PORTS-1:0]                  req_ready,
+    input logic                                  mul_req_valid,
+    input logic                                  mul_req_ready,
+    input logic [`ATW_MUL_A_W-1:0]               mul_req_a,
+    input logic [`ATW_MUL_B_W-1:0]               mul_req_b,
+    input logic [`ATW_ARITH_TAG_W-1:0]           mul_req_tag,
+    input logic                                  mul_rsp_valid,
+    input logic [`ATW_ARITH_TAG_W-1:0]           mul_rsp_tag,
+    input logic                                  div_req_valid,
+    input logic                                  div_req_ready,
+    input logic [`ATW_DIV_N_W-1:0]               div_req_num,
+    input logic [`ATW_DIV_D_W-1:0]               div_req_den,
+    input logic [`ATW_ARITH_TAG_W-1:0]           div_req_tag,
+    input logic                                  div_rsp_valid,
+    input logic [`ATW_ARITH_TAG_W-1:0]           div_rsp_tag
+);
+
+    localparam QW = `ATW_TXREQ_W;
+    localparam NUM_TAGS = 1 << `ATW_ARITH_TAG_W;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Pops only of valid items
+    assert property ((desc_ready & ~desc_valid) == '0)
+        else $error("atw_pdelay: descriptor popped while not valid");
+    assert property ((rec_ready & ~rec_valid) == '0)
+        else $error("atw_pdelay: record popped while not valid");
+    // Records are popped within the longest job plus one cycle per other port
+    localparam REC_WAIT_MAX = 32 + NUM_PORTS;
+
+    logic [7:0] rec_wait [NUM_PORTS];
+
+    always_ff @(posedge clk) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+            if (!rst_n || !rec_valid[i] || rec_ready[i]) begin
+                rec_wait[i] <= '0;
+            end else if (rec_wait[i] != 8'hFF) begin
+                rec_wait[i] <= rec_wait[i] + 8'd1;
+            end
+        end
+    end
+
+    genvar w;
+    generate
+        for (w = 0; w < NUM_PORTS; w = w + 1) begin : g_rec_wait
+            assert property (rec_wait[w] <= REC_WAIT_MAX)
+                else $error("atw_pdelay: record on port %0d waited more than %0d cycles", w, REC_WAIT_MAX);
+        end
+    endgenerate
+
+    assert property ($onehot0(rec_ready | desc_ready))
+        else $error("atw_pdelay: more than one item popped in a cycle");
+
+    // TX requests hold until taken, a port reset withdraws them
+    genvar p;
+    generate
+        for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+            assert property ((req_valid[p] && !req_ready[p] && !port_rst[p])
+                             |=> port_rst[p] || (req_valid[p] && $stable(req_data[p*QW +: QW])))
+                else $error("atw_pdelay: Pdelay_Req request on port %0d changed before ready", p);
+            assert property ((resp_valid[p] && !resp_ready[p] && !port_rst[p])
+                             |=> port_rst[p] || (resp_valid[p] && $stable(resp_data[p*QW +: QW])))
+                else $error("atw_pdelay: Pdelay_Resp request on port %0d changed before ready", p);
+            assert property ((rfu_valid[p] && !rfu_ready[p] && !port_rst[p])
+                             |=> port_rst[p] || (rfu_valid[p] && $stable(rfu_data[p*QW +: QW])))
+                else $error("atw_pdelay: Pdelay_Resp_Follow_Up request on port %0d changed before ready", p);
+        end
+    endgenerate
+
+    // Arithmetic requests hold until taken
+    assert property ((mul_req_valid && !mul_req_ready)
+                     |=> mul_req_valid && $stable(mul_req_a) && $stable(mul_req_b) && $stable(mul_req_tag))
+        else $error("atw_pdelay: multiply request changed before ready");
+    assert property ((div_req_valid && !div_req_ready)
+                     |=> div_req_valid && $stable(div_req_num) && $stable(div_req_den) && $stable(div_req_tag))
+        else $error("atw_pdelay: divide request changed before ready");
+
+    // Track outstanding arithmetic per tag
+    logic [NUM_TAGS-1:0] mul_open;
+    logic [NUM_TAGS-1:0] div_open;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            mul_open <= '0;
+            div_open <= '0;
+        end else begin
+            if (mul_rsp_valid) mul_open[mul_rsp_tag] <= 1'b0;
+            if (mul_req_valid && mul_req_ready) mul_open[mul_req_tag] <= 1'b1;
+            if (div_rsp_valid) div_open[div_rsp_tag] <= 1'b0;
+            if (div_req_valid && div_req_ready) div_open[div_req_tag] <= 1'b1;
+        end
+    end
+
+    assert property ((mul_req_valid && mul_req_ready) |-> !mul_open[mul_req_tag])
+        else $error("atw_pdelay: second multiply issued on tag %h", mul_req_tag);
+    assert property ((div_req_valid && div_req_ready) |-> !div_open[div_req_tag])
+        else $error("atw_pdelay: second divide issued on tag %h", div_req_tag);
+
+endmodule
+
+bind atw_pdelay atw_pdelay_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_atw_pdelay_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .port_rst     (port_rst),
+    .desc_valid   (desc_valid),
+    .desc_ready   (desc_ready),
+    .rec_valid    (rec_valid),
+    .rec_ready    (rec_ready),
+    .resp_valid   (resp_valid),
+    .resp_data    (resp_data),
+    .resp_ready   (resp_ready),
+    .rfu_valid    (rfu_valid),
+    .rfu_data     (rfu_data),
+    .rfu_ready    (rfu_ready),
+    .req_valid    (req_valid),
+    .req_data     (req_data),
+    .req_ready    (req_ready),
+    .mul_req_valid(mul_req_valid),
+    .mul_req_ready(mul_req_ready),
+    .mul_req_a    (mul_req_a),
+    .mul_req_b    (mul_req_b),
+    .mul_req_tag  (mul_req_tag),
+    .mul_rsp_valid(mul_rsp_valid),
+    .mul_rsp_tag  (mul_rsp_tag),
+    .div_req_valid(div_req_valid),
+    .div_req_ready(div_req_ready),
+    .div_req_num  (div_req_num),
+    .div_req_den  (div_req_den),
+    .div_req_tag  (div_req_tag),
+    .div_rsp_valid(div_rsp_valid),
+    .div_rsp_tag  (div_rsp_tag)
+);

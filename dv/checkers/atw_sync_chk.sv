@@ -1,0 +1,163 @@
+// Sync engine checker
+
+`include "atw_defs.vh"
+
+module atw_sync_chk #(
+    parameter NUM_PORTS   = 4,
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [NUM_PORTS-1:0]                  port_rst,
+    input logic [NUM_DOMAINS-1:0]                dom_rst,
+    input logic [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_epoch,
+    input logic [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_step_epoch,
+    input logic [NUM_PORTS-1:0]                  desc_valid,
+    input logic [NUM_PORTS-1:0]                  desc_ready,
+    input logic [NUM_PORTS-1:0]                  rec_valid,
+    input logic [NUM_PORTS-1:0]                  rec_ready,
+    input logic [NUM_PORTS-1:0]                  sync_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]     sync_data,
+    input logic [NUM_PORTS-1:0]                  sync_ready,
+    input logic [NUM_PORTS-1:0]                  fu_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]     fu_data,
+    input logic [NUM_PORTS-1:0]                  fu_ready,
+    input logic                                  mul_req_valid,
+    input logic                                  mul_req_ready,
+    input logic [`ATW_MUL_A_W-1:0]               mul_req_a,
+    input logic [`ATW_MUL_B_W-1:0]               mul_req_b,
+    input logic [`ATW_ARITH_TAG_W-1:0]           mul_req_tag,
+    input logic                                  mul_rsp_valid,
+    input logic [`ATW_ARITH_TAG_W-1:0]           mul_rsp_tag,
+    input logic                                  smp_valid,
+    input logic [`ATW_SMP_W-1:0]                 smp_data,
+    input logic                                  smp_ready
+);
+
+    localparam QW = `ATW_TXREQ_W;
+    localparam EW = `ATW_EPOCH_W;
+    localparam NUM_TAGS = 1 << `ATW_ARITH_TAG_W;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Pops only of valid items
+    assert property ((desc_ready & ~desc_valid) == '0)
+        else $error("atw_sync: descriptor popped while not valid");
+    assert property ((rec_ready & ~rec_valid) == '0)
+        else $error("atw_sync: record popped while not valid");
+    // Records are popped within the longest job plus one cycle per other port
+    localparam REC_WAIT_MAX = 64 + NUM_PORTS;
+
+    logic [7:0] rec_wait [NUM_PORTS];
+
+    always_ff @(posedge clk) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+            if (!rst_n || !rec_valid[i] || rec_ready[i]) begin
+                rec_wait[i] <= '0;
+            end else if (rec_wait[i] != 8'hFF) begin
+                rec_wait[i] <= rec_wait[i] + 8'd1;
+            end
+        end
+    end
+
+    genvar w;
+    generate
+        for (w = 0; w < NUM_PORTS; w = w + 1) begin : g_rec_wait
+            assert property (rec_wait[w] <= REC_WAIT_MAX)
+                else $error("atw_sync: record on port %0d waited more than %0d cycles", w, REC_WAIT_MAX);
+        end
+    endgenerate
+
+    assert property ($onehot0(rec_ready | desc_ready))
+        else $error("atw_sync: more than one item popped in a cycle");
+
+    // TX requests hold until taken, a port reset withdraws them
+    genvar p;
+    generate
+        for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+            assert property ((sync_valid[p] && !sync_ready[p] && !port_rst[p])
+                             |=> port_rst[p] || (sync_valid[p] && $stable(sync_data[p*QW +: QW])))
+                else $error("atw_sync: Sync request on port %0d changed before ready", p);
+            assert property ((fu_valid[p] && !fu_ready[p] && !port_rst[p])
+                             |=> port_rst[p] || (fu_valid[p] && $stable(fu_data[p*QW +: QW])))
+                else $error("atw_sync: Follow_Up request on port %0d changed before ready", p);
+        end
+    endgenerate
+
+    // Multiplier requests hold until taken, one per tag
+    assert property ((mul_req_valid && !mul_req_ready)
+                     |=> mul_req_valid && $stable(mul_req_a) && $stable(mul_req_b) && $stable(mul_req_tag))
+        else $error("atw_sync: multiply request changed before ready");
+
+    logic [NUM_TAGS-1:0] mul_open;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            mul_open <= '0;
+        end else begin
+            if (mul_rsp_valid) mul_open[mul_rsp_tag] <= 1'b0;
+            if (mul_req_valid && mul_req_ready) mul_open[mul_req_tag] <= 1'b1;
+        end
+    end
+
+    assert property ((mul_req_valid && mul_req_ready) |-> !mul_open[mul_req_tag])
+        else $error("atw_sync: second multiply issued on tag %h", mul_req_tag);
+
+    // A sample never leaves with a stale step or domain epoch
+    logic [`ATW_DOM_W-1:0] smp_dom;
+    logic [EW-1:0]         step_now;
+    logic [EW-1:0]         epoch_now;
+
+    assign smp_dom   = smp_data[`ATW_S_DOM];
+    assign step_now  = dom_step_epoch[smp_dom*EW +: EW];
+    assign epoch_now = dom_epoch[smp_dom*EW +: EW];
+
+    assert property ((smp_valid && smp_ready) |-> (smp_data[`ATW_S_STEP_EPOCH] == step_now))
+        else $error("atw_sync: sample sent with stale step epoch");
+    assert property ((smp_valid && smp_ready) |-> (smp_data[`ATW_S_DOM_EPOCH] == epoch_now) && !dom_rst[smp_dom])
+        else $error("atw_sync: sample sent with stale domain epoch");
+    assert property ((smp_valid && smp_ready) |-> (smp_data[61:32] < 30'd1000000000))
+        else $error("atw_sync: sample nanoseconds out of range");
+
+    // A waiting sample holds unless its domain was stepped or reset
+    assert property ((smp_valid && !smp_ready)
+                     |=> (smp_valid && $stable(smp_data)) || !$stable(dom_step_epoch)
+                         || !$stable(dom_epoch) || (dom_rst != '0))
+        else $error("atw_sync: sample changed before ready");
+
+endmodule
+
+bind atw_sync atw_sync_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_atw_sync_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_rst      (port_rst),
+    .dom_rst       (dom_rst),
+    .dom_epoch     (dom_epoch),
+    .dom_step_epoch(dom_step_epoch),
+    .desc_valid    (desc_valid),
+    .desc_ready    (desc_ready),
+    .rec_valid     (rec_valid),
+    .rec_ready     (rec_ready),
+    .sync_valid    (sync_valid),
+    .sync_data     (sync_data),
+    .sync_ready    (sync_ready),
+    .fu_valid      (fu_valid),
+    .fu_data       (fu_data),
+    .fu_ready      (fu_ready),
+    .mul_req_valid (mul_req_valid),
+    .mul_req_ready (mul_req_ready),
+    .mul_req_a     (mul_req_a),
+    .mul_req_b     (mul_req_b),
+    .mul_req_tag   (mul_req_tag),
+    .mul_rsp_valid (mul_rsp_valid),
+    .mul_rsp_tag   (mul_rsp_tag),
+    .smp_valid     (smp_valid),
+    .smp_data      (smp_data),
+    .smp_ready     (smp_ready)
+);
