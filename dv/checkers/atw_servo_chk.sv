@@ -1,0 +1,134 @@
+// Servo checker
+
+module atw_servo_chk #(
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [NUM_DOMAINS-1:0]              dom_rst,
+    input logic [NUM_DOMAINS*4-1:0]            dom_epoch,
+    input logic [NUM_DOMAINS*4-1:0]            dom_step_epoch,
+    input logic                                cmd_valid,
+    input logic [1:0]                          cmd_dom,
+    input logic [1:0]                          cmd_op,
+    input logic [109:0]                        cmd_value,
+    input logic [NUM_DOMAINS*31-1:0]           cfg_clamp_bus,
+    input logic                                mul_req_valid,
+    input logic                                mul_req_ready,
+    input logic [47:0]                         mul_req_a,
+    input logic [31:0]                         mul_req_b,
+    input logic [7:0]                          mul_req_tag,
+    input logic                                eng_push,
+    input logic [1:0]                          eng_dom_reg,
+    input logic [3:0]                          eng_step_epoch_reg,
+    input logic [3:0]                          eng_dom_epoch_reg,
+    input logic                                smp_valid,
+    input logic                                smp_ready
+);
+
+    localparam logic [1:0] OP_FREQ = 2'd0;
+    localparam logic [1:0] OP_STEP = 2'd1;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Clamp the frequency command, allowing for a clamp written while a sample was in flight
+    logic [NUM_DOMAINS*31-1:0] clamp_delay [0:2];
+    logic [30:0] clamp_now;
+    logic [30:0] clamp_late;
+    logic signed [31:0] freq_value;
+    logic [31:0] freq_mag;
+    assign clamp_now  = cfg_clamp_bus[cmd_dom*31 +: 31];
+    assign clamp_late = clamp_delay[2][cmd_dom*31 +: 31];
+
+    always_ff @(posedge clk) begin
+        clamp_delay[0] <= cfg_clamp_bus;
+        clamp_delay[1] <= clamp_delay[0];
+        clamp_delay[2] <= clamp_delay[1];
+    end
+    assign freq_value = cmd_value[31:0];
+    assign freq_mag   = freq_value[31] ? -freq_value : freq_value;
+
+    assert property ((cmd_valid && (cmd_op == OP_FREQ)) |->
+                     ((freq_mag <= clamp_now) || (freq_mag <= clamp_late)))
+        else $error("atw_servo: FREQ %0d beyond clamp %0d for domain %0d",
+                    freq_value, clamp_now, cmd_dom);
+    assert property ((cmd_valid && (cmd_op == OP_FREQ)) |->
+                     (cmd_value[109:32] == {78{cmd_value[31]}}))
+        else $error("atw_servo: FREQ value not sign extended");
+    assert property (cmd_valid |-> ((cmd_op == OP_FREQ) || (cmd_op == OP_STEP)))
+        else $error("atw_servo: unexpected clock op %0d", cmd_op);
+    assert property (cmd_valid |-> ({30'd0, cmd_dom} < NUM_DOMAINS))
+        else $error("atw_servo: command for domain %0d", cmd_dom);
+
+    // Accept no sample with a stale epoch
+    assert property (eng_push |->
+                     ((eng_step_epoch_reg == dom_step_epoch[eng_dom_reg*4 +: 4]) &&
+                      (eng_dom_epoch_reg == dom_epoch[eng_dom_reg*4 +: 4]) &&
+                      !dom_rst[eng_dom_reg]))
+        else $error("atw_servo: stale sample accepted for domain %0d", eng_dom_reg);
+
+    // Hold a multiplier request until it is taken
+    assert property ((mul_req_valid && !mul_req_ready) |=>
+                     (mul_req_valid && $stable(mul_req_a) && $stable(mul_req_b) &&
+                      $stable(mul_req_tag)))
+        else $error("atw_servo: multiplier request dropped or changed while waiting");
+
+    // Take a sample only when ready
+    assert property ((smp_valid && smp_ready) |=> !smp_ready)
+        else $error("atw_servo: sample taken while busy");
+
+    // Step each domain at most once per step epoch
+    genvar d;
+    generate
+        for (d = 0; d < NUM_DOMAINS; d = d + 1) begin : g_dom
+            logic       stepped;
+            logic [3:0] epoch_seen;
+            wire        step_here = cmd_valid && (cmd_op == OP_STEP) && (cmd_dom == d);
+            wire        epoch_moved = (dom_step_epoch[d*4 +: 4] != epoch_seen);
+
+            always_ff @(posedge clk) begin
+                epoch_seen <= dom_step_epoch[d*4 +: 4];
+                if (!rst_n) begin
+                    stepped <= 1'b0;
+                end else if (epoch_moved) begin
+                    stepped <= step_here;
+                end else if (step_here) begin
+                    stepped <= 1'b1;
+                end
+            end
+
+            assert property (step_here |-> (!stepped || epoch_moved))
+                else $error("atw_servo: second STEP of domain %0d without an epoch change", d);
+        end
+    endgenerate
+
+endmodule
+
+bind atw_servo atw_servo_chk #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_atw_servo_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dom_rst           (dom_rst),
+    .dom_epoch         (dom_epoch),
+    .dom_step_epoch    (dom_step_epoch),
+    .cmd_valid         (cmd_valid),
+    .cmd_dom           (cmd_dom),
+    .cmd_op            (cmd_op),
+    .cmd_value         (cmd_value),
+    .cfg_clamp_bus     (cfg_clamp_bus),
+    .mul_req_valid     (mul_req_valid),
+    .mul_req_ready     (mul_req_ready),
+    .mul_req_a         (mul_req_a),
+    .mul_req_b         (mul_req_b),
+    .mul_req_tag       (mul_req_tag),
+    .eng_push          (eng_push),
+    .eng_dom_reg       (eng_dom_reg),
+    .eng_step_epoch_reg(eng_step_epoch_reg),
+    .eng_dom_epoch_reg (eng_dom_epoch_reg),
+    .smp_valid         (smp_valid),
+    .smp_ready         (smp_ready)
+);

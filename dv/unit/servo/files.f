@@ -1,0 +1,3 @@
+rtl/atw_servo.v
+dv/checkers/atw_servo_chk.sv
+dv/unit/servo/tb_servo.sv
