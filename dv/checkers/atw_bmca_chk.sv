@@ -1,0 +1,152 @@
+// BMCA checker
+
+`include "atw_defs.vh"
+
+module atw_bmca_chk #(
+    parameter NUM_PORTS   = 4,
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic [NUM_PORTS-1:0]                         port_rst,
+    input logic [NUM_DOMAINS-1:0]                       dom_rst,
+    input logic [NUM_PORTS-1:0]                         as_capable,
+    input logic [NUM_PORTS-1:0]                         desc_valid,
+    input logic [NUM_PORTS-1:0]                         desc_ready,
+    input logic [NUM_PORTS-1:0]                         ann_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]            ann_data,
+    input logic [NUM_PORTS-1:0]                         ann_ready,
+    input logic [NUM_PORTS-1:0]                         sig_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]            sig_data,
+    input logic [NUM_PORTS-1:0]                         sig_ready,
+    input logic                                         tr_valid,
+    input logic                                         tr_commit,
+    input logic                                         eval_valid_reg,
+    input logic                                         eval_record,
+    input logic [NUM_DOMAINS-1:0]                       cfg_gm,
+    input logic [NUM_DOMAINS-1:0]                       cfg_auto,
+    input logic [NUM_DOMAINS-1:0]                       auto_gm,
+    input logic [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] role,
+    input logic [NUM_DOMAINS-1:0]                       is_gm
+);
+
+    localparam NP = NUM_PORTS;
+    localparam ND = NUM_DOMAINS;
+    localparam QW = `ATW_TXREQ_W;
+    localparam RW = `ATW_ROLE_W;
+
+    // One descriptor at a time
+    a_desc_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(desc_ready));
+    a_desc_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
+        (desc_ready & ~desc_valid) == '0);
+
+    // Commits come only from a recorded Announce
+    a_commit_recorded: assert property (@(posedge clk) disable iff (!rst_n)
+        tr_valid && tr_commit |-> $past(eval_valid_reg && eval_record));
+
+    logic [ND-1:0]         is_gm_prev;
+    logic [ND-1:0]         gm_choice_prev;
+    logic [ND*NP*RW-1:0]   role_prev;
+
+    always_ff @(posedge clk) begin
+        is_gm_prev <= is_gm;
+        gm_choice_prev <= ((cfg_auto & auto_gm) | (~cfg_auto & cfg_gm)) & ~dom_rst;
+        role_prev <= role;
+    end
+
+    genvar p;
+    genvar d;
+    generate
+        for (d = 0; d < ND; d = d + 1) begin : g_dom
+            a_gm_flag: assert property (@(posedge clk) disable iff (!rst_n)
+                is_gm[d] == gm_choice_prev[d]);
+        end
+
+        for (p = 0; p < NP; p = p + 1) begin : g_port
+            logic [QW-1:0]            ann_request;
+            logic [QW-1:0]            sig_request;
+            logic [QW-1:0]            ann_prev;
+            logic [QW-1:0]            sig_prev;
+            logic                     ann_waiting;
+            logic                     sig_waiting;
+            /* verilator lint_off UNUSEDSIGNAL */
+            logic [`ATW_BODY_W-1:0]   ann_body;
+            /* verilator lint_on UNUSEDSIGNAL */
+            logic [`ATW_DOM_W-1:0]    ann_dom;
+            logic [RW-1:0]            ann_role;
+
+            assign ann_request = ann_data[p*QW +: QW];
+            assign sig_request = sig_data[p*QW +: QW];
+            assign ann_body = ann_request[`ATW_Q_BODY];
+            assign ann_dom = ann_request[`ATW_Q_DOM];
+            assign ann_role = role_prev[(ann_dom*NP + p)*RW +: RW];
+
+            // Requests hold until taken
+            always_ff @(posedge clk) begin
+                ann_waiting <= rst_n && ann_valid[p] && !ann_ready[p];
+                sig_waiting <= rst_n && sig_valid[p] && !sig_ready[p];
+                ann_prev <= ann_request;
+                sig_prev <= sig_request;
+            end
+
+            a_ann_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
+                ann_waiting |-> ann_valid[p] && ann_request == ann_prev);
+            a_sig_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
+                sig_waiting |-> sig_valid[p] && sig_request == sig_prev);
+
+            // Request contents
+            a_ann_type: assert property (@(posedge clk) disable iff (!rst_n)
+                ann_valid[p] |-> ann_request[`ATW_Q_TYPE] == `ATW_MSG_ANNOUNCE &&
+                                 ann_request[`ATW_Q_HANDLE] == {4'd0, ann_dom, `ATW_MSG_ANNOUNCE, `ATW_ENG_BMCA} &&
+                                 {1'b0, ann_dom} < 3'(ND));
+            a_sig_type: assert property (@(posedge clk) disable iff (!rst_n)
+                sig_valid[p] |-> sig_request[`ATW_Q_TYPE] == `ATW_MSG_SIGNALING &&
+                                 sig_request[`ATW_Q_HANDLE] == {4'd0, sig_request[`ATW_Q_DOM], `ATW_MSG_SIGNALING, `ATW_ENG_BMCA});
+            a_ann_trace_flags: assert property (@(posedge clk) disable iff (!rst_n)
+                ann_valid[p] |-> ann_body[`ATW_B_TR_VALID] != ann_body[`ATW_B_TR_OVERFLOW]);
+            a_gm_announce: assert property (@(posedge clk) disable iff (!rst_n)
+                ann_valid[p] && !$past(ann_valid[p]) && is_gm_prev[ann_dom] |->
+                    ann_body[`ATW_B_STEPS] == 16'd0 && ann_body[`ATW_B_TR_VALID] && ann_body[`ATW_B_TR_LEN] == 7'd0);
+
+            // Announce leaves only master ports
+            a_ann_master: assert property (@(posedge clk) disable iff (!rst_n)
+                ann_valid[p] && !$past(ann_valid[p]) |-> ann_role == `ATW_ROLE_MASTER);
+
+            // A port in reset or without asCapable is disabled
+            for (d = 0; d < ND; d = d + 1) begin : g_role
+                a_role_disabled: assert property (@(posedge clk) disable iff (!rst_n)
+                    $past(port_rst[p] || !as_capable[p]) |-> role[(d*NP + p)*RW +: RW] == `ATW_ROLE_DISABLED);
+            end
+        end
+    endgenerate
+
+endmodule
+
+bind atw_bmca atw_bmca_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_bmca_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_rst      (port_rst),
+    .dom_rst       (dom_rst),
+    .as_capable    (as_capable),
+    .desc_valid    (desc_valid),
+    .desc_ready    (desc_ready),
+    .ann_valid     (ann_valid),
+    .ann_data      (ann_data),
+    .ann_ready     (ann_ready),
+    .sig_valid     (sig_valid),
+    .sig_data      (sig_data),
+    .sig_ready     (sig_ready),
+    .tr_valid      (tr_valid),
+    .tr_commit     (tr_commit),
+    .eval_valid_reg(eval_valid_reg),
+    .eval_record   (eval_record),
+    .cfg_gm        (cfg_gm),
+    .cfg_auto      (cfg_auto),
+    .auto_gm       (auto_gm),
+    .role          (role),
+    .is_gm         (is_gm)
+);
