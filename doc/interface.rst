@@ -230,7 +230,8 @@ Follow_Up          domain's     76        Follow_Up information TLV
 Pdelay_Req         2 (CMLDS)    54        domainNumber 0, minorSdoId 0
 Pdelay_Resp        2 (CMLDS)    54        requestReceiptTimestamp is t2
 Pdelay_Resp_FU     2 (CMLDS)    54        responseOriginTimestamp is t3
-Announce           domain's     64 + 8N   pathTrace TLV of N entries
+Announce           domain's     68 + 8N   pathTrace TLV (4-byte header)
+                                          of N entries; 64 without the TLV
 Signaling          domain's     60        one organization extension TLV
 ================== ============ ========= ====================================
 
@@ -296,12 +297,94 @@ egress                          Follow_Up and Pdelay_Resp_Follow_Up (round
 Clients of the multiplier       Round robin, one issue per cycle; a client
                                 waits at most NUM_MUL - 1 cycles.
 Clients of the divider          Round robin, one divide at a time; a client
-                                waits at most 2 x 52 cycles.
+                                waits at most 2 x 51 cycles.
 Parser and builder on one       Parser writes first through a two-entry
 pathTrace store                 buffer; a builder read waits.
 APB access and a counter        The counter value read is the one before the
 increment in the same cycle     increment; no increment is lost.
+Servo step and samples of the   Every sample of the domain is dropped and
+same domain already queued      counted in ``STALE_DROP`` until the step
+                                epoch has advanced.
+Clear of a servo, monitor or    The counter restarts from the increment.
+I/O counter and its increment
+in the same cycle
+Generators waiting for          One alignment at a time, lowest index
+alignment                       first (periodic outputs 0 to 3, then gates).
+Events of several inputs in     One push per cycle, lowest input first; each
+one cycle                       input holds one event while it waits.
 =============================== =============================================
+
+PathTrace store
+---------------
+
+Every port has one pathTrace store of 8 slots, each holding up to 64 entries of
+64 bits, in one 512 x 64 single-port RAM. A received Announce writes its trace
+into a slot of its own port's store, and the descriptor carries the slot index.
+The BMCA then either makes the slot the committed trace of the Announce's domain
+or releases it. Builders of any port read any store to relay a committed trace.
+
+A slot is free when it is not committed by any domain, not held by a queued
+descriptor, not held by a builder and not being written by the parser. Only a
+free slot is allocated.
+
+============== ================================================================
+Event          Effect on the slot
+============== ================================================================
+alloc_req      In the same cycle ``alloc_grant`` is high with a free slot in
+               ``alloc_slot``, chosen round robin after the last one granted.
+               With no free slot ``alloc_grant`` stays low and you must drop
+               the trace. Each cycle with ``alloc_req`` high is one request.
+               The answer is combinational, so ``alloc_req`` must come from
+               a register.
+done, keep=1   The slot passes from the parser to the queued descriptor.
+done, keep=0   The slot is freed.
+bm, commit=1   The slot becomes the committed trace of domain ``bm_dom`` and
+               the descriptor hold is released. The domain's previous committed
+               slot, on whichever port, is released. A commit of a slot that no
+               descriptor holds is ignored.
+bm, commit=0   The descriptor hold is released. If the slot is the committed
+               trace of ``bm_dom``, the commit is dropped as well, which is how
+               the BMCA releases an aged trace.
+hold, set=1    The builder of the requesting port holds the slot. A builder has
+               one hold, and a new one replaces the old.
+hold, set=0    The builder's hold is released.
+port reset p   Every slot of store *p* that is not held by a builder is freed,
+               including commits on store *p*, and the write buffer is emptied.
+               No unit is told, the BMCA ages that port's information itself.
+               The builder hold of port *p* is released.
+============== ================================================================
+
+The parser writes at most one entry every 4 cycles per port. Writes go through
+a two-entry buffer and always win the RAM, so a write is never lost and a read
+waits at most one cycle behind it.
+
+One Announce at a time streams a given store. The first builder whose read is
+accepted (round robin among the waiting builders) owns the store until it
+changes or releases its hold or its port is reset. You must therefore set the
+hold before the first read and release it when the frame ends. A read is
+accepted in the cycle in which ``rd_valid`` and ``rd_ready`` are both high, and
+``rsp_valid`` with ``rsp_data`` follows exactly two cycles later. Read the first
+entries before the frame starts, because another builder can own the store for
+the length of a whole Announce.
+
+The Announce TX request names the trace to relay in its body.
+
+============================= ==================================================
+Body fields                   Announce sent
+============================= ==================================================
+``TR_VALID`` = 1              pathTrace of ``TR_LEN`` entries read from slot
+                              ``TR_SLOT`` of store ``TR_PORT``, then this
+                              instance's own clockIdentity. With ``TR_LEN`` = 0
+                              (grandmaster) only the own clockIdentity is sent
+                              and nothing is read.
+``TR_VALID`` = 0              no pathTrace TLV (``TR_OVERFLOW`` is then set)
+============================= ==================================================
+
+Note that a request waits in the port's TX arbiter before the builder takes its
+hold. If the domain commits a new trace in that time, the old slot is free and
+can be reused by a new frame on that port, and the relayed pathTrace is then
+wrong. The round-robin allocation makes this unlikely, because a freed slot is
+taken again only after the other free slots of the store.
 
 Register access
 ---------------
@@ -354,12 +437,24 @@ Offset      Name           Access Reset     Fields
 0x040 + 4d  DOM_CFG(d)     RW    see text   [0] ENABLE, [15:8] domainNumber,
                                             [19:16] majorSdoId,
                                             [27:20] minorSdoId
-0x050       EPOCHS         RO    0          [4p+3:4p] port epochs (ports 0-3)
+0x050       EPOCHS         RO    0          [4p+3:4p] port epochs (ports 0-7)
 0x054       DOM_EPOCHS     RO    0          [4d+3:4d] domain epochs
 =========== ============== ===== ========== =====================================
 
 ``DOM_CFG(d)`` resets to domainNumber *d*, majorSdoId 1, minorSdoId 0 and
 ENABLE clear.
+
+The port and domain resets are registered. ``port_rst[p]`` follows
+``PORT_RESET[p]`` or a low ``port_link_up[p]`` one cycle later and is high
+during core reset. ``dom_rst[d]`` follows ``DOM_RESET[d]`` or a clear
+``DOM_CFG(d).ENABLE`` one cycle later. An epoch advances in the cycle in which
+its reset rises. ``IRQ_STATUS`` bits are sticky: an event sets its bit in the
+cycle after the event, and if you clear a bit in the same cycle as a new event
+on it, the bit stays set.
+
+A write with ``s_apb_pstrb`` other than 4'hF is not passed to any unit. Every
+unit answers an internal access one cycle after it sees it, so the data and the
+error flag are ready in the third access cycle.
 
 ============ ===============================================================
 IRQ bit      Source
@@ -401,6 +496,8 @@ Offset      Name           Access Reset    Fields
 +0x10       INC_NS         RW     12       Base increment, [4:0] ns
 +0x14       INC_FRAC       RW     2^31     Base increment, fraction
 +0x18       ADJ            RO     0        Servo frequency adjust in force
++0x1C       STEP_DROPPED   RW     0        Counter of servo steps and loads
+                                           that were dropped
 +0x20       SET_FRAC       RW     0        Operand of CMD, fraction
 +0x24       SET_NS         RW     0        nanoseconds
 +0x28       SET_SEC_LO     RW     0        seconds [31:0]
@@ -409,15 +506,49 @@ Offset      Name           Access Reset    Fields
                                            SET as a signed offset, 3: slew by
                                            SLEW_AMOUNT
 +0x34       SLEW_RATE      RW     2^26     Largest slew per cycle, 2^-32 ns
-+0x38       SLEW_AMOUNT    RW     0        Signed ns to slew; reads remaining
++0x38       SLEW_AMOUNT    RW     0        Signed ns to slew; reads the whole
+                                           ns still to slew (rounded down)
 +0x3C       STEP_STATUS    RO     0        [3:0] step epoch, [31:16] steps
+                                           (saturating)
 =========== ============== ====== ======== ====================================
 
-A step or load takes effect in one cycle and advances the step epoch. A slew
-adds at most ``SLEW_RATE`` to the increment of each cycle, and never lets the
-effective increment fall below half the base increment, so domain time stays
-monotonic. A seconds rollover is exact: nanoseconds wrap from 999 999 999 to 0
-and carry into seconds in the same cycle.
+Clock behaviour
+~~~~~~~~~~~~~~~
+
+Every cycle the LocalClock adds ``LOCAL_INC`` and each domain clock adds its
+effective increment, which is ``INC`` + ``ADJ`` + the slew of the cycle. A
+seconds rollover is exact: nanoseconds wrap from 999 999 999 to 0 and carry
+into seconds in the same cycle. A write to ``INC`` or a servo frequency
+command changes the increment from the second cycle after it, and a slew
+command from the third. A domain reset does not stop the domain clock, and
+while a domain is in reset its clock ignores servo commands.
+
+A step adds a signed offset to the clock. The offset is in the offset-sample
+format, so SET (or the servo value) holds signed seconds and nanoseconds in
+[0, 10^9). A load sets the clock to the value in SET. In both, nanoseconds of
+10^9 and above are carried into the seconds.
+
+A step or load given in cycle *n* (the cycle of the internal register write
+or of ``cmd_valid``) is shown from cycle *n* + 4 onwards. The value shown is
+exact: a loaded clock runs as if it had held SET in cycle *n* + 1, and a
+stepped clock is ahead by exactly the offset of the value it would otherwise
+show. The step epoch advances and ``irq_event`` bit 11 pulses in cycle
+*n* + 4. The broadcast, the time-of-day outputs and the step epoch always
+change in the same cycle.
+
+One step or load is in progress per domain at a time. A servo step or load
+is dropped and counted in ``STEP_DROPPED`` when an APB step or load of the
+same domain arrives in the same cycle, or when one is already in progress. An
+APB step or load that finds one in progress waits and starts when it ends.
+
+A slew of ``SLEW_AMOUNT`` nanoseconds is spread over as many cycles as it
+needs. Each cycle takes at most ``SLEW_RATE`` x 2^-32 ns of it when it runs
+forward, and at most the smaller of ``SLEW_RATE`` and half of ``INC`` when it
+runs back, so domain time never goes backwards. A new slew replaces the one
+in progress, and a step or load cancels it in the cycle it takes effect.
+
+``SNAPSHOT`` copies the LocalClock and every domain clock in the cycle of the
+internal write, so all snapshot registers hold values of the same instant.
 
 Other blocks
 ~~~~~~~~~~~~
@@ -430,54 +561,1157 @@ port blocks are given in the sections below.
 Servo registers
 ~~~~~~~~~~~~~~~
 
-(servo register table)
+Domain *d* registers are at 0x40 x *d* inside the block, for *d* below
+``NUM_DOMAINS``. Thresholds and the gate are in nanoseconds.
+
+=========== ============== ====== ========== ====================================
+Offset      Name           Access Reset      Fields
+=========== ============== ====== ========== ====================================
++0x00       SERVO_CFG      RW     0x101      [0] ENABLE, [10:8] WINDOW (1, 3 or
+                                             5; any other value acts as 1)
++0x04       KP             RW     0x30000    [30:0] proportional gain
++0x08       KI             RW     0x8000     [30:0] integral gain
++0x0C       STEP_THRESHOLD RW     1000       Step threshold, ns
++0x10       FREQ_CLAMP     RW     0x1000000  [30:0] largest adjust, 2^-32 ns
+                                             per cycle
++0x14       LOCK_THRESHOLD RW     50         Lock threshold, ns
++0x18       OUTLIER_GATE   RW     0          Outlier gate, ns; 0 turns it off
++0x1C       LIMITS         RW     0x00080008 [15:0] LOCK_COUNT, [31:16]
+                                             REJECT_LIMIT (0 never trips)
++0x20       STATUS         RO     0          [1:0] state, [4] PTSF-lossSync,
+                                             [5] PTSF-unusable,
+                                             [6] syncUncertain
++0x24       FREQ_ADJ       RO     0          Adjust last sent, signed
++0x28       LAST_OFFSET_LO RO     0          Last accepted offset, 2^-16 ns,
+                                             bits [31:0]
++0x2C       LAST_OFFSET_HI RO     0          bits [63:32], latched by reading
+                                             LAST_OFFSET_LO
++0x30       SAMPLES        RC     0          Samples received
++0x34       STALE_DROP     RC     0          Samples dropped for a stale epoch
++0x38       REJECTED       RC     0          Samples rejected by the gate
++0x3C       STEPS          RC     0          Steps commanded
+=========== ============== ====== ========== ====================================
+
+RC marks a counter, cleared by a write. The state field uses the encoding of
+``ATW_SERVO_*`` (0 free-run, 1 acquire, 2 locked, 3 holdover). PTSF-lossSync
+is the sync engine's flag for the domain. syncUncertain is set in acquire and
+holdover.
+
+Servo loop
+^^^^^^^^^^
+
+One engine serves every domain and takes one sample at a time, so
+``smp_ready`` is low for about 25 cycles plus the multiplier waits after each
+sample. A sample for a domain index of ``NUM_DOMAINS`` or more is dropped
+uncounted. Every sample is counted in ``SAMPLES`` of its domain. A sample
+whose step epoch differs from the domain's step epoch, or whose domain epoch is
+stale, is dropped and counted in ``STALE_DROP``. The epochs are checked again
+before the window is written and before any command is sent, so a step or a
+domain reset while the sample is being processed also drops it. Samples are
+also dropped, without a further count, in free-run and in holdover while
+PTSF-lossSync is set.
+
+The offset *o* of a sample is the clock-format value of the sync engine in
+nanoseconds, positive when the domain clock is ahead of the grandmaster. The
+servo first forms
+
+  *e* = floor(*o* x 2^16), saturated to a signed 64-bit value,
+
+which is reported in ``LAST_OFFSET`` and sent to the monitor for every accepted
+sample.
+
+Sample selector. In the locked state, with ``OUTLIER_GATE`` not zero and the
+window not empty, a sample with \|*e* - *m*\| > ``OUTLIER_GATE`` x 2^16, where
+*m* is the median found for the previous accepted sample, is rejected and
+counted in ``REJECTED``. ``REJECT_LIMIT`` consecutive rejections raise
+PTSF-unusable, empty the window and return the servo to acquire. In acquire the
+gate is not applied, because the loop is meant to move the offset there, and
+this is what lets the servo follow a grandmaster frequency step. PTSF-unusable
+(``unusable[d]``) stays high until the next accepted sample. Keep
+``LOCK_THRESHOLD`` below ``OUTLIER_GATE``. Otherwise the servo can lock again
+before the integrator has settled, and the gate trips over and over.
+
+An accepted sample replaces the oldest entry of the window, which holds the
+last ``WINDOW`` accepted samples. The median *m* is the entry of rank
+floor((*k* - 1) / 2) in ascending order of *e*, where *k* is the number of
+entries held, so a window that is still filling takes its lower middle entry.
+Entries with equal *e* are ranked in an unspecified order, which can change a
+step value by less than 2^-16 ns. The window is emptied after every step of the
+domain clock (servo or APB), on entry to holdover and free-run, when the gate
+trips and when ``SERVO_CFG`` is written.
+
+Step. The median is large when the seconds of its offset are neither 0 nor -1,
+or when \|*m*\| > ``STEP_THRESHOLD`` x 2^16. A large median in acquire is
+corrected by a clock command STEP whose value is the negated median offset in
+full clock format (signed seconds, nanoseconds and fraction), so a domain clock
+at 0 s reaches a grandmaster at about 1.7e9 s in one step. The servo then counts
+the step, empties its window and waits for samples of the new step epoch. A
+large median in the locked state only returns the servo to acquire, and the
+next large sample is stepped.
+
+PI loop. Any other median drives the loop. With *x* the median saturated to the
+range -2^47 to 2^47 - 1, *C* = ``FREQ_CLAMP`` and *I* the integrator of the
+domain in units of 2^-48 ns per cycle:
+
+  *P* = ``KP`` x *x*
+
+  *I* = min(max(*I* - ``KI`` x *x*, -*C* x 2^16), *C* x 2^16)
+
+  adjust = min(max(floor((*I* - *P*) / 2^16), -*C*), *C*)
+
+All products and sums are exact integers. The adjust, in 2^-32 ns per cycle, is
+sent as clock command FREQ with the value sign-extended from bit 31 and is
+shown in ``FREQ_ADJ``. A positive offset gives a negative adjust, which slows
+the domain clock. The integrator starts at zero and is cleared only in
+free-run.
+
+With *T* the Sync interval in cycles, the loop gains per interval are
+``KP`` x *T* / 2^32 and ``KI`` x *T* / 2^32. The defaults give 0.45 and 0.075 at
+*T* = 9766 (2^-13 s), a damped loop that takes out the 12 ns per interval of a
+100 ppm frequency error, and a ``FREQ_CLAMP`` of 2^24 (about 310 ppm) that
+covers two oscillators at opposite 100 ppm limits. If you use a longer
+interval, scale ``KP`` and ``KI`` down by the same factor.
+
+Lock. A PI sample with \|*m*\| < ``LOCK_THRESHOLD`` x 2^16 advances a run
+counter, and any other PI sample clears it. The counter is also cleared by a
+step, on entry to holdover, by a large median in the locked state and by the
+gate tripping. Acquire becomes
+locked when the counter reaches ``LOCK_COUNT``.
+
+=============== ============================================ ===============
+State           Left when                                    To
+=============== ============================================ ===============
+any             the domain is in reset or ``ENABLE`` is      free-run
+                clear
+free-run        one cycle after it is enabled and out of     acquire
+                reset
+acquire         the lock counter reaches ``LOCK_COUNT``      locked
+acquire, locked PTSF-lossSync is set                         holdover
+locked          a median is large, or the gate trips         acquire
+holdover        a fresh sample arrives with PTSF-lossSync    acquire
+                clear
+=============== ============================================ ===============
+
+Holdover keeps the last adjust in force. Free-run clears the integrator and
+sends FREQ with value 0 once on entry. Every state change of any domain sets
+IRQ bit 0.
 
 Sync registers
 ~~~~~~~~~~~~~~
 
-(sync register table)
+Domain *d* registers are at 0x80 x *d* inside the block. Intervals and
+timeouts count ``clk`` cycles.
+
+=========== ==================== ====== ========== ==================================
+Offset      Name                 Access Reset      Fields
+=========== ==================== ====== ========== ==================================
++0x00       SYNC_CFG             RW     0x3        [0] RELAY_ENABLE, [1] SAMPLE_ENABLE
++0x04       SYNC_INTERVAL        RW     10000000   Grandmaster Sync interval
++0x08       SYNC_LOG_INTERVAL    RW     0xFD       [7:0] logMessageInterval of sent
+                                                   Sync and Follow_Up
++0x0C       SYNC_RECEIPT_TIMEOUT RW     30000000   Sync receipt timeout
++0x10       RX_SYNC              RC     0          Sync received on any port
++0x14       RX_FU                RC     0          Follow_Up received on any port
++0x18       DISCARD_STALE        RC     0          Duplicate or stale Sync discarded
++0x1C       FU_NO_MATCH          RC     0          Follow_Up matching no pending Sync
++0x20       RECEIPT_TIMEOUT      RC     0          Sync receipt timeouts
++0x24       TX_SYNC              RC     0          Sync requests taken by the ports
++0x28       TX_FU                RC     0          Follow_Up requests taken
++0x2C       REC_MISMATCH         RC     0          Two-step records discarded
++0x30       SAMPLES              RC     0          Offset samples taken by the servo
++0x34       FU_TIMEOUT           RC     0          Pending Syncs expired
++0x40       RATE_RATIO           RO     0          rateRatio epsilon of the last pair
++0x44       SLAVE_PORT           RO     0          [2:0] slave port, [8] slave port
+                                                   present, [9] PTSF-lossSync,
+                                                   [10] grandmaster
++0x48       LAST_SEQ             RO     0          [15:0] last accepted sequenceId,
+                                                   [16] valid
+=========== ==================== ====== ========== ==================================
+
+Sync engine
+^^^^^^^^^^^
+
+One engine serves every domain and port and handles one descriptor, record or
+timer event at a time. The slave port of a domain is the lowest-numbered port
+whose role is SLAVE. Sync and Follow_Up are used only when they arrive on the
+slave port of a domain that is not grandmaster. Messages from other ports are
+counted in ``RX_SYNC`` or ``RX_FU`` and otherwise ignored.
+
+Pairing rules on the slave port:
+
+- A Sync is stale when the last accepted sequenceId is valid, the Sync has the
+  same sourcePortIdentity, and (seq - last) mod 2^16 is 0 or at least 2^15. A
+  stale Sync is counted in ``DISCARD_STALE`` and changes nothing else, and in
+  particular it does not restart the receipt timer.
+- Any other Sync is accepted. It becomes the last accepted sequenceId and
+  sourcePortIdentity, replaces a pending Sync, restarts the receipt timer and
+  clears PTSF-lossSync. A Sync from a new sourcePortIdentity is always accepted.
+- A Follow_Up pairs with the pending Sync when its sequenceId, its
+  sourcePortIdentity and its port are equal to the Sync's. Any other Follow_Up
+  is counted in ``FU_NO_MATCH``. A Follow_Up that arrives after the next Sync
+  therefore matches nothing.
+- A pending Sync expires when its Follow_Up has not come within
+  ``SYNC_INTERVAL`` cycles after the Sync was accepted, and the expiry is
+  counted in ``FU_TIMEOUT``. This keeps the Follow_Up of a restarted neighbour,
+  whose repeated Sync was discarded as stale, from completing the old Sync.
+- A Sync with twoStepFlag clear is treated as a Sync paired at once with a
+  Follow_Up of correctionField zero, taking the origin and TLV fields from the
+  Sync.
+- The receipt timer also restarts when the slave port appears or changes. When
+  it expires, PTSF-lossSync (``sync_loss[d]``) is set, ``RECEIPT_TIMEOUT`` is
+  counted, interrupt bit 1 is raised if the flag was clear, and the stored
+  sequenceId, the pending Sync and the relay context are cleared, so a
+  restarted neighbour is accepted by its first Sync. The flag is also cleared
+  while the domain has no slave port or is grandmaster.
+
+With *n* the neighborRateRatio epsilon and *D* the meanLinkDelay of the slave
+port (2^-16 ns, the low 48 bits used as the multiplier operand), and *c* the
+cumulativeScaledRateOffset of the Follow_Up, a pair gives:
+
+- rateRatio epsilon *r* = *c* + *n* + floor(*c* x *n* / 2^41), saturated to 32
+  bits
+- *D'* = *D* - floor(*D* x *n* / 2^41), the link delay in LocalClock time, so
+  upstreamTxTime = Sync LocalClock ingress - *D'*
+- offset = domain ingress time - (preciseOriginTimestamp + Sync correctionField
+  + Follow_Up correctionField + *D* + floor(*D* x *c* / 2^41))
+
+The offset sample carries the clock-value format with signed seconds, the
+nanoseconds in [0, 10^9) and the fraction bits below 2^-16 ns zero. It is
+sent with the step epoch of the Sync's domain timestamp and the domain epoch.
+No sample is made when ``SAMPLE_ENABLE`` is clear, when that step epoch is no
+longer the domain's, when the preciseOriginTimestamp nanoseconds are 10^9 or
+more, when the sum of corrections and link delay is 2^29 ns or more in
+magnitude, or when the previous sample has not been taken yet. A waiting sample
+is withdrawn (``smp_valid`` falls without ``smp_ready``) in the cycle in which
+its step epoch or domain epoch goes stale.
+
+Relay. When ``RELAY_ENABLE`` is set, accepting a Sync on the slave port posts a
+two-step Sync on every port whose role in the domain is MASTER and whose
+asCapable is set. Each domain and port has its own sequenceId counter, which
+starts at 1 after a core reset. The port's Follow_Up is posted when both its
+Sync's egress record and the received Follow_Up are in, with these fields:
+
+========================== =================================================
+Field                      Value
+========================== =================================================
+sequenceId                 the port's own Sync sequenceId
+preciseOriginTimestamp     received
+correctionField            Sync and Follow_Up correctionField + *R* +
+                           floor(*R* x *r* / 2^41), where *R* = egress
+                           LocalClock time - Sync LocalClock ingress time
+                           + *D'*
+cumulativeScaledRateOffset *r*
+other TLV fields           received
+========================== =================================================
+
+A newer accepted Sync abandons the Follow_Ups of the previous one that have not
+been posted, and their records are then counted in ``REC_MISMATCH``.
+
+Grandmaster. While ``is_gm[d]`` is set, a two-step Sync is posted on every
+master port with asCapable set, first in the cycle after ``is_gm[d]`` rises and
+then every ``SYNC_INTERVAL`` cycles. Its Follow_Up carries the whole
+nanoseconds of the record's domain egress timestamp in preciseOriginTimestamp,
+the sub-nanosecond part in correctionField, and zero in the TLV fields.
+
+Records. Every Sync request carries the handle {slot, domain, Sync, sync
+engine}, where the 4-bit slot counts the Syncs of that domain and port. A
+record is used only when its handle, sequenceId, port epoch and domain epoch
+match the Sync the port is waiting for. Any other record routed to the engine
+is popped and counted in ``REC_MISMATCH`` of the domain in its handle. The
+engine pops a record within 64 + ``NUM_PORTS`` cycles, the longest job it can
+be busy with plus one cycle for the record of each other port. A port waits for
+the record of its Sync until the next Sync of the domain replaces it.
+
+A port reset drops the port's relay state in every domain, and the pending Sync
+and stored sequenceId of every domain whose last Sync came from that port. A
+domain reset clears the domain's sequence, pending Sync, relay context,
+rateRatio and PTSF-lossSync. A write to ``SYNC_INTERVAL`` takes effect after the
+next grandmaster Sync. You must set ``SYNC_INTERVAL`` in a slave domain as well,
+because it also sets the Follow_Up expiry.
 
 BMCA registers
 ~~~~~~~~~~~~~~
 
-(bmca register table)
+Domain *d* registers are at 0x80 x *d* inside the block. Intervals and
+timeouts count ``clk`` cycles and must be below 2^31. A lowered interval or
+timeout takes effect at once, a raised one when the running wait ends.
+
+=========== =================== ====== ========== ==================================
+Offset      Name                Access Reset      Fields
+=========== =================== ====== ========== ==================================
++0x00       BMCA_CFG            RW     0          [0] GM (this instance is the
+                                                  grandmaster of the domain),
+                                                  [1] SIG_ENABLE, [2] AUTO
+                                                  (roles from the data-set
+                                                  comparison)
++0x04       PRIORITY            RW     0xF8F8     [7:0] priority1, [15:8] priority2
++0x08       CLOCK_QUALITY       RW     0xF8FE4100 [31:24] clockClass,
+                                                  [23:16] clockAccuracy,
+                                                  [15:0] offsetScaledLogVariance
++0x0C       PORT_ROLE           RW     0          [2p+1:2p] role of port *p*:
+                                                  0 disabled, 1 master, 2 slave,
+                                                  3 passive
++0x10       ANN_INTERVAL        RW     80000000   Announce transmit interval
++0x14       ANN_LOG_INTERVAL    RW     0          [7:0] logMessageInterval sent
+                                                  in Announce
++0x18       ANN_RECEIPT_TIMEOUT RW     240000000  Announce receipt timeout
++0x1C       STEPS_REMOVED_LIMIT RW     255        [15:0] an Announce with
+                                                  stepsRemoved at or above it is
+                                                  discarded
++0x20       TIME_SOURCE         RW     0x08A00025 [15:0] currentUtcOffset,
+                                                  [23:16] timeSource, [31:24]
+                                                  flags octet 1 (leap61 in bit 24
+                                                  to frequencyTraceable in bit 29)
++0x24       SIG_INTERVAL        RW     80000000   Signaling transmit interval
++0x28       SIG_LOG_INTERVAL    RW     0          [7:0]
+                                                  logGptpCapableMessageInterval
++0x2C       ROLE_STATUS         RO     0          [2p+1:2p] role in force on
+                                                  port *p*
++0x30       GM_INFO             RO     0          [0] valid, [3:1] port it was
+                                                  received on, [4] PTSF-lossSync,
+                                                  [5] PTSF-unusable,
+                                                  [15:8] priority1,
+                                                  [23:16] priority2
++0x34       GM_QUALITY          RO     0          As CLOCK_QUALITY
++0x38       GM_ID_LO            RO     0          grandmasterIdentity [31:0]
++0x3C       GM_ID_HI            RO     0          grandmasterIdentity [63:32]
++0x40       GM_STEPS_REMOVED    RO     0          [15:0] stepsRemoved as received
++0x44       GM_TIME_SOURCE      RO     0          As TIME_SOURCE, as received
++0x60       RX_ANNOUNCE         RC     0          Announces received
++0x64       DISCARD_STEPS       RC     0          Discarded for stepsRemoved
++0x68       DISCARD_OWN         RC     0          Discarded, sent by this instance
++0x6C       DISCARD_LOOP        RC     0          Discarded, own clockIdentity in
+                                                  the pathTrace
++0x70       ANN_TIMEOUT         RC     0          Announce receipt timeouts
++0x74       TX_ANNOUNCE         RC     0          Announces queued
++0x78       RX_SIGNALING        RC     0          Signaling messages received
++0x7C       TX_SIGNALING        RC     0          Signaling messages queued
+=========== =================== ====== ========== ==================================
+
+RC marks a counter, cleared by a write. The GM_* registers show the
+grandmaster information recorded from the slave port, and GM_INFO bit 0 is
+clear when nothing is recorded.
+
+Port roles
+^^^^^^^^^^
+
+By default the port roles come from external port configuration
+(externalPortConfiguration in IEEE Std 802.1AS-2020). You write ``PORT_ROLE`` and the ``GM`` flag of each
+domain. The role in force, which drives the sync engine and ``ROLE_STATUS``, is
+the configured role, except that a port in reset, a port whose asCapable is
+false and every port of a domain in reset are disabled. The sync engine
+therefore sends nothing on such a port. A change of any role in force sets IRQ
+bit 3.
+
+With ``AUTO`` set the domain chooses its roles and its grandmaster by the
+data-set comparison of IEEE Std 802.1AS-2020, 10.3.5. ``PORT_ROLE`` then only
+disables a port (value 0), and ``GM`` is ignored. Each qualified Announce on an
+enabled port is stored as that port's priority vector, and the vectors are
+compared as one unsigned number in the standard's order: priority1,
+clockClass, clockAccuracy, offsetScaledLogVariance, priority2,
+grandmasterIdentity, stepsRemoved, sourcePortIdentity and the receiving port.
+The lowest vector wins. If its system identity is lower than the domain's own
+(``PRIORITY``, ``CLOCK_QUALITY`` and ``CLOCK_ID``), its port is the slave port
+and this instance is not grandmaster. Every other enabled port is passive when
+its stored vector is lower than the vector this instance would send there, and
+master otherwise.
+
+The stored vectors are swept continuously, one port per cycle, and roles
+follow a new Announce within two sweeps of ``NUM_DOMAINS`` x ``NUM_PORTS``
+cycles. A new slave port records its grandmaster information, and relays,
+from its next Announce. The comparison does not treat priority1 255
+(not grandmaster-capable) or clockClass 255 specially, takes no part in
+external port configuration of single ports and does not use the received
+announce interval.
+
+Announce receipt
+^^^^^^^^^^^^^^^^
+
+Every Announce is counted in ``RX_ANNOUNCE`` and then qualified as IEEE Std
+802.1AS-2020, 10.3.11, requires. It is discarded and counted, in this order of
+precedence, when its sourcePortIdentity carries ``CLOCK_ID`` (``DISCARD_OWN``),
+when its stepsRemoved is at or above ``STEPS_REMOVED_LIMIT``
+(``DISCARD_STEPS``), and when its pathTrace contains ``CLOCK_ID``
+(``DISCARD_LOOP``). A qualified Announce on a slave port replaces the recorded
+grandmaster information of its domain, commits its pathTrace slot to the domain
+and restarts the receipt timeout of that port. Every other Announce only
+releases its slot. A descriptor with a stale port epoch is dropped uncounted
+and leaves the slot alone, because the port reset has already freed it.
+
+The receipt timeout runs on slave ports only (with ``AUTO``, on every port with
+a stored vector, which a timeout removes), once per loss: after
+``ANN_RECEIPT_TIMEOUT`` cycles without a qualified Announce, ``ANN_TIMEOUT`` is
+counted and IRQ bit 10 is set. If the recorded information came from that port
+it is aged, which clears GM_INFO bit 0 and releases the committed trace. The
+same ageing happens when PTSF-lossSync of the domain rises, on a domain reset,
+and when the port the information came from is reset or is no longer a slave
+port.
+
+Announce and Signaling transmit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every ``ANN_INTERVAL`` cycles each master port of the domain is sent one
+Announce with its own sequenceId per port and domain. As grandmaster the
+Announce carries ``PRIORITY``, ``CLOCK_QUALITY``, ``TIME_SOURCE``, ``CLOCK_ID``
+and stepsRemoved 0, and its pathTrace is this instance's own clockIdentity. As
+a relay it carries the recorded information with stepsRemoved plus one and the
+committed pathTrace. A relay with no recorded information sends nothing. If
+the received trace overflowed or could not be stored, the relayed Announce has
+no pathTrace TLV. Once its interval has elapsed, an Announce is queued within
+2 x ``NUM_DOMAINS`` x ``NUM_PORTS`` cycles, or later if the port's previous
+Announce request has not yet been taken.
+
+With ``SIG_ENABLE`` set, every port not in reset is sent a Signaling message
+with the gPTP-capable TLV (IEEE Std 802.1AS-2020, 10.6.4.4) every
+``SIG_INTERVAL`` cycles, addressed to all ports. Received Signaling messages
+are only counted.
 
 Peer delay registers
 ~~~~~~~~~~~~~~~~~~~~
 
-(pdelay register table)
+Global registers are at 0x000 and port *p* registers at 0x100 + 0x40 x *p*
+inside the block. Intervals and timeouts count ``clk`` cycles.
+
+=========== ================== ====== ========== ====================================
+Offset      Name               Access Reset      Fields
+=========== ================== ====== ========== ====================================
+0x000       PD_CFG             RW     1          [0] ENABLE
+0x004       PD_INTERVAL        RW     80000000   Pdelay_Req interval
+0x008       PD_LOG_INTERVAL    RW     0          [7:0] logMessageInterval of
+                                                 Pdelay_Req
+0x00C       PD_TIMEOUT         RW     40000000   Response timeout
+0x010       PD_NRR_WINDOW      RW     4          [7:0] exchanges per rate window
+0x014       ALLOWED_LOST       RW     9          [7:0] lost exchanges in a row
+                                                 that clear asCapable
+0x018       MULTI_RESP_LIMIT   RW     3          [7:0] multiple-responder exchanges
+                                                 in a row that block the port
+0x01C       PD_PAUSE           RW     4000000000 Pause after the block
+0x020       PD_DELAY_THRESH    RW     800        meanLinkDelay threshold, ns
+0x024       PD_GATE            RW     100        Outlier gate, ns; 0 turns it off
+0x028       PD_GATE_LIMIT      RW     4          [7:0] outliers in a row that
+                                                 re-seed
++0x00       MEAN_LINK_DELAY_LO RO     0          meanLinkDelay, 2^-16 ns, [31:0]
++0x04       MEAN_LINK_DELAY_HI RO     0          [63:32], latched by reading
+                                                 MEAN_LINK_DELAY_LO
++0x08       NRR                RO     0          neighborRateRatio epsilon
++0x0C       STATUS             RO     0          [0] asCapable, [1] delay valid,
+                                                 [2] ratio valid, [3] blocked,
+                                                 [4] paused, [15:8] lost in a
+                                                 row, [23:16] multiple-responder
+                                                 exchanges in a row, [31:24]
+                                                 outliers in a row
++0x10       TX_REQ             RC     0          Pdelay_Req taken by the port
++0x14       RX_RESP            RC     0          Pdelay_Resp received
++0x18       RX_RESP_FU         RC     0          Pdelay_Resp_Follow_Up received
++0x1C       LOST               RC     0          Exchanges timed out
++0x20       MULTI_RESP         RC     0          Multiple-responder events
++0x24       RX_REQ             RC     0          Pdelay_Req received
++0x28       TX_RESP            RC     0          Pdelay_Resp taken by the port
++0x2C       OUTLIER            RC     0          Delays outside the gate
++0x30       REC_MISMATCH       RC     0          Two-step records discarded
++0x34       REQ_REPEAT         RC     0          Repeated Pdelay_Req ignored
+=========== ================== ====== ========== ====================================
+
+Peer delay engine
+^^^^^^^^^^^^^^^^^
+
+One engine runs the initiator and the responder of every port on CMLDS
+(majorSdoId 2, domainNumber 0) and handles one descriptor, record or timer
+event at a time. Every message it sends is two-step. ``ENABLE`` clear stops both
+halves, and descriptors are then dropped.
+
+Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
+one in the first cycles after the core reset, after its port reset, and after a
+write to ``PD_CFG`` or ``PD_INTERVAL``. The sequenceId grows by one per request.
+The exchange of a request stays open for ``PD_TIMEOUT`` cycles, which must be
+shorter than ``PD_INTERVAL``. Its four times are formed as follows, each
+correctionField taken in 2^-16 ns:
+
+====== ======================================================================
+Time   Source
+====== ======================================================================
+t1     LocalClock egress timestamp in the record of the port's own Pdelay_Req
+t2     requestReceiptTimestamp + correctionField of the Pdelay_Resp, or
+       requestReceiptTimestamp alone when twoStepFlag is clear
+t3     responseOriginTimestamp + correctionField of the Pdelay_Resp_Follow_Up,
+       or t2 + correctionField of a Pdelay_Resp whose twoStepFlag is clear
+t4     LocalClock ingress timestamp of the Pdelay_Resp
+====== ======================================================================
+
+A Pdelay_Resp belongs to the open exchange when its sequenceId is the
+request's and its requestingPortIdentity is {``CLOCK_ID``, *p* + 1}. A
+Pdelay_Resp_Follow_Up belongs to it when a two-step Pdelay_Resp has been taken
+and the sequenceId, the requestingPortIdentity and the sourcePortIdentity are
+those of that Pdelay_Resp. A Pdelay_Resp_Follow_Up that arrives before its
+Pdelay_Resp is discarded. The record of t1 must carry the handle {slot,
+domain 0, Pdelay_Req, pdelay engine} of the request, its sequenceId and the
+current port epoch.
+
+When all four times are in, with intervals in 2^-16 ns and *n* the published
+epsilon (0 while no ratio is valid):
+
+  meanLinkDelay = floor(((t4 - t1) + floor((t4 - t1) x *n* / 2^41) - (t3 - t2)) / 2)
+
+Outlier gate. Once a delay has been published and ``PD_GATE`` is not zero, a
+new delay that differs from the published one by more than ``PD_GATE`` x 2^16
+is counted in ``OUTLIER`` and rejected, so neither the delay nor the ratio is
+updated. The ``PD_GATE_LIMIT``-th outlier in a row is counted and published,
+which re-seeds the gate. Any published delay clears the count.
+
+neighborRateRatio. The first published exchange after a port reset becomes the
+reference exchange 0. Every later published exchange *k* gives
+
+  epsilon = floor((dt3 - dt4) x 2^33 / floor(dt4 / 2^8))
+
+with dt3 = t3[*k*] - t3[0] and dt4 = t4[*k*] - t4[0] in 2^-16 ns, computed on
+the shared divider, so the new ratio applies from the next exchange. The
+ratio is not updated when dt4 is not between 2^8 and 2^56, when \|dt3 - dt4\|
+is 2^46 or more, or when the quotient does not fit 32 bits. Exchange *k*
+becomes the new reference when *k* reaches ``PD_NRR_WINDOW``, so a ratio spans
+one to ``PD_NRR_WINDOW`` intervals.
+
+A completed exchange, published or not, clears the counts of lost and
+multiple-responder exchanges in a row. When an open exchange reaches its
+timeout it is abandoned and counted in ``LOST``. A second Pdelay_Resp that
+matches the current exchange abandons it and is counted in ``MULTI_RESP`` with
+interrupt bit 7. The ``MULTI_RESP_LIMIT``-th such exchange in a row blocks the
+port and pauses its requests for ``PD_PAUSE`` cycles. The block is lifted by
+the first exchange completed after the pause. Note that a second Pdelay_Resp
+that arrives after the exchange has completed is still counted, but the
+exchange has already been published.
+
+asCapable of a port is set when ``ENABLE`` is set, the port is not in reset,
+a delay and a ratio are valid, meanLinkDelay is at most ``PD_DELAY_THRESH`` x
+2^16, fewer than ``ALLOWED_LOST`` exchanges in a row were lost, and the port
+is not blocked. It follows these conditions one cycle later, and every change
+raises interrupt bit 2.
+
+Responder. Each Pdelay_Req is answered with a Pdelay_Resp that carries the
+whole nanoseconds of the request's LocalClock ingress timestamp in
+requestReceiptTimestamp, the sub-nanosecond part in correctionField, the
+request's sequenceId and sourcePortIdentity as requestingPortIdentity, and
+logMessageInterval 0x7F. When the record of that Pdelay_Resp arrives, a
+Pdelay_Resp_Follow_Up follows with its egress timestamp split the same way. A
+request whose sequenceId and sourcePortIdentity equal those of the request the
+port last answered is ignored and counted in ``REQ_REPEAT``, because two answers
+to one request give two turnarounds that the requester cannot tell apart. A
+request that arrives while the port has not yet taken the previous Pdelay_Resp
+is not answered, and the requester times out.
+
+The engine pops a record routed to it within 32 + ``NUM_PORTS`` cycles, the
+longest job it can be busy with plus one cycle for the record of each other
+port (records go ahead of timers and descriptors). A record that does not match
+the request or response the port is waiting for is popped and counted in
+``REC_MISMATCH``. The initiator waits ``PD_TIMEOUT`` cycles for its own record,
+so ``PD_TIMEOUT`` must exceed the time a record can spend in the port and the
+two-step FIFO. Divides wait in a queue of one entry per port and are issued one
+at a time.
+
+A port reset clears the port's exchanges, window, results and blocks and keeps
+the registers and counters. The register defaults suit real-time intervals, so
+you must write ``PD_INTERVAL`` and ``PD_TIMEOUT`` when you run compressed
+intervals.
 
 Monitor registers
 ~~~~~~~~~~~~~~~~~
 
-(mon register table)
+=========== ============== ====== ========== ====================================
+Offset      Name           Access Reset      Fields
+=========== ============== ====== ========== ====================================
+0x000       MON_CFG        RW     0          [0] COMPARE_ENABLE, [1] PPS_ENABLE
+0x004       MON_PRIMARY    RW     0          [1:0] domain of Global Time
+0x008       MON_SECONDARY  RW     1          [1:0] domain of its secondary
+0x00C       MON_THRESHOLD  RW     50         [29:0] largest clean difference, ns
+0x010       MON_PERSIST    RW     8          [15:0] comparisons in a row beyond
+                                             the threshold that raise the fault
+                                             (0 acts as 1)
+0x014       MON_PERIOD     RW     9766       Cycles between comparisons
+0x018       MON_STATUS     RO/W1C 0          [0] FAULT (sticky, write 1 to
+                                             clear), [1] ACTIVE, [31:16] run of
+                                             comparisons beyond the threshold
+0x01C       MON_DIFF       RO     0          Last difference, primary minus
+                                             secondary, signed ns, saturated
+0x020       MON_FAULTS     RC     0          Times the fault was raised
+0x024       MON_COMPARES   RC     0          Comparisons made
+0x030       PPS_DOMAIN     RW     0          [1:0] domain measured at 1PPS
+0x034       PPS_AVG        RW     0          [3:0] log2 of the edges averaged,
+                                             0 to 8 (larger acts as 8)
+0x038       PPS_OFFSET     RO     0          Mean offset of the last full set of
+                                             edges, signed ns
+0x03C       PPS_LAST       RO     0          Offset at the last edge, signed ns
+0x040       PPS_EDGES      RC     0          Rising edges measured
+0x044       PPS_AVERAGES   RC     0          Means written to PPS_OFFSET
+0x100 + 8d  MAX_TE_LO(d)   RC     0          max\|offset\| of domain *d*,
+                                             2^-16 ns, bits [31:0]
+0x104 + 8d  MAX_TE_HI(d)   RC     0          bits [63:32], latched by reading
+                                             MAX_TE_LO(d)
+=========== ============== ====== ========== ====================================
+
+Monitor behaviour
+^^^^^^^^^^^^^^^^^
+
+Max \|TE\|. Every offset that the servo accepts for domain *d* (the value of
+``LAST_OFFSET``) updates ``MAX_TE(d)`` with its magnitude. A write of any value
+to either word clears it. Clear it once the servo has locked, because it also
+records the offsets seen during acquisition.
+
+Faulty-bridge comparison. With ``COMPARE_ENABLE`` set, every ``MON_PERIOD``
+cycles the clocks of the domains ``MON_PRIMARY`` and ``MON_SECONDARY`` are taken
+in the same cycle and their difference is formed to 2^-32 ns. A comparison is
+beyond the threshold when the magnitude of the difference is greater than
+``MON_THRESHOLD`` ns. ``MON_PERSIST`` such comparisons in a row raise ACTIVE and
+the sticky FAULT flag, count ``MON_FAULTS`` and set IRQ bit 4. A comparison
+within the threshold clears the run and ACTIVE. A comparison is skipped, with no
+effect on the run, when the step epoch of either domain has changed since the
+previous comparison, so the first comparison after any step of either clock is
+not used. A reset of either domain, or clearing ``COMPARE_ENABLE``, clears the
+run and ACTIVE, and the next comparison is skipped as well.
+
+The comparison sees only a fault that reaches one of the two domains, so the
+secondary must come over an independent path (another grandmaster or another
+slave port). In a clean network the two clocks differ by the difference of
+their time errors, which can reach the sum of their magnitudes. You must set
+``MON_THRESHOLD`` above the worst clean difference and below the fault to be
+flagged minus that difference. The defaults (50 ns, 8 comparisons, one
+comparison per 9766 cycles) flag a 100 ns fault within 8 comparisons after the
+faulty domain has settled, and give no false alarm while the clean difference
+stays below 50 ns. With the per-hop budget of 15 ns for each domain that bound
+is guaranteed only for one hop, and further hops depend on the time error
+actually reached.
+
+1PPS. With ``PPS_ENABLE`` set, each rising edge of ``pps_in`` (after the
+two-stage synchronizer) takes the nanoseconds *n* of domain ``PPS_DOMAIN``. The
+value taken is the domain time shown in the cycle that starts one ``clk`` edge
+after the first edge that samples ``pps_in`` high, so it lags the pin by 12.5 ns
+to 25 ns and nothing compensates for that. The offset is *n* when *n* is below
+5 x 10^8 and *n* - 10^9 otherwise, positive when the domain clock is ahead of
+the pulse. With *k* the value of ``PPS_AVG``, the offsets of 2^k edges are
+summed and the floor of the sum divided by 2^k is written to ``PPS_OFFSET``.
+A step of the measured domain, a reset of it, clearing ``PPS_ENABLE`` or a
+write to ``PPS_AVG`` or ``PPS_DOMAIN`` discards a partial set.
 
 Timing I/O registers
 ~~~~~~~~~~~~~~~~~~~~
 
-(io register table)
+The block holds four periodic outputs, ``NUM_PORTS`` gate-cycle generators and
+four event inputs. Times are in the format of the chosen domain clock, and
+periods and widths are in nanoseconds.
+
+=================== ============== ====== =========== =================================
+Offset              Name           Access Reset       Fields
+=================== ============== ====== =========== =================================
+0x000 + 0x20 x *k*  OUT_CFG(k)     RW     0           [0] ENABLE, [2:1] domain
+0x004 + 0x20 x *k*  OUT_START_NS   RW     0           [29:0] start, nanoseconds
+0x008 + 0x20 x *k*  OUT_START_LO   RW     0           start, seconds [31:0]
+0x00C + 0x20 x *k*  OUT_START_HI   RW     0           [15:0] start, seconds [47:32]
+0x010 + 0x20 x *k*  OUT_PERIOD_LO  RW     10^9        period, ns [31:0]
+0x014 + 0x20 x *k*  OUT_PERIOD_HI  RW     0           [1:0] period, ns [33:32]
+0x018 + 0x20 x *k*  OUT_WIDTH      RW     10^8        [29:0] high time, ns
+0x01C + 0x20 x *k*  OUT_STATUS     RO     0           [0] ARMED, [1] output level
+0x080 + 4 x *k*     EVENT_CFG(k)   RW     0           [0] ENABLE, [2:1] domain,
+                                                      [3] LOCAL (use LocalClock),
+                                                      [31:16] FILTER, cycles
+0x090               EVENT_INFO     RO     0           Head of the event FIFO: [0]
+                                                      VALID, [7:4] step epoch,
+                                                      [9:8] domain, [10] LOCAL,
+                                                      [12:11] input. Reading pops
+                                                      the head and latches the
+                                                      words below.
+0x094               EVENT_FRAC     RO     0           [15:0] fraction of a ns
+0x098               EVENT_NS       RO     0           [29:0] nanoseconds
+0x09C               EVENT_SEC_LO   RO     0           seconds [31:0]
+0x0A0               EVENT_SEC_HI   RO     0           [15:0] seconds [47:32]
+0x0A4               EVENT_LEVEL    RO     0           Events in the FIFO
+0x0A8               EVENT_DROPS    RC     0           Events dropped
+0x0AC               REALIGNS       RC     0           Alignments completed
+0x100 + 0x20 x *p*  GATE_CFG(p)    RW     0           [0] ENABLE, [2:1] domain
+0x104 + 0x20 x *p*  GATE_BASE_NS   RW     0           [29:0] base time, nanoseconds
+0x108 + 0x20 x *p*  GATE_BASE_LO   RW     0           base time, seconds [31:0]
+0x10C + 0x20 x *p*  GATE_BASE_HI   RW     0           [15:0] base time, seconds [47:32]
+0x110 + 0x20 x *p*  GATE_CYCLE     RW     10^9        cycle time, ns
+0x114 + 0x20 x *p*  GATE_STARTS    RC     0           Gate starts issued
+0x11C + 0x20 x *p*  GATE_STATUS    RO     0           [0] ARMED
+=================== ============== ====== =========== =================================
+
+RC marks a counter, cleared by a write.
+
+Periodic outputs and gates
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every periodic output and gate generator produces the start times
+*S* = base + *n* x period on its domain, for every integer *n*, where the base
+is ``OUT_START`` or ``GATE_BASE`` and the period is ``OUT_PERIOD`` or
+``GATE_CYCLE``. A generator runs while its ENABLE is set, its domain exists and
+its period is at least 1000 ns. For a 1PPS output you set a period of 10^9 and a
+start at a whole second. The output period can be up to 2^34 - 1 ns (about 17
+s), the gate cycle up to 2^32 - 1 ns.
+
+Let *T*\ :sub:`c` be the domain time shown in cycle *c* (``tod_*``). The start
+*S* belongs to cycle *c* when *T*\ :sub:`c-2` + 25 ns <= *S* < *T*\ :sub:`c-2` +
+37.5 ns, which at the nominal increment is the cycle whose clock interval
+[*T*\ :sub:`c`, *T*\ :sub:`c` + 12.5 ns) contains *S*. A start that falls up to
+1 ns below that window, in the gap a fast domain leaves between the windows of
+two cycles, belongs to the cycle as well. In the cycle of a start:
+
+- ``gate_start[p]`` is high for exactly that cycle, with ``gate_phase[p]`` =
+  floor((*S* - *T*\ :sub:`c-2` - 25 ns) / 0.78125 ns), the position of the start
+  in sixteenths of the cycle (0 for a start in the 1 ns gap),
+- ``periodic_out[k]`` goes high, and goes low in the cycle to which
+  *S* + ``OUT_WIDTH`` belongs (by the same rule, or the first cycle after it has
+  passed). ``OUT_WIDTH`` must be below the period and below 10^9, and at least
+  25 ns.
+
+A generator is aligned before it runs. Alignment takes the domain time *T*\
+:sub:`0` (nanoseconds, fraction dropped) and, when *T*\ :sub:`0` is past the
+base, divides *T*\ :sub:`0` - base, as an 80-bit count of nanoseconds, by the
+period through the shared divider. With *r* the remainder, the first start is
+*T*\ :sub:`0` + (period - *r*), or *T*\ :sub:`0` + period when *r* is 0, moved
+on by whole periods until it is at least 8192 ns after *T*\ :sub:`0`. When the
+base is still ahead, the first start is the base itself. One alignment engine
+serves every generator in turn (lowest index first) and takes at most 80 cycles
+plus the divide, so a base of 0 on the PTP timescale (about 1.7 x 10^9 s) works
+with any cycle time.
+
+A generator is aligned again when it is enabled, when any of its settings is
+written, when its domain clock is stepped (the step epoch changes), and when a
+start is found to be already past. Alignment after a step also ends a pulse in
+progress. No start between the event and the new alignment is produced, and the
+first start after it is at least 8192 ns after the time taken, unless it is the
+base itself.
+
+Event inputs
+^^^^^^^^^^^^
+
+Each ``event_in`` pin passes through the two-stage synchronizer and a glitch
+filter: the filtered level takes the synchronized level once it has differed
+from the filtered level for ``FILTER`` + 1 consecutive cycles, so a pulse of
+``FILTER`` cycles or less is ignored. A rising filtered level of an enabled
+input is an event. Its timestamp is the time of the chosen domain (or
+LocalClock with LOCAL set), shown in the first cycle in which the synchronized
+input was high, with the top 16 fraction bits and the domain's step epoch. That
+cycle starts one ``clk`` edge after the first edge that samples the pin high.
+
+Events enter the ``FIFO_DEPTH`` deep event FIFO one per cycle, lowest input
+first, and each push sets IRQ bit 6. An event that finds the FIFO full, or that
+arrives while an earlier event of the same input still waits for the FIFO, is
+dropped and counted in ``EVENT_DROPS``. You read an event by reading
+``EVENT_INFO`` first, which pops it, and then the other event words. When
+``EVENT_INFO`` shows VALID clear, the FIFO was empty and the other words still
+hold the previous event.
 
 Port RX registers
 ~~~~~~~~~~~~~~~~~
 
-(rx register table)
+The RX registers are at 0x000 in the port window (0x2000 + 0x400 x *p*). Every
+one of them is a counter.
+
+====== ================ ====== ===== ==========================================
+Offset Name             Access Reset Counts
+====== ================ ====== ===== ==========================================
+0x000  RX_FRAMES        RW     0     Frames received on PHY RX
+0x004  RX_PTP           RW     0     PTP frames checked
+0x008  RX_GOOD          RW     0     PTP frames that passed every check
+0x00C  RX_ERR_FCS       RW     0     Rejected, check 1
+0x010  RX_ERR_TRUNCATED RW     0     Rejected, check 2
+0x014  RX_ERR_VERSION   RW     0     Rejected, check 3
+0x018  RX_ERR_TYPE      RW     0     Rejected, check 4
+0x01C  RX_ERR_LENGTH    RW     0     Rejected, check 5
+0x020  RX_ERR_DOMAIN    RW     0     Rejected, check 6
+0x024  RX_ERR_SDO       RW     0     Rejected, check 7
+0x028  RX_ERR_RESERVED  RW     0     Rejected, check 8
+0x02C  RX_DROP_PDELAY   RW     0     Descriptors lost to a full pdelay FIFO
+0x030  RX_DROP_SYNC     RW     0     Descriptors lost to a full sync FIFO
+0x034  RX_DROP_ANNOUNCE RW     0     Descriptors lost to a full announce FIFO
+0x038  RX_TRACE_DROP    RW     0     Announces that got no pathTrace slot
+====== ================ ====== ===== ==========================================
+
+RX_PTP always equals RX_GOOD plus the eight RX_ERR counters.
+
+Ingress checks
+~~~~~~~~~~~~~~
+
+The parser reads every PHY RX beat once, in the cycle after it arrives, and
+never holds the stream. A frame begins with a ``sof`` beat, and beats outside a
+frame are ignored. A frame is a PTP frame when one of these holds:
+
+- after no, one or two VLAN tags (TPID 0x8100 or 0x88A8, in any order) the
+  EtherType is 0x88F7,
+- the EtherType is 0x0800, the IPv4 version is 4, IHL is 5 or more, MF is clear,
+  the fragment offset is 0, the protocol is 17, and the UDP destination port is
+  319 or 320 (the UDP header starts 4 x IHL bytes into the IPv4 header),
+- the EtherType is 0x86DD, the IPv6 version is 6, Next Header is 17, and the UDP
+  destination port is 319 or 320.
+
+The headers in front of the PTP message must also end before the last four
+bytes of the frame. The PTP message starts after the EtherType or after the
+8-byte UDP header, and the received length is the number of bytes from there up
+to the FCS. The IPv4 header checksum and the UDP length and checksum are not
+checked. Any other frame, including one with a third VLAN tag or an IPv6
+extension header, counts in RX_FRAMES only.
+
+Every PTP frame counts in RX_PTP and then in exactly one further counter. The
+checks run in the order below, and the first one that fails names the counter.
+A frame that fails none counts in RX_GOOD. Byte offsets are counted from the
+first byte of the PTP message.
+
+===== ================ =========================================================
+Check Counter          The frame fails when
+===== ================ =========================================================
+1     RX_ERR_FCS       The FCS is wrong, ``err`` is set with ``eof``, or a new
+                       ``sof`` arrives before ``eof``.
+2     RX_ERR_TRUNCATED Fewer than 34 bytes were received.
+3     RX_ERR_VERSION   versionPTP (low nibble of byte 1) is not 2.
+4     RX_ERR_TYPE      messageType is not Sync, Follow_Up, Pdelay_Req,
+                       Pdelay_Resp, Pdelay_Resp_Follow_Up, Announce or
+                       Signaling. Over UDP, Delay_Req and Delay_Resp are
+                       accepted as well.
+5     RX_ERR_LENGTH    messageLength is larger than the received length, or
+                       smaller than the length of its type (Sync and Delay_Req
+                       44, Follow_Up 76, Pdelay messages and Delay_Resp 54,
+                       Announce 64, Signaling 60).
+6     RX_ERR_DOMAIN    No enabled domain has the message's domainNumber. A CMLDS
+                       message fails when domainNumber is not 0.
+7     RX_ERR_SDO       The first enabled domain with that domainNumber has
+                       another majorSdoId or minorSdoId. A CMLDS message fails
+                       when minorSdoId is not 0.
+8     RX_ERR_RESERVED  A reserved field is not zero: bytes 16 to 19 of every
+                       message (messageTypeSpecific), bytes 34 to 53 of
+                       Pdelay_Req, or bytes 34 to 43 and 46 of Announce.
+===== ================ =========================================================
+
+A CMLDS message is a Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up with
+majorSdoId 2. It does not depend on the domain table, so it is accepted in
+every domain configuration. A Pdelay message with another majorSdoId is checked
+against the domain table like any other message.
+
+A frame whose ``sof`` arrives while the port is in reset, or that sees port
+reset in any cycle up to two cycles after its ``eof``, counts in RX_FRAMES only
+and makes no descriptor. Every frame still reaches MAC RX unchanged.
+
+Each layer-2 frame that passes every check makes one descriptor, which is
+pushed two cycles after the ``eof`` beat is on PHY RX into the FIFO of its class
+(``ATW_CLASS_FIFO_DEPTH`` entries each): pdelay for the three Pdelay messages,
+sync for Sync and Follow_Up, announce for Announce and Signaling. UDP messages
+make no descriptor. When the FIFO is full the descriptor is dropped, counted in
+its RX_DROP counter, and IRQ bit 9 is raised.
+
+The descriptor holds the fields of ``ATW_D_*`` and ``ATW_B_*``. DOM is the index
+of the matched domain and is 0 for a CMLDS message. TS_LOCAL and TS_DOM follow
+the timestamp rule (with ASYMMETRY for Sync only). STEP_EPOCH is the domain's
+step epoch in the ``sof`` cycle, DOM_EPOCH is the domain's reset epoch as the
+frame starts, and PORT_EPOCH is the port epoch. Body fields that lie beyond
+messageLength read as zero. For Signaling, SIG_SUBTYPE is the last byte of
+organizationSubType. With
+the gPTP-capable TLV (subtype 4) SIG_INT0 holds logGptpCapableMessageInterval
+and SIG_FLAGS its flags. With any other subtype SIG_INT0, SIG_INT1 and SIG_INT2
+hold bytes 54 to 56 (the linkDelay, timeSync and announce intervals of the
+message interval request TLV) and SIG_FLAGS byte 57.
+
+When a layer-2 Announce's messageType arrives outside port reset, the parser
+asks the port's pathTrace store for a slot. It takes ``alloc_grant`` in the
+request cycle or the next one. Without a grant the trace is dropped, the
+Announce counts in RX_TRACE_DROP whatever the later checks find, and its
+descriptor has TR_VALID clear. The pathTrace TLV is recognised by tlvType
+0x0008 at byte 64. Its entries are the 8-byte words from byte 68 on that lie
+inside both its lengthField and messageLength. The first 64 entries are
+written to the slot and their number is TR_LEN. A further entry sets
+TR_OVERFLOW. TR_OWN_ID is set when any entry, stored or not, equals
+``CLOCK_ID``. At the end of the frame the parser reports the slot with keep set
+if the descriptor was queued and clear otherwise.
+
+``m_mac_rx_ts`` carries the LocalClock ingress timestamp of every frame, PTP or
+not, without ASYMMETRY.
 
 Port TSU registers
 ~~~~~~~~~~~~~~~~~~
 
-(tsu register table)
+The TSU registers are at 0x100 in the port window. Latencies and ASYMMETRY are
+in units of 2^-16 ns, so a latency can be up to about 65.5 us and the asymmetry
+up to about 32.7 us either way.
+
+====== ============ ====== ===== ============================================
+Offset Name         Access Reset Fields
+====== ============ ====== ===== ============================================
+0x100  RX_LAT_1G    RW     0     Ingress latency at 1 Gb/s, unsigned
+0x104  RX_LAT_100M  RW     0     Ingress latency at 100 Mb/s, unsigned
+0x108  TX_LAT_1G    RW     0     Egress latency at 1 Gb/s, unsigned
+0x10C  TX_LAT_100M  RW     0     Egress latency at 100 Mb/s, unsigned
+0x110  ASYMMETRY    RW     0     delayAsymmetry, signed
+0x120  SW_TS_TAG    RO     0     Reading pops the software FIFO. [31] VALID,
+                                 [15:0] tag
+0x124  SW_TS_FRAC   RO     0     [15:0] fraction of the popped timestamp
+0x128  SW_TS_NS     RO     0     [29:0] nanoseconds
+0x12C  SW_TS_SEC_LO RO     0     Seconds [31:0]
+0x130  SW_TS_SEC_HI RO     0     [15:0] seconds [47:32]
+0x134  SW_TS_LEVEL  RO     0     Entries in the software FIFO
+0x140  PHASE_LATE   RW     0     Counter of PHY TX frames whose phase came late
+0x144  REC_DROP     RW     0     Counter of two-step records dropped
+0x148  SW_DROP      RW     0     Counter of software timestamps dropped
+====== ============ ====== ===== ============================================
+
+Timestamp capture
+~~~~~~~~~~~~~~~~~
+
+The clock's fraction below 2^-16 ns is dropped before latency, phase and
+asymmetry are applied, so every timestamp is the exact value of the rule in
+"Timestamps" rounded down to 2^-16 ns. Borrow and carry across a second are
+exact, and seconds wrap modulo 2^48.
+
+On egress the TSU uses the first ``m_phy_tx_phase_valid`` strobe in the cycle in
+which the ``sof`` beat is accepted or in the three cycles after it. The egress
+timestamp goes to the editor six cycles after the accepted ``sof``. If no strobe
+comes in time the timestamp is formed with phase 0 for the editor, the two-step
+record and the software timestamp of the frame are dropped, PHASE_LATE counts
+the frame and IRQ bit 8 is raised. A strobe outside that window is ignored.
+
+A two-step record holds the request handle, sequenceId, both egress timestamps,
+the domain's step epoch in the ``sof`` cycle, the port number and epoch, and the
+domain epoch of the request. It waits in a ``FIFO_DEPTH`` deep FIFO and is
+offered only to the engine that the handle names. A record that finds the FIFO
+full, or whose handle names no engine, is dropped and counted in REC_DROP, and
+IRQ bit 8 is raised.
+
+A MAC TX frame sent with ``s_mac_tx_sw_req`` pushes its tag and its LocalClock
+egress timestamp into the ``FIFO_DEPTH`` deep software FIFO and raises IRQ bit
+5. A full FIFO drops the new entry, counts it in SW_DROP and raises IRQ bit 8.
+You read an entry by reading SW_TS_TAG first, which pops the entry and latches
+its timestamp into SW_TS_FRAC to SW_TS_SEC_HI. When SW_TS_TAG shows VALID
+clear, the FIFO was empty and the other words still hold the previous entry.
+
+A port reset empties both FIFOs and cancels an egress capture in progress.
 
 Port TX registers
 ~~~~~~~~~~~~~~~~~
 
-(tx register table)
+The TX registers are at 0x200 in the port window. SENT(*i*) counts the frames
+built from TX request line *i* (0 Pdelay_Resp, 1 Sync, 2 Follow_Up,
+3 Pdelay_Resp_Follow_Up, 4 Pdelay_Req, 5 Announce, 6 Signaling).
+
+=========== =============== ====== ===== =====================================
+Offset      Name            Access Reset Fields
+=========== =============== ====== ===== =====================================
+0x200       TX_SRC_MAC_LO   RW     0     Source MAC address [31:0] (bytes 2
+                                         to 5 on the wire)
+0x204       TX_SRC_MAC_HI   RW     0     [15:0] source MAC address [47:32]
+                                         (bytes 0 and 1 on the wire)
+0x208       MAC_FAIR        RW     4     [7:0] local frames in a row after
+                                         which a waiting MAC frame goes next
+0x20C       PD_RESP_SPACING RW     0     Least spacing of Pdelay_Resp requests
+                                         in cycles, 0 for no limit
+0x220 + 4i  SENT(i)         RW     0     Counter of frames built from line *i*
+0x240       RESP_DROP       RW     0     Counter of Pdelay_Resp requests
+                                         dropped by the spacing
+0x244       STALE_DROP      RW     0     Counter of requests dropped for a
+                                         stale port epoch
+0x248       HEADLESS_DROP   RW     0     Counter of MAC TX beats dropped
+                                         because no ``sof`` came before them
+0x24C       MAC_FRAMES      RW     0     Counter of MAC TX frames forwarded
+0x250       TRACE_UNDERRUN  RW     0     Counter of Announces ended with
+                                         ``err`` because a pathTrace entry
+                                         came late
+=========== =============== ====== ===== =====================================
+
+Egress requests and frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder takes one TX request at a time, in a cycle in which it is idle and
+the port is not in reset, and raises ``txq_ready`` of the winning line for that
+cycle. The lines win in the order Pdelay_Resp, Sync, then Follow_Up and
+Pdelay_Resp_Follow_Up (these two alternate when both wait), Pdelay_Req,
+Announce, Signaling. Two requests are taken and dropped at once, whatever the
+builder is doing:
+
+- a request whose PORT_EPOCH is not the port epoch (STALE_DROP),
+- with PD_RESP_SPACING set to *N*, a Pdelay_Resp request that comes less than
+  *N* cycles after the last Pdelay_Resp request that was built (RESP_DROP).
+
+A taken request leaves as one frame at one beat per cycle. The messageType
+follows the line, the header fields come from the request (majorSdoId,
+domainNumber, minorSdoId, flagField, correctionField, sequenceId,
+logMessageInterval), messageTypeSpecific is 0, and controlField is 0 for
+Sync, 2 for Follow_Up and 5 for the others. The twoStepFlag is always set in
+Sync. The body is made from the request as below, frames below 60 bytes are
+padded with zeros, and the editor appends the FCS.
+
+===================== =========================================================
+Message               Body after the 34-byte header
+===================== =========================================================
+Sync                  10 zero bytes
+Pdelay_Req            20 zero bytes
+Pdelay_Resp, _FU      PD_TS, then PD_REQ_ID
+Follow_Up             ORIGIN, then the Follow_Up information TLV (tlvType 3,
+                      lengthField 28, 00-80-C2, subtype 1) with CSRO, GM_TBI,
+                      GM_PHASE and GM_FREQ
+Announce              10 zero bytes, UTC_OFFSET, a zero byte, PRIO1, QUALITY,
+                      PRIO2, GM_ID, STEPS, TIME_SOURCE, then the pathTrace TLV
+Signaling             TARGET_ID, then one organization extension TLV (tlvType
+                      3, lengthField 12, 00-80-C2, subtype SIG_SUBTYPE). With
+                      subtype 4 the data is SIG_INT0, SIG_FLAGS and 4 zero
+                      bytes, otherwise SIG_INT0, SIG_INT1, SIG_INT2, SIG_FLAGS
+                      and 2 zero bytes.
+===================== =========================================================
+
+An Announce carries a pathTrace TLV when TR_VALID is set, TR_OVERFLOW is clear
+and TR_LEN is at most 64. The TLV holds the TR_LEN entries of slot TR_SLOT of
+port TR_PORT followed by ``CLOCK_ID``, so TR_LEN 0 gives a TLV with this
+instance alone. Any other Announce has no TLV and a messageLength of 64.
+
+For a TLV the builder sets its hold on the slot in the cycle after it takes the
+request, reads the entries in order with up to four in its buffer, and starts
+the frame once two entries (or all of them, if fewer) are buffered. It releases
+the hold in the cycle after the ``eof`` beat has gone. A read must be answered
+within 11 cycles of its first ``tr_rd_valid`` cycle, or the frame is still sent
+without a gap but ends with ``err`` and counts in TRACE_UNDERRUN.
+
+Frame switch
+~~~~~~~~~~~~
+
+The builder and MAC TX are switched only between frames, and at least one idle
+cycle separates two frames. At each switch the builder wins when it has a frame,
+unless a MAC frame is waiting (a ``sof`` beat is offered) and ``MAC_FAIR`` or
+more local frames were sent since the last MAC frame. ``MAC_FAIR`` = 0 lets a
+waiting MAC frame go first every time.
+
+Inside a MAC frame ``s_mac_tx_ready`` follows ``m_phy_tx_ready`` of the same
+cycle, so it is not driven from a register. Outside a MAC frame every beat
+without ``sof`` is taken and dropped, even while a local frame is sent, and
+counted in HEADLESS_DROP. The sideband is taken with the ``sof`` beat.
 
 Port editor registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-(edit register table)
+The editor registers are at 0x300 in the port window.
+
+=========== =============== ====== ===== =====================================
+Offset      Name            Access Reset Fields
+=========== =============== ====== ===== =====================================
+0x300       TC_CFG          RW     0     [0] end-to-end transparent clock,
+                                         [1] peer-to-peer transparent clock
+0x310       EDITED          RW     0     Counter of frames whose
+                                         correctionField was updated
+0x314       CSUM_UPDATED    RW     0     Counter of UDP checksums updated
+0x318       EDIT_SKIPPED    RW     0     Counter of frames chosen for an edit
+                                         but sent unchanged
+=========== =============== ====== ===== =====================================
+
+Egress editor
+~~~~~~~~~~~~~
+
+The editor is an 18-beat delay line in front of PHY TX. It moves only in
+cycles in which ``m_phy_tx_ready`` is high, so a beat that enters it is offered
+on PHY TX after 17 more such cycles, and a frame keeps the beat spacing it
+came with. The editor takes a new frame only while fewer than two frames are
+in the line, which holds back only frames shorter than 18 beats.
+
+``tx_sof`` is high in the cycle in which a ``sof`` beat is accepted on PHY TX,
+and the other ``tx_*`` outputs hold the fields of that frame. ``tx_rec_req`` is
+set for locally built Sync, Pdelay_Resp and Pdelay_Req. ``tx_handle``,
+``tx_seq``, ``tx_dom`` and ``tx_dom_epoch`` come from the request of a local
+frame, and ``tx_sw_req`` and ``tx_sw_tag`` from the sideband of a MAC frame.
+
+Transparent clock
+~~~~~~~~~~~~~~~~~
+
+A MAC TX frame sent with ``s_mac_tx_transit`` is edited when its PTP message
+has versionPTP 2 and is one of these:
+
+- a Sync over UDP with either bit of TC_CFG set,
+- a Sync over layer 2 with the peer-to-peer bit set,
+- a Delay_Req over UDP with the end-to-end bit set.
+
+The header is found behind up to two VLAN tags (0x8100 or 0x88A8). UDP means
+IPv4 with IHL 5, MF clear, fragment offset 0 and protocol 17, or IPv6 with Next
+Header 17, and in both cases UDP destination port 319. The new correctionField
+is the old one plus the residence time, plus ``link_delay`` of
+``s_mac_tx_in_port`` for a Sync when the peer-to-peer bit is set, modulo 2^64.
+The residence time is the LocalClock egress timestamp (``tx_ts_local`` with the
+first ``tx_ts_valid`` in the 8 cycles after ``tx_sof``) minus
+``s_mac_tx_ts``, in units of 2^-16 ns. It is not scaled by rateRatio.
+
+The UDP checksum is updated from the old and new correctionField by the
+incremental rule of RFC 1624, and a result of 0 is sent as 0xFFFF. A checksum
+of 0 is left as 0. The line is long enough that the old correctionField has
+been seen before the checksum leaves and that the new value is ready before
+the first correctionField beat leaves, for every header position above, as long
+as the egress timestamp comes within 8 cycles of ``tx_sof``. A frame whose
+timestamp does not come in time, or whose egress timestamp is neither in the
+second of its ingress timestamp nor in the next one, is sent unchanged and
+counted in EDIT_SKIPPED.
+
+Every edited frame and every locally built frame leaves with a newly computed
+FCS. When an edited frame came in with a wrong FCS, bit 0 of its new FCS is
+inverted, so it still leaves with a wrong FCS. Other MAC frames leave
+unchanged, FCS included.
+
+The editor does not request multiplies. ``mul_req_valid`` is held low, because
+rateRatio-scaled residence and one-step Sync and Pdelay_Resp editing are not
+built yet.
+
+A port reset empties the line. If a PHY TX frame has begun, the beat on PHY TX
+is replaced at once by an ``eof`` beat with ``err`` and zero data, which waits
+for ``m_phy_tx_ready``, and no new frame is taken until it has gone.
+
+Arithmetic engine
+-----------------
+
+The engine holds one signed 48 x 32 multiplier and one divider, shared by the
+protocol engines. Each client keeps ``valid`` high until ``ready`` is high in
+the same cycle. The engine returns the request's tag unchanged with the
+result, so a client can drop a result that belongs to a request it no longer
+needs. Nothing is accepted during core reset.
+
+============== ==================================================================
+Operation      Behaviour
+============== ==================================================================
+Multiply       ``a`` (signed 48 bits) x ``b`` (signed 32 bits) gives the exact
+               signed 80-bit product. One request is accepted per cycle, and
+               the result comes exactly 4 cycles after the accepting cycle
+               (``ATW_MUL_LATENCY``), on the ``mul_rsp_valid`` bit of the
+               requesting client.
+Divide         A signed 80-bit dividend and an unsigned 48-bit divisor give the
+               quotient rounded toward minus infinity (signed 48 bits) and the
+               remainder in [0, divisor). ``div_rsp_ovf`` is set when the
+               divisor is zero or the quotient does not fit, and the quotient
+               and remainder are then undefined. One divide runs at a time and
+               its result comes 51 cycles after the accepting cycle.
+============== ==================================================================
+
+Requests of each class are granted round robin, and a multiply never waits
+for a divide.
+
+========== ========================================================
+Class      Longest wait of a client from ``valid`` to acceptance
+========== ========================================================
+Multiply   ``NUM_MUL`` - 1 cycles (6 with the default 4 ports)
+Divide     ``NUM_DIV`` x 51 cycles (102)
+========== ========================================================
 
 Test timescale
 --------------
 
-(test timescale)
+The top-level tests compress every message interval by 2^10 against the
+IEEE Std 802.1AS-2020 defaults, so that a lock and a time-error measurement
+fit in a few minutes of simulation. The loop gains of the servo defaults are
+set for this Sync interval. Cycle counts assume the nominal 12.5 ns clock.
+
+==================== ============ ============ ========= =========================
+Message              log interval Interval     Cycles    Registers
+==================== ============ ============ ========= =========================
+Sync, Follow_Up      -13          122.07 us    9766      ``SYNC_INTERVAL`` 9766,
+                                                         ``SYNC_LOG_INTERVAL``
+                                                         0xF3
+Pdelay_Req           -10          976.56 us    78125     ``PD_INTERVAL`` 78125,
+                                                         ``PD_LOG_INTERVAL`` 0xF6,
+                                                         ``PD_TIMEOUT`` 39062
+Announce             -10          976.56 us    78125     ``ANN_INTERVAL`` 78125,
+                                                         ``ANN_LOG_INTERVAL`` 0xF6
+==================== ============ ============ ========= =========================
+
+The Sync receipt timeout is three Sync intervals (``SYNC_RECEIPT_TIMEOUT``
+29298) and the Announce receipt timeout three Announce intervals
+(``ANN_RECEIPT_TIMEOUT`` 234375). Every oscillator (each instance, the
+grandmaster and the link partner) starts at a random offset within +/-90 ppm
+and drifts linearly at up to +/-100 ppm/s of simulated time, which is a drift
+of about 0.1 ppm/s scaled by the same 2^10. The frequency therefore stays
+within +/-100 ppm over a 73 ms chain run. Links have a 100 ns mean delay
+unless a test states otherwise.

@@ -1,0 +1,153 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan against the
+requirements added DR-14 to DR-18. The table keeps each failing case, its
+severity, the fix, and the test or run that covers it. A test named here is
+registered in ``dv/tests.list`` and runs with ``make test TEST=<name>``; a row
+without a test says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A domain clock leaves reset near 0 s while the grandmaster is near
+       1.7e9 s. A 64-bit interval wraps, the servo steps by the wrapped value
+       and reports lock far from the grandmaster.
+     - high
+     - Offsets are full clock-format differences. Beyond the step threshold
+       the servo steps by the full offset. The loop input is saturated.
+     - ``servo_acquire``
+   * - DR-2
+     - The servo steps a domain while a two-step Sync captured before the step
+       waits for its Follow_Up, so the same offset is corrected twice.
+     - high
+     - Every domain timestamp, descriptor and sample carries the step epoch.
+       Stale samples are dropped and the median window is emptied on a step.
+     - no test yet
+   * - DR-3
+     - A short port or domain reset ends while an arithmetic result or a
+       descriptor of the old epoch is in flight, or a link drops in the
+       middle of a PHY TX frame.
+     - high
+     - Reset epochs on every waiting item. A port reset ends an open PHY TX
+       frame with ``eof`` and ``err``. Headless MAC TX beats after a reset are
+       dropped.
+     - ``resets``
+   * - DR-4
+     - Gate re-alignment divides into a 32-bit quotient, which overflows after
+       37 hours with a 31.25 us cycle and at once on the PTP timescale.
+     - medium-high
+     - The divider takes an 80-bit dividend and gives a 48-bit quotient and the
+       remainder. Re-alignment uses the remainder.
+     - ``arith`` (divider range); gate test not written yet
+   * - DR-5
+     - Two responders answer one Pdelay_Req. Pairing on sequenceId alone
+       combines t2 of one with t3 of the other.
+     - medium-high
+     - An exchange with two responses is abandoned. The follow-up is matched
+       on sequenceId and the responder's sourcePortIdentity.
+     - ``make model`` (pdelay_pairing); top-level test not written yet
+   * - DR-6
+     - After a grandmaster frequency step every sample falls outside the
+       outlier gate, and the loop gets no input.
+     - medium
+     - A configured number of consecutive rejections raises PTSF-unusable,
+       empties the window and returns the servo to acquire.
+     - ``servo`` (unit)
+   * - DR-7
+     - Seven master ports relay one slave port's pathTrace at once, which
+       needs more reads than one single-port macro gives while the parser also
+       writes.
+     - high at 5 to 8 ports
+     - One Announce at a time streams a store. Parser writes go first through
+       a two-entry buffer. The builder prefetches and latches slot and length.
+     - ``trace`` (unit); eight-port top-level test not written yet
+   * - DR-8
+     - A bad Announce right after a good one overwrites the trace that the
+       good one's descriptor will commit.
+     - high
+     - Eight trace slots per port. The descriptor carries its slot, and a held
+       slot is never reused.
+     - ``trace`` (unit); top-level test not written yet
+   * - DR-9
+     - A one-step responder sends only the turnaround, so the initiator has no
+       absolute t3 and neighborRateRatio never forms.
+     - high
+     - A one-step Pdelay_Resp carries t2, with t3 - t2 in correctionField. The
+       initiator rebuilds t3.
+     - no test yet
+   * - DR-10
+     - Two domains with equal sequenceIds on one two-step port, or the own
+       Pdelay_Req and a Pdelay_Resp with equal sequenceIds, swap their egress
+       records.
+     - high
+     - Every TX request carries a handle that travels into its egress record,
+       which is routed by handle.
+     - ``make model`` (egress_pipeline); top-level test not written yet
+   * - DR-11
+     - The TSU and the sync engine both subtract delayAsymmetry, or neither
+       does.
+     - medium
+     - Only the TSU subtracts it, from Sync ingress timestamps.
+     - ``chain`` (links with asymmetry)
+   * - DR-12
+     - A transit UDP checksum is updated before the old correctionField has
+       been seen, so the carries are wrong.
+     - medium
+     - The transit delay line holds the frame until the old field has been
+       seen.
+     - no test yet
+   * - DR-13
+     - A liar adds its error to every domain it relays, so comparing Global
+       Time with its secondary over the same path flags nothing.
+     - high
+     - The secondary comes over an independent path. The monitor threshold,
+       persistence and the topology are stated.
+     - no test yet
+   * - DR-14
+     - A neighbour restarts at sequenceId 0 after 40 minutes of Syncs. Every
+       new Sync is older than the stored sequenceId in 16-bit order and is
+       discarded for up to 68 minutes.
+     - high
+     - The stored sequenceId is cleared on a sync receipt timeout and when the
+       sourcePortIdentity changes. Discarded Syncs do not restart the timeout.
+     - ``make model`` (sync_pairing); top-level test not written yet
+   * - DR-15
+     - One Pdelay_Resp delayed by 1 us moves meanLinkDelay by 500 ns, which
+       shifts every domain's offsets and every relayed correction.
+     - high
+     - An outlier gate on the pdelay measurements, before meanLinkDelay and
+       neighborRateRatio are published.
+     - no test yet
+   * - DR-16
+     - The upstreamTxTime formula of the plan subtracts delayAsymmetry a second
+       time, so relayed corrections are too large by the asymmetry.
+     - high
+     - The formula no longer subtracts it. The TSU alone applies it.
+     - ``chain`` (links with asymmetry)
+   * - DR-17
+     - A flood of valid Pdelay_Req frames keeps a Pdelay_Resp waiting at every
+       frame boundary, so Sync, Announce and MAC frames stop.
+     - high
+     - A minimum spacing of Pdelay responses per port, the excess dropped and
+       counted, and a turn for a waiting MAC frame after a bounded number of
+       local frames.
+     - no test yet
+   * - DR-18
+     - The MAC pauses inside a frame at 100 Mb/s, and the short egress delay
+       line leaves a gap inside the PHY TX frame.
+     - medium
+     - MAC TX must present a beat in every cycle from ``sof`` to ``eof``. A
+       bound checker asserts it, and idle cycles are allowed only on the
+       receive streams.
+     - assertion in the ``atw_port_tx`` checker, active in every top-level
+       test

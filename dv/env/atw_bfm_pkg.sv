@@ -1,0 +1,1195 @@
+// Bus-functional models and scoreboards of one instance
+
+`timescale 1ps / 1fs
+`include "atw_defs.vh"
+
+package atw_bfm_pkg;
+  import atw_ref_pkg::*;
+  import atw_model_pkg::*;
+  import atw_pcap_pkg::*;
+
+  localparam int NP = 4;
+  localparam int ND = 4;
+  localparam int MAC_DELAY = 6;
+  localparam atw_fine_t CYCLE_FINE = atw_fine_t'(64'd12_5) * ATW_FINE_PER_NS / 10;
+  localparam atw_fine_t PHASE_FINE = atw_fine_t'(`ATW_PHASE_STEP) <<< 16;
+
+  // ------------------------------------------------------------------
+  // APB master, advanced by tick() once per cycle
+
+  class atw_apb_req;
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    bit slverr;
+    int cycles;
+  endclass
+
+  class atw_apb;
+    virtual atw_dut_if #(NP, ND) vif;
+    string name;
+    atw_apb_req queue[$];
+    mailbox #(atw_apb_req) done;
+    atw_apb_req active;
+    int phase;
+    int wait_cycles;
+    int errors;
+    bit check_timing;
+
+    function new(virtual atw_dut_if #(NP, ND) vif_in, string inst_name);
+      vif = vif_in;
+      name = inst_name;
+      done = new();
+      active = null;
+      phase = 0;
+      errors = 0;
+      check_timing = 1;
+    endfunction
+
+    function void idle();
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = 0;
+      vif.pwdata = 0;
+      vif.pstrb = 0;
+      vif.pprot = 0;
+    endfunction
+
+    function void tick(bit in_reset);
+      // Release the bus after the cycle in which pready was high
+      if (active != null && phase == 3) begin
+        void'(done.try_put(active));
+        active = null;
+        phase = 0;
+        idle();
+      end
+
+      // Wait for pready in the access phase
+      if (active != null && phase == 2) begin
+        wait_cycles++;
+        if (vif.pready === 1'b1) begin
+          active.data = active.write ? active.data : vif.prdata;
+          active.slverr = vif.pslverr;
+          active.cycles = wait_cycles;
+          if (check_timing && wait_cycles != 3) begin
+            errors++;
+            $display("ERROR %s: APB access to %h took %0d access cycles, expected 3", name,
+                     active.addr, wait_cycles);
+          end
+          phase = 3;
+        end else if (wait_cycles > 64) begin
+          errors++;
+          $display("ERROR %s: APB access to %h never completed", name, active.addr);
+          active.slverr = 1;
+          phase = 3;
+        end
+        return;
+      end
+      if (active != null && phase == 1) begin
+        vif.penable = 1;
+        phase = 2;
+        wait_cycles = 1;
+        return;
+      end
+
+      // Start a setup phase
+      if (active == null && queue.size() > 0 && !in_reset) begin
+        active = queue.pop_front();
+        vif.psel = 1;
+        vif.penable = 0;
+        vif.pwrite = active.write;
+        vif.paddr = active.addr;
+        vif.pwdata = active.write ? active.data : 32'd0;
+        vif.pstrb = active.write ? active.strb : 4'd0;
+        phase = 1;
+      end
+    endfunction
+
+    task automatic access(atw_apb_req req);
+      atw_apb_req result;
+      queue.push_back(req);
+      done.get(result);
+    endtask
+
+    task automatic write(logic [15:0] addr, logic [31:0] data, output bit slverr,
+                         input logic [3:0] strb = 4'hF);
+      atw_apb_req req;
+      req = new();
+      req.write = 1;
+      req.addr = addr;
+      req.data = data;
+      req.strb = strb;
+      access(req);
+      slverr = req.slverr;
+    endtask
+
+    task automatic read(logic [15:0] addr, output logic [31:0] data, output bit slverr);
+      atw_apb_req req;
+      req = new();
+      req.write = 0;
+      req.addr = addr;
+      req.strb = 0;
+      access(req);
+      data = req.data;
+      slverr = req.slverr;
+    endtask
+  endclass
+
+  // ------------------------------------------------------------------
+  // Frame offered by the MAC model
+
+  class atw_mac_frame;
+    atw_bytes_t data;
+    bit transit;
+    logic [`ATW_TS_W-1:0] ts;
+    logic [2:0] in_port;
+    bit sw_req;
+    logic [15:0] sw_tag;
+    bit may_cut;
+    function new();
+      transit = 0;
+      ts = 0;
+      in_port = 0;
+      sw_req = 0;
+      sw_tag = 0;
+      may_cut = 0;
+    endfunction
+  endclass
+
+  // Beat record used by the MAC RX delay check
+  typedef struct {
+    bit valid;
+    logic [15:0] data;
+    bit sof;
+    bit eof;
+    bit odd;
+    bit err;
+    int phase;
+    longint cycle;
+  } atw_beat_t;
+
+  // Peer delay state seen by the relay check
+  typedef struct {
+    int nrr_eps;
+    atw_ivl_t mld;
+  } atw_pd_state_t;
+
+  typedef struct {
+    logic [79:0] src;
+    logic [15:0] seq;
+    atw_fine_t t_in;
+    atw_ivl_t corr;
+  } atw_pending_t;
+
+  typedef struct {
+    atw_fine_t t_in;
+    atw_ivl_t corr;
+    int csro;
+    atw_pd_state_t pd[$];
+    int relayed;
+  } atw_accepted_t;
+
+  // ------------------------------------------------------------------
+  // Peer delay results of one DUT initiator port, as the specification
+  // publishes them
+
+  class atw_pd_model;
+    int window;
+    int gate_ns;
+    int gate_limit;
+    bit delay_valid;
+    bit ratio_valid;
+    atw_ivl_t mld;
+    int nrr_eps;
+    bit ref_valid;
+    atw_fine_t t3_ref;
+    atw_fine_t t4_ref;
+    int since_ref;
+    int outlier_run;
+    int exchanges;
+    int outliers;
+
+    function new();
+      window = 4;
+      gate_ns = 100;
+      gate_limit = 4;
+      clear();
+    endfunction
+
+    function void clear();
+      delay_valid = 0;
+      ratio_valid = 0;
+      mld = 0;
+      nrr_eps = 0;
+      ref_valid = 0;
+      since_ref = 0;
+      outlier_run = 0;
+      exchanges = 0;
+      outliers = 0;
+    endfunction
+
+    // Returns 1 when the exchange was published
+    function bit exchange(atw_fine_t t1, atw_fine_t t2, atw_fine_t t3, atw_fine_t t4);
+      atw_fine_t initiator;
+      atw_fine_t responder;
+      atw_fine_t delay;
+      atw_fine_t diff;
+      initiator = (t4 - t1) >>> 16;
+      responder = (t3 - t2) >>> 16;
+      delay = atw_floor_div(initiator + ((initiator * atw_fine_t'(nrr_eps)) >>> `ATW_RATE_SHIFT) - responder, 2);
+      exchanges++;
+
+      // Outlier gate against the published delay
+      diff = delay - atw_fine_t'(mld);
+      if (diff < 0) diff = -diff;
+      if (delay_valid && gate_ns != 0 && diff > (atw_fine_t'(gate_ns) <<< 16)) begin
+        outlier_run++;
+        outliers++;
+        if (outlier_run < gate_limit) return 0;
+      end
+      outlier_run = 0;
+      mld = atw_ivl_t'(delay);
+      delay_valid = 1;
+
+      // Ratio against the reference exchange
+      if (!ref_valid) begin
+        ref_valid = 1;
+        t3_ref = t3;
+        t4_ref = t4;
+        since_ref = 0;
+        return 1;
+      end
+      since_ref++;
+      begin
+        atw_fine_t dt3;
+        atw_fine_t dt4;
+        atw_fine_t quotient;
+        atw_fine_t spread;
+        dt3 = (t3 - t3_ref) >>> 16;
+        dt4 = (t4 - t4_ref) >>> 16;
+        spread = dt3 - dt4;
+        if (spread < 0) spread = -spread;
+        if (dt4 >= (atw_fine_t'(1) <<< 8) && dt4 <= (atw_fine_t'(1) <<< 56) &&
+            spread < (atw_fine_t'(1) <<< 46)) begin
+          quotient = atw_floor_div((dt3 - dt4) <<< 33, dt4 >>> 8);
+          if (quotient >= -(atw_fine_t'(1) <<< 31) && quotient < (atw_fine_t'(1) <<< 31)) begin
+            nrr_eps = int'(quotient);
+            ratio_valid = 1;
+          end
+        end
+      end
+      if (since_ref >= window) begin
+        t3_ref = t3;
+        t4_ref = t4;
+        since_ref = 0;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // One atw_ptp instance with its PHY adapters, MAC models and checks
+
+  class atw_instance;
+    virtual atw_dut_if #(NP, ND) vif;
+    string name;
+    int index;
+    atw_osc osc;
+    atw_apb apb;
+    atw_gm gm;
+    string build_dir;
+    int errors;
+    bit verbose;
+
+    // Cycle and reset
+    longint cycle;
+    real edge_ns;
+    real period_ns;
+    bit rst_n;
+    longint release_cycle;
+    bit clock_running;
+    bit release_request;
+
+    // LocalClock model: value in cycle k is (k - local_zero) x 12.5 ns
+    bit local_valid;
+    longint local_zero;
+
+    // Configuration mirrored from the registers
+    logic [63:0] clock_id;
+    atw_ivl_t rx_lat[NP];
+    atw_ivl_t tx_lat[NP];
+    atw_ivl_t asymmetry[NP];
+    bit speed_1g[NP];
+    bit link_up[NP];
+    bit port_reset[NP];
+    int slave_port;
+    bit master_port[NP];
+    int nrr_window;
+
+    // PHY RX adapter
+    atw_wire rx_wire[NP];
+    atw_wire_frame rx_frame[NP];
+    int rx_beat[NP];
+    int rx_phase[NP];
+    real rx_start_ns[NP];
+    atw_beat_t rx_history[NP][$];
+    int rx_frames[NP];
+
+    // PHY TX adapter
+    atw_wire tx_wire[NP];
+    atw_wire_frame tx_frame[NP];
+    real tx_credit[NP];
+    int tx_stall_pct[NP];
+    longint tx_sof_cycle[NP];
+    int tx_phase[NP];
+    longint tx_phase_due[NP];
+    atw_bytes_t tx_bytes[NP];
+    bit tx_in_frame[NP];
+    int tx_frames[NP];
+    int tx_err_frames[NP];
+    atw_pcap pcap[NP];
+
+    // MAC models
+    atw_mac_frame mac_queue[NP][$];
+    atw_mac_frame mac_active[NP];
+    int mac_beat[NP];
+    bit mac_ready_seen[NP];
+    bit mac_drove[NP];
+    bit mac_gap_allowed;
+    atw_mac_frame mac_expect[NP][$];
+    int mac_frames_sent[NP];
+    int mac_frames_checked[NP];
+    int mac_frames_cut[NP];
+    atw_bytes_t mac_rx_bytes[NP];
+    atw_fine_t mac_rx_ts_fine[NP];
+    bit mac_rx_in_frame[NP];
+    int mac_rx_frames[NP];
+    int ts_checked[NP];
+    int ready_changes;
+
+    // Peer delay model of the DUT initiator
+    atw_pd_model pd_model[NP];
+    longint pd_t1_cycle[NP][logic [15:0]];
+    int pd_t1_phase[NP][logic [15:0]];
+    atw_fine_t pd_t2[NP][logic [15:0]];
+    atw_fine_t pd_t4[NP][logic [15:0]];
+    int pd_resps[NP][logic [15:0]];
+    bit pd_one_step[NP][logic [15:0]];
+    atw_pd_state_t pd_hist[NP][$];
+
+    // Relay model
+    bit pending_valid;
+    atw_pending_t pending;
+    bit last_seq_valid;
+    logic [15:0] last_seq;
+    logic [79:0] last_src;
+    atw_accepted_t accepted[atw_fine_t];
+    longint eg_sync_cycle[NP][logic [15:0]];
+    int eg_sync_phase[NP][logic [15:0]];
+    int relay_checked;
+    int relay_failed;
+    int relay_unknown;
+    atw_fine_t poisoned[$];
+
+    // Domain time checks
+    atw_fine_t tod_prev[ND];
+    logic [3:0] epoch_prev[ND];
+    bit tod_prev_valid[ND];
+    int steps_seen[ND];
+    int steps_allowed[ND];
+    int te_every;
+    bit te_active;
+    real te_max;
+    real te_last;
+    real te_sum;
+    int te_samples;
+    real te_limit;
+    int te_violations;
+
+    function new(virtual atw_dut_if #(NP, ND) vif_in, int inst_index, string dir);
+      vif = vif_in;
+      index = inst_index;
+      name = $sformatf("inst%0d", inst_index);
+      build_dir = dir;
+      osc = new();
+      apb = new(vif_in, name);
+      gm = null;
+      errors = 0;
+      verbose = 0;
+      cycle = 0;
+      edge_ns = 0.0;
+      period_ns = 12.5;
+      rst_n = 0;
+      release_cycle = 0;
+      clock_running = 0;
+      release_request = 0;
+      local_valid = 0;
+      local_zero = 0;
+      clock_id = {40'h00_1B_19_FF_FE, 16'h0000, 8'(inst_index + 1)};
+      slave_port = 0;
+      nrr_window = 8;
+      for (int p = 0; p < NP; p++) begin
+        rx_lat[p] = 0;
+        tx_lat[p] = 0;
+        asymmetry[p] = 0;
+        speed_1g[p] = 1;
+        link_up[p] = 0;
+        port_reset[p] = 0;
+        master_port[p] = 0;
+        rx_wire[p] = null;
+        tx_wire[p] = null;
+        rx_frame[p] = null;
+        tx_frame[p] = null;
+        tx_credit[p] = 0.0;
+        tx_stall_pct[p] = 0;
+        tx_phase_due[p] = -1;
+        tx_in_frame[p] = 0;
+        tx_frames[p] = 0;
+        tx_err_frames[p] = 0;
+        rx_frames[p] = 0;
+        mac_active[p] = null;
+        mac_ready_seen[p] = 0;
+        mac_drove[p] = 0;
+        mac_frames_sent[p] = 0;
+        mac_frames_checked[p] = 0;
+        mac_frames_cut[p] = 0;
+        mac_rx_in_frame[p] = 0;
+        mac_rx_frames[p] = 0;
+        ts_checked[p] = 0;
+        pd_model[p] = new();
+        pcap[p] = new();
+      end
+      mac_gap_allowed = 0;
+      ready_changes = 0;
+      pending_valid = 0;
+      last_seq_valid = 0;
+      relay_checked = 0;
+      relay_failed = 0;
+      relay_unknown = 0;
+      for (int d = 0; d < ND; d++) begin
+        tod_prev_valid[d] = 0;
+        steps_seen[d] = 0;
+        steps_allowed[d] = 0;
+      end
+      te_every = 16;
+      te_active = 0;
+      te_max = 0.0;
+      te_last = 0.0;
+      te_sum = 0.0;
+      te_samples = 0;
+      te_limit = 0.0;
+      te_violations = 0;
+      drive_idle();
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= 40) $display("ERROR %s @%0.1f ns: %s", name, now_ns(), text);
+    endfunction
+
+    function void open_pcap();
+      for (int p = 0; p < NP; p++) begin
+        void'(pcap[p].open($sformatf("%s/%s_port%0d.pcap", build_dir, name, p)));
+      end
+    endfunction
+
+    function void close_pcap();
+      for (int p = 0; p < NP; p++) pcap[p].close();
+    endfunction
+
+    function void drive_idle();
+      vif.rst_n = 0;
+      apb.idle();
+      vif.port_link_up = '0;
+      vif.port_speed = '1;
+      vif.phy_rx_valid = '0;
+      vif.phy_rx_data = '0;
+      vif.phy_rx_sof = '0;
+      vif.phy_rx_eof = '0;
+      vif.phy_rx_odd = '0;
+      vif.phy_rx_err = '0;
+      vif.phy_rx_phase = '0;
+      vif.mac_tx_valid = '0;
+      vif.mac_tx_data = '0;
+      vif.mac_tx_sof = '0;
+      vif.mac_tx_eof = '0;
+      vif.mac_tx_odd = '0;
+      vif.mac_tx_err = '0;
+      vif.mac_tx_transit = '0;
+      vif.mac_tx_ts = '0;
+      vif.mac_tx_in_port = '0;
+      vif.mac_tx_sw_req = '0;
+      vif.mac_tx_sw_tag = '0;
+      vif.phy_tx_ready = '0;
+      vif.phy_tx_phase_valid = '0;
+      vif.phy_tx_phase = '0;
+      vif.pps_in = 0;
+      vif.event_in = '0;
+    endfunction
+
+    function atw_fine_t local_at(longint k);
+      return atw_fine_t'(k - local_zero) * CYCLE_FINE;
+    endfunction
+
+    function logic [79:0] port_identity(int p);
+      return {clock_id, 16'(p + 1)};
+    endfunction
+
+    // Called at the rising edge so the cycle start time is known exactly
+    function void rising_edge(real t_ns);
+      // Take MAC TX ready as the DUT sees it at this edge
+      for (int p = 0; p < NP; p++) begin
+        if (mac_drove[p] && vif.mac_tx_ready[p] !== mac_ready_seen[p] && ready_changes < 5) begin
+          ready_changes++;
+          error($sformatf("port %0d s_mac_tx_ready changed between the falling and the rising edge", p));
+        end
+        mac_ready_seen[p] = vif.mac_tx_ready[p] === 1'b1;
+      end
+      if (clock_running) period_ns = t_ns - edge_ns;
+      edge_ns = t_ns;
+      clock_running = 1;
+      cycle++;
+    endfunction
+
+    function void set_reset(bit value);
+      if (value && !rst_n) begin
+        release_cycle = cycle;
+        local_valid = 0;
+        for (int d = 0; d < ND; d++) tod_prev_valid[d] = 0;
+      end
+      rst_n = value;
+      vif.rst_n = value;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Per cycle, at the falling edge
+
+    function void tick();
+      if (release_request) begin
+        release_request = 0;
+        set_reset(1);
+      end
+      apb.tick(!rst_n);
+      vif.port_link_up = '0;
+      for (int p = 0; p < NP; p++) begin
+        vif.port_link_up[p] = link_up[p];
+        vif.port_speed[p] = speed_1g[p];
+        phy_rx_tick(p);
+        phy_tx_tick(p);
+        mac_tx_tick(p);
+        mac_rx_tick(p);
+      end
+      tod_tick();
+    endfunction
+
+    // ------------------------------------------------------------------
+    // PHY RX adapter
+
+    function void phy_rx_tick(int p);
+      atw_beat_t beat;
+      beat = '{default: 0};
+      beat.cycle = cycle;
+
+      // Start a frame in the first cycle at or after its arrival
+      if (rx_frame[p] == null && rx_wire[p] != null) begin
+        while (rx_wire[p].stream.size() > 0 &&
+               rx_wire[p].stream[0].arrive_ns + fine_to_ns(atw_ivl_to_fine(rx_lat[p])) <= edge_ns) begin
+          atw_wire_frame f;
+          real late;
+          f = rx_wire[p].stream.pop_front();
+          if (!link_up[p]) continue;
+          late = edge_ns - (f.arrive_ns + fine_to_ns(atw_ivl_to_fine(rx_lat[p])));
+          rx_frame[p] = f;
+          rx_beat[p] = 0;
+          rx_start_ns[p] = f.arrive_ns + fine_to_ns(atw_ivl_to_fine(rx_lat[p]));
+          rx_phase[p] = int'($floor(late / (period_ns / 16.0)));
+          if (rx_phase[p] > 15) begin
+            error($sformatf("port %0d RX adapter started %0.3f ns late", p, late));
+            rx_phase[p] = 15;
+          end
+          break;
+        end
+      end
+
+      // Present the next beat at line rate
+      if (rx_frame[p] != null) begin
+        atw_wire_frame f;
+        int first;
+        f = rx_frame[p];
+        first = 2 * rx_beat[p];
+        if (edge_ns >= rx_start_ns[p] + real'(first) * rx_wire[p].byte_ns() &&
+            (f.data.size() >= first + 3 || (f.done && f.data.size() > first))) begin
+          beat.valid = 1;
+          beat.sof = (rx_beat[p] == 0);
+          beat.data[15:8] = f.data[first];
+          beat.data[7:0] = (first + 1 < f.data.size()) ? f.data[first+1] : 8'h00;
+          beat.eof = f.done && (first + 2 >= f.data.size());
+          beat.odd = beat.eof && (first + 1 == f.data.size());
+          beat.err = beat.eof && f.err;
+          beat.phase = beat.sof ? rx_phase[p] : 0;
+          rx_beat[p]++;
+          if (beat.eof) begin
+            rx_frame[p] = null;
+            rx_frames[p]++;
+          end
+        end
+      end
+
+      vif.phy_rx_valid[p] = beat.valid;
+      vif.phy_rx_sof[p] = beat.sof;
+      vif.phy_rx_eof[p] = beat.eof;
+      vif.phy_rx_odd[p] = beat.odd;
+      vif.phy_rx_err[p] = beat.err;
+      vif.phy_rx_data[16*p+:16] = beat.valid ? beat.data : 16'h0000;
+      vif.phy_rx_phase[4*p+:4] = 4'(beat.phase);
+      rx_history[p].push_back(beat);
+      while (rx_history[p].size() > MAC_DELAY + 1) void'(rx_history[p].pop_front());
+    endfunction
+
+    // ------------------------------------------------------------------
+    // MAC RX check: the PHY RX stream 6 cycles later, with the timestamp
+
+    function void mac_rx_tick(int p);
+      atw_beat_t expected;
+      bit valid;
+      bit sof;
+      bit eof;
+      bit odd;
+      bit err;
+      logic [15:0] data;
+      valid = vif.mac_rx_valid[p];
+      sof = vif.mac_rx_sof[p];
+      eof = vif.mac_rx_eof[p];
+      odd = vif.mac_rx_odd[p];
+      err = vif.mac_rx_err[p];
+      data = vif.mac_rx_data[16*p+:16];
+      if (!rst_n || cycle - release_cycle < MAC_DELAY + 2) return;
+      if (rx_history[p].size() < MAC_DELAY + 1) return;
+      expected = rx_history[p][0];
+
+      if (valid !== expected.valid ||
+          (expected.valid && (sof !== expected.sof || eof !== expected.eof ||
+                              data !== expected.data ||
+                              (eof && (odd !== expected.odd || err !== expected.err))))) begin
+        error($sformatf("port %0d MAC RX beat v%0b s%0b e%0b %h, PHY RX 6 cycles earlier v%0b s%0b e%0b %h",
+                        p, valid, sof, eof, data, expected.valid, expected.sof, expected.eof,
+                        expected.data));
+      end
+      if (valid !== 1'b1) return;
+
+      // Collect the frame and its ingress timestamp
+      if (sof) begin
+        atw_fine_t ts;
+        atw_fine_t model;
+        ts = atw_ts_to_fine(atw_ts_unpack(vif.mac_rx_ts[`ATW_TS_W*p+:`ATW_TS_W]));
+        check_ingress_ts(p, ts, expected.cycle, expected.phase);
+        mac_rx_ts_fine[p] = ts;
+        mac_rx_bytes[p].delete();
+        mac_rx_in_frame[p] = 1;
+      end
+      if (!mac_rx_in_frame[p]) return;
+      mac_rx_bytes[p].push_back(data[15:8]);
+      if (!(eof && odd)) mac_rx_bytes[p].push_back(data[7:0]);
+      if (eof) begin
+        mac_rx_in_frame[p] = 0;
+        mac_rx_frames[p]++;
+        if (!err) ingress_frame(p, mac_rx_bytes[p], mac_rx_ts_fine[p], expected.cycle);
+      end
+    endfunction
+
+    // Ingress timestamp is T - RX_LAT - phase x 0.78125 ns
+    function void check_ingress_ts(int p, atw_fine_t ts, longint sof_cycle, int phase);
+      atw_fine_t adjust;
+      atw_fine_t model;
+      adjust = atw_ivl_to_fine(rx_lat[p]) + atw_fine_t'(phase) * PHASE_FINE;
+      if (!local_valid) begin
+        atw_fine_t base;
+        atw_fine_t rest;
+        base = ts + adjust;
+        rest = base % CYCLE_FINE;
+        local_zero = sof_cycle - longint'(base / CYCLE_FINE);
+        local_valid = 1;
+        if (rest != 0) error($sformatf("port %0d ingress timestamp %0.5f ns is not a whole number of cycles after latency and phase",
+                                       p, fine_to_ns(ts)));
+        if (local_zero < release_cycle - 8 || local_zero > release_cycle + 8) begin
+          error($sformatf("LocalClock does not restart at zero near reset release (offset %0d cycles)",
+                          local_zero - release_cycle));
+        end
+        $display("%s: LocalClock aligned, zero at cycle %0d (reset released at cycle %0d)", name,
+                 local_zero, release_cycle);
+        return;
+      end
+      model = local_at(sof_cycle) - adjust;
+      ts_checked[p]++;
+      if (ts != model) begin
+        error($sformatf("port %0d ingress timestamp %0.5f ns, model %0.5f ns (phase %0d)", p,
+                        fine_to_ns(ts), fine_to_ns(model), phase));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // PHY TX adapter: ready pacing at line rate, departure phase return
+
+    function void phy_tx_tick(int p);
+      bit ready;
+      bit valid;
+      real byte_time;
+      vif.phy_tx_phase_valid[p] = (tx_phase_due[p] == cycle);
+      vif.phy_tx_phase[4*p+:4] = (tx_phase_due[p] == cycle) ? 4'(tx_phase[p]) : 4'd0;
+
+      // A core reset ends a frame without eof
+      if (!rst_n) begin
+        if (tx_in_frame[p]) begin
+          tx_in_frame[p] = 0;
+          tx_err_frames[p]++;
+          if (tx_wire[p] != null && link_up[p]) begin
+            tx_frame[p].err = 1;
+            tx_wire[p].finish(tx_frame[p]);
+          end
+        end
+        vif.phy_tx_ready[p] = 0;
+        return;
+      end
+
+      byte_time = speed_1g[p] ? 8.0 : 80.0;
+      tx_credit[p] += period_ns / (2.0 * byte_time);
+      if (tx_credit[p] > 2.0) tx_credit[p] = 2.0;
+      ready = tx_credit[p] >= 1.0 && ($urandom_range(99) >= tx_stall_pct[p]);
+      vif.phy_tx_ready[p] = ready;
+      valid = vif.phy_tx_valid[p];
+
+      if (tx_in_frame[p] && valid !== 1'b1) error($sformatf("port %0d idle cycle inside a PHY TX frame", p));
+      if (valid !== 1'b1 || !ready) return;
+      tx_credit[p] -= 1.0;
+
+      if (vif.phy_tx_sof[p]) begin
+        real u;
+        if (tx_in_frame[p]) error($sformatf("port %0d PHY TX sof inside a frame", p));
+        u = urand() * period_ns;
+        tx_phase[p] = int'($floor(u / (period_ns / 16.0)));
+        if (tx_phase[p] > 15) tx_phase[p] = 15;
+        tx_sof_cycle[p] = cycle;
+        tx_phase_due[p] = cycle + 2;
+        tx_in_frame[p] = 1;
+        tx_bytes[p].delete();
+        tx_frame[p] = new();
+        tx_frame[p].depart_ns = edge_ns + fine_to_ns(atw_ivl_to_fine(tx_lat[p])) + u;
+        if (tx_wire[p] != null && link_up[p]) tx_wire[p].start(tx_frame[p]);
+      end else if (!tx_in_frame[p]) begin
+        error($sformatf("port %0d PHY TX beat without sof", p));
+        return;
+      end
+
+      tx_frame[p].data.push_back(vif.phy_tx_data[16*p+8+:8]);
+      if (!(vif.phy_tx_eof[p] && vif.phy_tx_odd[p])) tx_frame[p].data.push_back(vif.phy_tx_data[16*p+:8]);
+      if (vif.phy_tx_eof[p]) begin
+        tx_in_frame[p] = 0;
+        tx_frame[p].err = vif.phy_tx_err[p];
+        if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
+        tx_frames[p]++;
+        if (tx_frame[p].err) tx_err_frames[p]++;
+        pcap[p].write(tx_frame[p].data, longint'(tx_frame[p].depart_ns));
+        egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
+      end
+    endfunction
+
+    function atw_fine_t egress_ts(int p, longint sof_cycle, int phase);
+      return local_at(sof_cycle) + atw_ivl_to_fine(tx_lat[p]) + atw_fine_t'(phase) * PHASE_FINE;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // MAC TX model: contiguous frames paced only by ready
+
+    function void mac_tx_tick(int p);
+      atw_mac_frame f;
+      int first;
+
+      // Account for the beat offered in the last cycle
+      if (mac_drove[p] && mac_ready_seen[p]) begin
+        mac_beat[p]++;
+        if (2 * mac_beat[p] >= mac_active[p].data.size()) begin
+          mac_active[p] = null;
+          mac_frames_sent[p]++;
+        end
+      end
+      mac_drove[p] = 0;
+
+      if (!rst_n && mac_active[p] != null) begin
+        mac_active[p] = null;
+        mac_ready_seen[p] = 0;
+      end
+      if (mac_active[p] == null && mac_queue[p].size() > 0 && !port_reset[p] && link_up[p]) begin
+        mac_active[p] = mac_queue[p].pop_front();
+        mac_beat[p] = 0;
+        if (!mac_active[p].transit) mac_expect[p].push_back(mac_active[p]);
+      end
+
+      f = mac_active[p];
+      vif.mac_tx_valid[p] = (f != null);
+      vif.mac_tx_sof[p] = 0;
+      vif.mac_tx_eof[p] = 0;
+      vif.mac_tx_odd[p] = 0;
+      vif.mac_tx_err[p] = 0;
+      vif.mac_tx_transit[p] = 0;
+      vif.mac_tx_sw_req[p] = 0;
+      mac_ready_seen[p] = vif.mac_tx_ready[p] === 1'b1;
+      if (f == null) return;
+      first = 2 * mac_beat[p];
+      vif.mac_tx_data[16*p+:16] = {f.data[first], (first + 1 < f.data.size()) ? f.data[first+1] : 8'h00};
+      vif.mac_tx_sof[p] = (mac_beat[p] == 0);
+      vif.mac_tx_eof[p] = (first + 2 >= f.data.size());
+      vif.mac_tx_odd[p] = (first + 1 == f.data.size());
+      vif.mac_tx_transit[p] = f.transit;
+      vif.mac_tx_ts[`ATW_TS_W*p+:`ATW_TS_W] = f.ts;
+      vif.mac_tx_in_port[3*p+:3] = f.in_port;
+      vif.mac_tx_sw_req[p] = f.sw_req;
+      vif.mac_tx_sw_tag[16*p+:16] = f.sw_tag;
+      mac_drove[p] = 1;
+    endfunction
+
+    function void mac_send(int p, atw_mac_frame f);
+      mac_queue[p].push_back(f);
+    endfunction
+
+    // Non-PTP frame with a good FCS and a recognisable payload
+    function atw_mac_frame mac_data_frame(int p, int length, int serial);
+      atw_mac_frame f;
+      atw_bytes_t body;
+      f = new();
+      atw_put(body, 48'h02_00_00_00_AA_00 | 48'(p), 6);
+      atw_put(body, 48'h02_00_00_00_BB_00 | 48'(index), 6);
+      atw_put(body, 16'h88B5, 2);
+      atw_put(body, 32'(serial), 4);
+      while (body.size() < length - 4) body.push_back(8'($urandom));
+      f.data = atw_fcs_append(body);
+      return f;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Domain time: monotonic outside steps, time error to the grandmaster
+
+    function atw_fine_t tod_fine(int d);
+      atw_ts_t ts;
+      ts.sec = vif.tod_sec[`ATW_SEC_W*d+:`ATW_SEC_W];
+      ts.ns = vif.tod_ns[`ATW_NS_W*d+:`ATW_NS_W];
+      ts.frac = vif.tod_frac[`ATW_TS_FRAC_W*d+:`ATW_TS_FRAC_W];
+      return atw_ts_to_fine(ts);
+    endfunction
+
+    function void tod_tick();
+      if (!rst_n || cycle - release_cycle < 4) return;
+      for (int d = 0; d < ND; d++) begin
+        atw_fine_t now_fine;
+        logic [3:0] epoch;
+        now_fine = tod_fine(d);
+        epoch = vif.tod_epoch[4*d+:4];
+        if ($isunknown(epoch) || $isunknown(vif.tod_ns[`ATW_NS_W*d+:`ATW_NS_W])) begin
+          error($sformatf("domain %0d time of day unknown", d));
+          continue;
+        end
+        if (tod_prev_valid[d]) begin
+          if (epoch != epoch_prev[d]) begin
+            steps_seen[d]++;
+            if (steps_seen[d] > steps_allowed[d]) begin
+              error($sformatf("domain %0d stepped (epoch %0d to %0d) without a command", d,
+                              epoch_prev[d], epoch));
+            end
+          end else if (now_fine <= tod_prev[d]) begin
+            error($sformatf("domain %0d time went from %0.3f to %0.3f ns without a step", d,
+                            fine_to_ns(tod_prev[d] % ATW_FINE_PER_SEC),
+                            fine_to_ns(now_fine % ATW_FINE_PER_SEC)));
+          end
+        end
+        tod_prev[d] = now_fine;
+        epoch_prev[d] = epoch;
+        tod_prev_valid[d] = 1;
+      end
+
+      // Time error of domain 0 against the grandmaster at this cycle start
+      if (gm != null && cycle % te_every == 0) begin
+        real te;
+        te = fine_to_ns(tod_fine(0) - gm.gm_time(edge_ns));
+        te_last = te;
+        if (te_active) begin
+          real magnitude;
+          magnitude = (te < 0.0) ? -te : te;
+          if (magnitude > te_max) te_max = magnitude;
+          te_sum += te;
+          te_samples++;
+          if (te_limit > 0.0 && magnitude > te_limit) begin
+            te_violations++;
+            if (te_violations <= 5) error($sformatf("domain 0 time error %0.2f ns beyond %0.1f ns", te, te_limit));
+          end
+        end
+      end
+    endfunction
+
+    function void start_te(real limit);
+      te_active = 1;
+      te_max = 0.0;
+      te_sum = 0.0;
+      te_samples = 0;
+      te_limit = limit;
+      te_violations = 0;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Ingress decode: peer delay responses and Sync pairing
+
+    function void ingress_frame(int p, atw_bytes_t frame, atw_fine_t ts, longint sof_cycle);
+      atw_parsed_t parsed;
+      atw_msg_t msg;
+      logic [15:0] seq;
+      if (!atw_fcs_ok(frame)) return;
+      parsed = atw_parse(frame);
+      if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2 || parsed.ptp_avail < 34) return;
+      msg = parsed.msg;
+      if (int'(msg.length) > parsed.ptp_avail) return;
+      seq = msg.seq;
+      case (msg.msg_type)
+        `ATW_MSG_PDELAY_RESP: begin
+          if (msg.req_id != port_identity(p) || !pd_t1_cycle[p].exists(seq)) return;
+          pd_resps[p][seq]++;
+          pd_t4[p][seq] = ts;
+          pd_one_step[p][seq] = !msg.flags[`ATW_FLAG_TWO_STEP];
+          if (pd_one_step[p][seq]) begin
+            pd_t2[p][seq] = atw_wts_to_fine(msg.origin);
+            pd_exchange(p, seq, pd_t2[p][seq] + atw_ivl_to_fine(msg.corr));
+          end else begin
+            pd_t2[p][seq] = atw_wts_to_fine(msg.origin) + atw_ivl_to_fine(msg.corr);
+          end
+        end
+        `ATW_MSG_PDELAY_RFU: begin
+          if (msg.req_id != port_identity(p) || !pd_t2[p].exists(seq) || pd_one_step[p][seq]) return;
+          pd_exchange(p, seq, atw_wts_to_fine(msg.origin) + atw_ivl_to_fine(msg.corr));
+        end
+        `ATW_MSG_SYNC: if (p == slave_port) begin
+          atw_fine_t t_in;
+          int diff;
+          t_in = ts - atw_ivl_to_fine(asymmetry[p]);
+          diff = int'(shortint'(seq - last_seq));
+          if (last_seq_valid && msg.src_id == last_src && diff <= 0) return;
+          last_seq_valid = 1;
+          last_seq = seq;
+          last_src = msg.src_id;
+          if (!msg.flags[`ATW_FLAG_TWO_STEP]) begin
+            accept(atw_wts_to_fine(msg.origin), t_in, atw_ivl_t'(msg.corr), int'(msg.csro));
+            pending_valid = 0;
+          end else begin
+            pending_valid = 1;
+            pending.src = msg.src_id;
+            pending.seq = seq;
+            pending.t_in = t_in;
+            pending.corr = atw_ivl_t'(msg.corr);
+          end
+        end
+        `ATW_MSG_FOLLOW_UP: if (p == slave_port) begin
+          if (!pending_valid || pending.seq != seq || pending.src != msg.src_id) return;
+          accept(atw_wts_to_fine(msg.origin), pending.t_in, pending.corr + atw_ivl_t'(msg.corr),
+                 int'(msg.csro));
+          pending_valid = 0;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void pd_exchange(int p, logic [15:0] seq, atw_fine_t t3);
+      atw_pd_state_t state;
+      atw_fine_t t1;
+      if (pd_resps[p][seq] == 1 && local_valid) begin
+        int previous_eps;
+        t1 = egress_ts(p, pd_t1_cycle[p][seq], pd_t1_phase[p][seq]);
+        previous_eps = pd_model[p].nrr_eps;
+        if (pd_model[p].exchange(t1, pd_t2[p][seq], t3, pd_t4[p][seq])) begin
+          // The delay is published at once and the new ratio one divide later
+          state.nrr_eps = previous_eps;
+          state.mld = pd_model[p].mld;
+          pd_hist[p].push_back(state);
+          state.nrr_eps = pd_model[p].nrr_eps;
+          pd_hist[p].push_back(state);
+          while (pd_hist[p].size() > 6) void'(pd_hist[p].pop_front());
+        end
+        if (verbose) $display("%s: port %0d pdelay seq %0d meanLinkDelay %0.3f ns nrr %0d", name, p,
+                              seq, real'(pd_model[p].mld) / 65536.0, pd_model[p].nrr_eps);
+      end
+      pd_t1_cycle[p].delete(seq);
+      pd_t1_phase[p].delete(seq);
+      pd_t2[p].delete(seq);
+      pd_t4[p].delete(seq);
+    endfunction
+
+    function void accept(atw_fine_t origin, atw_fine_t t_in, atw_ivl_t corr, int csro);
+      atw_accepted_t entry;
+      entry.t_in = t_in;
+      entry.corr = corr;
+      entry.csro = csro;
+      entry.pd = pd_hist[slave_port];
+      entry.relayed = 0;
+      accepted[origin] = entry;
+      if (accepted.num() > 256) begin
+        atw_fine_t oldest;
+        void'(accepted.first(oldest));
+        accepted.delete(oldest);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Egress decode: peer delay requests and relayed Follow_Up
+
+    function void egress_frame(int p, atw_bytes_t frame, bit err, longint sof_cycle, int phase);
+      atw_parsed_t parsed;
+      atw_msg_t msg;
+      logic [15:0] seq;
+      parsed = atw_parse(frame);
+      if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) begin
+        mac_check(p, frame, err);
+        return;
+      end
+      if (err) return;
+      if (!parsed.fcs_ok) begin
+        error($sformatf("port %0d egress PTP frame with a bad FCS", p));
+        return;
+      end
+      msg = parsed.msg;
+      seq = msg.seq;
+      case (msg.msg_type)
+        `ATW_MSG_PDELAY_REQ: begin
+          if (msg.src_id != port_identity(p)) error($sformatf("port %0d Pdelay_Req sourcePortIdentity %h", p, msg.src_id));
+          pd_t1_cycle[p][seq] = sof_cycle;
+          pd_t1_phase[p][seq] = phase;
+          pd_resps[p][seq] = 0;
+        end
+        `ATW_MSG_SYNC: if (master_port[p]) begin
+          eg_sync_cycle[p][seq] = sof_cycle;
+          eg_sync_phase[p][seq] = phase;
+        end
+        `ATW_MSG_FOLLOW_UP: if (master_port[p]) relay_check(p, msg);
+        default: ;
+      endcase
+    endfunction
+
+    function void relay_check(int p, atw_msg_t msg);
+      atw_fine_t origin;
+      atw_fine_t egress;
+      atw_accepted_t entry;
+      atw_ivl_t got;
+      bit matched;
+      string detail;
+      origin = atw_wts_to_fine(msg.origin);
+      if (!eg_sync_cycle[p].exists(msg.seq)) begin
+        error($sformatf("port %0d Follow_Up seq %0d without a Sync sent before it", p, msg.seq));
+        return;
+      end
+      egress = egress_ts(p, eg_sync_cycle[p][msg.seq], eg_sync_phase[p][msg.seq]);
+      eg_sync_cycle[p].delete(msg.seq);
+      foreach (poisoned[i]) begin
+        if (poisoned[i] == origin) begin
+          error($sformatf("port %0d relayed the Follow_Up of a bad frame (seq %0d)", p, msg.seq));
+          return;
+        end
+      end
+      if (!accepted.exists(origin)) begin
+        relay_unknown++;
+        error($sformatf("port %0d relayed Follow_Up seq %0d whose Sync/Follow_Up pair the model did not accept",
+                        p, msg.seq));
+        return;
+      end
+      entry = accepted[origin];
+      if (entry.relayed & (1 << p)) error($sformatf("port %0d relayed one Sync twice (seq %0d)", p, msg.seq));
+      entry.relayed |= 1 << p;
+      accepted[origin] = entry;
+      if (!local_valid) return;
+
+      // Any peer delay state of the last few exchanges may be in force
+      got = atw_ivl_t'(msg.corr);
+      matched = 0;
+      detail = "";
+      for (int i = entry.pd.size() - 1; i >= 0 && !matched; i--) begin
+        int rr;
+        atw_fine_t link_local;
+        atw_fine_t residence;
+        atw_ivl_t model;
+        atw_ivl_t diff;
+        rr = atw_rate_ratio(entry.csro, entry.pd[i].nrr_eps);
+        link_local = atw_fine_t'(entry.pd[i].mld) -
+                     ((atw_fine_t'(entry.pd[i].mld) * atw_fine_t'(entry.pd[i].nrr_eps)) >>> `ATW_RATE_SHIFT);
+        residence = ((egress - entry.t_in) >>> 16) + link_local;
+        model = entry.corr + atw_ivl_t'(residence + ((residence * atw_fine_t'(rr)) >>> `ATW_RATE_SHIFT));
+        diff = got - model;
+        if (diff >= -1 && diff <= 1) begin
+          matched = 1;
+          if (msg.csro != rr) begin
+            error($sformatf("port %0d relayed cumulativeScaledRateOffset %0d, model %0d", p,
+                            int'(msg.csro), rr));
+          end
+        end else begin
+          detail = {detail, $sformatf(" model %0.5f ns (diff %0d LSB)", real'(model) / 65536.0, diff)};
+        end
+      end
+      relay_checked++;
+      if (!matched) begin
+        relay_failed++;
+        error($sformatf("port %0d relayed correction %0.5f ns:%s%s", p, real'(got) / 65536.0,
+                        detail, (entry.pd.size() == 0) ? " no peer delay exchange completed" : ""));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // MAC TX frames at the PHY: unchanged, in order, or cut by a reset
+
+    function void mac_check(int p, atw_bytes_t frame, bit err);
+      atw_mac_frame expected;
+      bit same;
+      while (mac_expect[p].size() > 0) begin
+        expected = mac_expect[p][0];
+        same = 1;
+        if (!err && frame.size() != expected.data.size()) same = 0;
+        if (frame.size() > expected.data.size()) same = 0;
+        for (int i = 0; i < frame.size() && same; i++) begin
+          if (i < expected.data.size() && frame[i] != expected.data[i]) same = 0;
+        end
+        if (same || !expected.may_cut) break;
+        void'(mac_expect[p].pop_front());
+        mac_frames_cut[p]++;
+      end
+      if (mac_expect[p].size() == 0) begin
+        error($sformatf("port %0d PHY TX non-PTP frame of %0d bytes (err %0b, first bytes %h %h %h %h) that the MAC did not send",
+                        p, frame.size(), err, frame[0], frame[1], frame[2], frame[3]));
+        return;
+      end
+      void'(mac_expect[p].pop_front());
+      if (!same) begin
+        int first_diff;
+        first_diff = -1;
+        for (int i = 0; i < frame.size() && i < expected.data.size() && first_diff < 0; i++) begin
+          if (frame[i] != expected.data[i]) first_diff = i;
+        end
+        error($sformatf("port %0d PHY TX frame of %0d bytes (err %0b) differs from the MAC TX frame of %0d bytes, first at byte %0d",
+                        p, frame.size(), err, expected.data.size(), first_diff));
+      end else if (err) begin
+        if (!expected.may_cut) error($sformatf("port %0d MAC frame ended with err", p));
+        mac_frames_cut[p]++;
+      end else begin
+        mac_frames_checked[p]++;
+      end
+    endfunction
+
+    function void report();
+      $display("%s: errors %0d, relay checked %0d failed %0d, steps %0d", name, errors + apb.errors,
+               relay_checked, relay_failed, steps_seen[0]);
+      for (int p = 0; p < NP; p++) begin
+        if (rx_frames[p] + tx_frames[p] + mac_frames_sent[p] == 0) continue;
+        $display("%s port %0d: PHY RX %0d, PHY TX %0d (err %0d), MAC TX %0d checked %0d cut %0d, ingress timestamps %0d",
+                 name, p, rx_frames[p], tx_frames[p], tx_err_frames[p], mac_frames_sent[p],
+                 mac_frames_checked[p], mac_frames_cut[p], ts_checked[p]);
+      end
+    endfunction
+
+    function int total_errors();
+      return errors + apb.errors;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,14 @@
+--x-initial unique
+--timescale 1ns/1ps
+-Irtl
+-Idv/env
+-f rtl/atw.f
+-f dv/models.f
+-f dv/checkers.f
+dv/ref/atw_ref_pkg.sv
+dv/env/atw_pcap.sv
+dv/env/atw_regs_pkg.sv
+dv/env/atw_model_pkg.sv
+dv/env/atw_dut_if.sv
+dv/env/atw_bfm_pkg.sv
+dv/tb/tb_top.sv

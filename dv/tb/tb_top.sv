@@ -1,0 +1,730 @@
+// Top-level testbench
+
+`timescale 1ps / 1fs
+`include "atw_defs.vh"
+
+module tb_top;
+  import atw_ref_pkg::*;
+  import atw_model_pkg::*;
+  import atw_bfm_pkg::*;
+  import atw_regs_pkg::*;
+
+  localparam int MAX_HOPS = 4;
+
+  // Compressed message intervals (log2 seconds) and their length in ns
+  localparam int LOG_SYNC = -13;
+  localparam int LOG_PDELAY = -10;
+  localparam int LOG_ANNOUNCE = -10;
+  localparam real SYNC_NS = 1.0e9 / 8192.0;
+  localparam real PDELAY_NS = 1.0e9 / 1024.0;
+  localparam real ANNOUNCE_NS = 1.0e9 / 1024.0;
+  localparam logic [47:0] PTP_EPOCH_SEC = 48'd1_700_000_000;
+
+  string test_name;
+  int seed;
+  int hops;
+  string build_dir;
+  longint watchdog_cycles;
+  int failures;
+
+  logic clk[MAX_HOPS];
+  bit clock_on[MAX_HOPS];
+  atw_instance inst[MAX_HOPS];
+  atw_gm gm;
+  atw_partner partner;
+  atw_node peer[2];
+  atw_link link[MAX_HOPS+1];
+
+  // ------------------------------------------------------------------
+  // Instances in a line, each on its own oscillator
+
+  for (genvar i = 0; i < MAX_HOPS; i++) begin : g_node
+    atw_dut_if #(.NP(NP), .ND(ND)) dif (.clk(clk[i]));
+
+    atw_ptp #(
+        .NUM_PORTS(NP),
+        .NUM_DOMAINS(ND),
+        .FIFO_DEPTH(16)
+    ) dut (
+        .clk(clk[i]),
+        .rst_n(dif.rst_n),
+        .s_apb_psel(dif.psel),
+        .s_apb_penable(dif.penable),
+        .s_apb_pwrite(dif.pwrite),
+        .s_apb_paddr(dif.paddr),
+        .s_apb_pwdata(dif.pwdata),
+        .s_apb_pstrb(dif.pstrb),
+        .s_apb_pprot(dif.pprot),
+        .s_apb_prdata(dif.prdata),
+        .s_apb_pready(dif.pready),
+        .s_apb_pslverr(dif.pslverr),
+        .irq(dif.irq),
+        .port_link_up(dif.port_link_up),
+        .port_speed(dif.port_speed),
+        .s_phy_rx_valid(dif.phy_rx_valid),
+        .s_phy_rx_data(dif.phy_rx_data),
+        .s_phy_rx_sof(dif.phy_rx_sof),
+        .s_phy_rx_eof(dif.phy_rx_eof),
+        .s_phy_rx_odd(dif.phy_rx_odd),
+        .s_phy_rx_err(dif.phy_rx_err),
+        .s_phy_rx_phase(dif.phy_rx_phase),
+        .m_mac_rx_valid(dif.mac_rx_valid),
+        .m_mac_rx_data(dif.mac_rx_data),
+        .m_mac_rx_sof(dif.mac_rx_sof),
+        .m_mac_rx_eof(dif.mac_rx_eof),
+        .m_mac_rx_odd(dif.mac_rx_odd),
+        .m_mac_rx_err(dif.mac_rx_err),
+        .m_mac_rx_ts(dif.mac_rx_ts),
+        .s_mac_tx_valid(dif.mac_tx_valid),
+        .s_mac_tx_data(dif.mac_tx_data),
+        .s_mac_tx_sof(dif.mac_tx_sof),
+        .s_mac_tx_eof(dif.mac_tx_eof),
+        .s_mac_tx_odd(dif.mac_tx_odd),
+        .s_mac_tx_err(dif.mac_tx_err),
+        .s_mac_tx_ready(dif.mac_tx_ready),
+        .s_mac_tx_transit(dif.mac_tx_transit),
+        .s_mac_tx_ts(dif.mac_tx_ts),
+        .s_mac_tx_in_port(dif.mac_tx_in_port),
+        .s_mac_tx_sw_req(dif.mac_tx_sw_req),
+        .s_mac_tx_sw_tag(dif.mac_tx_sw_tag),
+        .m_phy_tx_valid(dif.phy_tx_valid),
+        .m_phy_tx_data(dif.phy_tx_data),
+        .m_phy_tx_sof(dif.phy_tx_sof),
+        .m_phy_tx_eof(dif.phy_tx_eof),
+        .m_phy_tx_odd(dif.phy_tx_odd),
+        .m_phy_tx_err(dif.phy_tx_err),
+        .m_phy_tx_ready(dif.phy_tx_ready),
+        .m_phy_tx_phase_valid(dif.phy_tx_phase_valid),
+        .m_phy_tx_phase(dif.phy_tx_phase),
+        .pps_in(dif.pps_in),
+        .event_in(dif.event_in),
+        .periodic_out(dif.periodic_out),
+        .gate_start(dif.gate_start),
+        .gate_phase(dif.gate_phase),
+        .tod_sec(dif.tod_sec),
+        .tod_ns(dif.tod_ns),
+        .tod_frac(dif.tod_frac),
+        .tod_epoch(dif.tod_epoch)
+    );
+
+    initial inst[i] = new(dif, i, build_dir);
+
+    // Generate the clock from the oscillator, edge by edge
+    initial begin
+      real next;
+      clk[i] = 0;
+      wait (clock_on[i]);
+      next = now_ns();
+      forever begin
+        next += inst[i].osc.period_ns(next) / 2.0;
+        wait_until_ns(next);
+        clk[i] = ~clk[i];
+      end
+    end
+
+    always @(posedge clk[i]) inst[i].rising_edge(now_ns());
+    always @(negedge clk[i]) inst[i].tick();
+  end
+
+  // ------------------------------------------------------------------
+  // Common steps
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endtask
+
+  task automatic wait_cycles(int i, int n);
+    case (i)
+      0: repeat (n) @(negedge clk[0]);
+      1: repeat (n) @(negedge clk[1]);
+      2: repeat (n) @(negedge clk[2]);
+      default: repeat (n) @(negedge clk[3]);
+    endcase
+  endtask
+
+  task automatic wait_ns(real ns);
+    #(ns * 1ns);
+  endtask
+
+  task automatic apb_write(int i, logic [15:0] addr, logic [31:0] data);
+    bit slverr;
+    inst[i].apb.write(addr, data, slverr);
+    if (slverr) inst[i].error($sformatf("APB write %h = %h completed with PSLVERR", addr, data));
+  endtask
+
+  task automatic apb_read(int i, logic [15:0] addr, output logic [31:0] data);
+    bit slverr;
+    inst[i].apb.read(addr, data, slverr);
+    if (slverr) inst[i].error($sformatf("APB read %h completed with PSLVERR", addr));
+  endtask
+
+  task automatic apb_expect(int i, logic [15:0] addr, logic [31:0] expected, string what);
+    logic [31:0] data;
+    apb_read(i, addr, data);
+    if (data !== expected) inst[i].error($sformatf("%s reads %h, expected %h", what, data, expected));
+  endtask
+
+  // Fail a check that cannot run because its register is not specified yet
+  task automatic missing_register(string register_name);
+    failures++;
+    $display("ERROR: register %s is not in the interface specification", register_name);
+  endtask
+
+  task automatic start_watchdog(longint cycles);
+    watchdog_cycles = cycles;
+    fork
+      begin
+        wait_ns(real'(cycles) * 12.5);
+        fail($sformatf("watchdog: %s did not finish within %0d cycles", test_name, cycles));
+      end
+    join_none
+  endtask
+
+  // Random oscillator within the range, with a drift ramp
+  function automatic void set_oscillator(atw_osc osc, real range_ppm, real drift_ppm_per_s);
+    osc.set_freq_ppm((urand() * 2.0 - 1.0) * range_ppm);
+    osc.set_drift((urand() * 2.0 - 1.0) * drift_ppm_per_s);
+  endfunction
+
+  task automatic power_up(int count);
+    for (int i = 0; i < count; i++) begin
+      inst[i].open_pcap();
+      clock_on[i] = 1;
+    end
+    for (int i = 0; i < count; i++) wait_cycles(i, 1);
+    for (int i = 0; i < count; i++) inst[i].set_reset(0);
+    wait_cycles(0, 20);
+    for (int i = 0; i < count; i++) inst[i].set_reset(1);
+    wait_cycles(0, 4);
+  endtask
+
+  // Intervals in cycles of the nominal clock
+  localparam int SYNC_CYCLES = 9766;
+  localparam int PDELAY_CYCLES = 78125;
+  localparam int ANNOUNCE_CYCLES = 78125;
+
+  // Identity, domain 0, compressed intervals, port 0 slave and port 1 master
+  task automatic configure(int i);
+    logic [31:0] data;
+    apb_expect(i, ID, `ATW_ID_VALUE, "ID");
+    apb_read(i, PARAMS, data);
+    if (data[3:0] != NP || data[7:4] != ND) inst[i].error($sformatf("PARAMS reads %h", data));
+    apb_write(i, CLOCK_ID_LO, inst[i].clock_id[31:0]);
+    apb_write(i, CLOCK_ID_HI, inst[i].clock_id[63:32]);
+
+    // Peer delay
+    apb_write(i, PD_INTERVAL, PDELAY_CYCLES);
+    apb_write(i, PD_LOG_INTERVAL, 32'(8'(LOG_PDELAY)));
+    apb_write(i, PD_TIMEOUT, PDELAY_CYCLES / 2);
+
+    // Sync and Announce of domain 0
+    apb_write(i, SYNC_INTERVAL(0), SYNC_CYCLES);
+    apb_write(i, SYNC_LOG_INTERVAL(0), 32'(8'(LOG_SYNC)));
+    apb_write(i, SYNC_RECEIPT_TIMEOUT(0), 3 * SYNC_CYCLES);
+    apb_write(i, ANN_INTERVAL(0), ANNOUNCE_CYCLES);
+    apb_write(i, ANN_LOG_INTERVAL(0), 32'(8'(LOG_ANNOUNCE)));
+    apb_write(i, ANN_RECEIPT_TIMEOUT(0), 3 * ANNOUNCE_CYCLES);
+    apb_write(i, PORT_ROLE(0), (ROLE_SLAVE << 0) | (ROLE_MASTER << 2));
+
+    apb_write(i, DOM_CFG(0), dom_cfg_value(1, 0));
+    apb_expect(i, DOM_CFG(0), dom_cfg_value(1, 0), "DOM_CFG(0)");
+  endtask
+
+  // Compare the published peer delay results with the model
+  task automatic check_pdelay_registers(int i, int p);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] ratio;
+    logic [31:0] status;
+    atw_ivl_t mld;
+    bit found;
+    apb_read(i, MEAN_LINK_DELAY_LO(p), low);
+    apb_read(i, MEAN_LINK_DELAY_HI(p), high);
+    apb_read(i, NRR(p), ratio);
+    apb_read(i, PD_STATUS(p), status);
+    mld = {high, low};
+    begin
+      logic [31:0] count[6];
+      apb_read(i, PD_PORT(p, 'h10), count[0]);
+      apb_read(i, PD_PORT(p, 'h14), count[1]);
+      apb_read(i, PD_PORT(p, 'h18), count[2]);
+      apb_read(i, PD_PORT(p, 'h1C), count[3]);
+      apb_read(i, PD_PORT(p, 'h24), count[4]);
+      apb_read(i, PD_PORT(p, 'h28), count[5]);
+      $display("pdelay: inst%0d port %0d TX_REQ %0d RX_RESP %0d RX_RESP_FU %0d LOST %0d RX_REQ %0d TX_RESP %0d",
+               i, p, count[0], count[1], count[2], count[3], count[4], count[5]);
+    end
+    found = 0;
+    foreach (inst[i].pd_hist[p][k]) begin
+      atw_ivl_t diff;
+      int ratio_diff;
+      diff = mld - inst[i].pd_hist[p][k].mld;
+      ratio_diff = int'(ratio) - inst[i].pd_hist[p][k].nrr_eps;
+      if (diff >= -1 && diff <= 1 && ratio_diff >= -1 && ratio_diff <= 1) found = 1;
+    end
+    $display("pdelay: inst%0d port %0d meanLinkDelay %0.4f ns (model %0.4f), NRR %0d (model %0d, %0.3f ppm), status %h",
+             i, p, real'(mld) / 65536.0, real'(inst[i].pd_model[p].mld) / 65536.0, int'(ratio),
+             inst[i].pd_model[p].nrr_eps, real'(int'(ratio)) / 2.0 ** 41 * 1.0e6, status);
+    if (!found) inst[i].error($sformatf("port %0d peer delay registers differ from the model", p));
+    if (status[0] !== 1'b1) inst[i].error($sformatf("port %0d not asCapable", p));
+  endtask
+
+  // Grandmaster, count instances, link partner, all links up at 1 Gb/s
+  task automatic build_line(int count, real mean_ns);
+    gm = new("gm", 64'h00_1B_19_FF_FE_00_00_A0);
+    partner = new("partner", 64'h00_1B_19_FF_FE_00_00_B0);
+    gm.sync_interval_ns = SYNC_NS;
+    gm.announce_interval_ns = ANNOUNCE_NS;
+    gm.log_sync = 8'(LOG_SYNC);
+    gm.log_announce = 8'(LOG_ANNOUNCE);
+    partner.pdelay_interval_ns = PDELAY_NS;
+    gm.pdelay_interval_ns = PDELAY_NS;
+    for (int l = 0; l <= count; l++) begin
+      link[l] = new($sformatf("link%0d", l));
+      link[l].set_delay(mean_ns, 0.0);
+    end
+
+    // Head
+    gm.tx_wire = link[0].down;
+    gm.rx_wire = link[0].up;
+    link[0].up.to_model = 1;
+    gm.link_mean_ns = mean_ns;
+
+    // Instances
+    for (int i = 0; i < count; i++) begin
+      inst[i].gm = gm;
+      inst[i].rx_wire[0] = link[i].down;
+      inst[i].tx_wire[0] = link[i].up;
+      inst[i].tx_wire[1] = link[i+1].down;
+      inst[i].rx_wire[1] = link[i+1].up;
+      inst[i].link_up[0] = 1;
+      inst[i].link_up[1] = 1;
+      inst[i].master_port[1] = 1;
+      inst[i].slave_port = 0;
+    end
+
+    // Tail
+    link[count].down.to_model = 1;
+    partner.rx_wire = link[count].down;
+    partner.tx_wire = link[count].up;
+    partner.link_mean_ns = mean_ns;
+  endtask
+
+  function automatic int total_errors(int count);
+    int sum;
+    sum = failures;
+    for (int i = 0; i < count; i++) sum += inst[i].total_errors();
+    if (gm != null) sum += gm.errors;
+    if (partner != null) sum += partner.errors;
+    foreach (peer[j]) if (peer[j] != null) sum += peer[j].errors;
+    return sum;
+  endfunction
+
+  // Print the protocol status of an instance
+  task automatic dump_status(int i);
+    logic [31:0] value[12];
+    apb_read(i, PD_STATUS(0), value[0]);
+    apb_read(i, PD_STATUS(1), value[1]);
+    apb_read(i, ROLE_STATUS(0), value[2]);
+    apb_read(i, SYNC_RX_SYNC(0), value[3]);
+    apb_read(i, SYNC_RX_FU(0), value[4]);
+    apb_read(i, SYNC_DISCARD_STALE(0), value[5]);
+    apb_read(i, SYNC_FU_NO_MATCH(0), value[6]);
+    apb_read(i, SYNC_RECEIPT_TIMEOUTS(0), value[7]);
+    apb_read(i, SYNC_SLAVE_PORT(0), value[8]);
+    apb_read(i, SERVO_STATUS(0), value[9]);
+    apb_read(i, SERVO_SAMPLES(0), value[10]);
+    apb_read(i, SERVO_STEPS(0), value[11]);
+    $display("inst%0d status: PD_STATUS %h %h, ROLE_STATUS %h, sync rx %0d/%0d stale %0d no-match %0d timeouts %0d SLAVE_PORT %h, servo STATUS %h samples %0d steps %0d",
+             i, value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
+             value[8], value[9], value[10], value[11]);
+  endtask
+
+  task automatic finish(int count);
+    int errors;
+    for (int i = 0; i < count; i++) begin
+      dump_status(i);
+      inst[i].report();
+      inst[i].close_pcap();
+    end
+    if (gm != null) $display("gm: %0d Syncs sent, %0d bad frames sent", gm.syncs_sent, gm.bad_sent);
+    if (partner != null) $display("partner: %0d Syncs, %0d Follow_Ups, %0d responder checks",
+                                  partner.syncs_seen, partner.follow_ups_seen, partner.pd_checked);
+    $display("simulated %0.3f ms", now_ns() / 1.0e6);
+    errors = total_errors(count);
+    if (errors != 0) fail($sformatf("%0d errors", errors));
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Traffic helpers
+
+  // Random non-PTP frames from a model node at the given wire
+  task automatic send_noise(atw_wire target, int count, int max_length);
+    real depart;
+    for (int n = 0; n < count; n++) begin
+      atw_bytes_t body;
+      atw_node sender;
+      atw_put(body, 48'hFF_FF_FF_FF_FF_FF, 6);
+      atw_put(body, 48'h02_00_00_00_CC_00 | 48'(n), 6);
+      atw_put(body, 16'h0800, 2);
+      repeat ($urandom_range(max_length - 18, 46)) body.push_back(8'($urandom));
+      sender = new("noise", 64'h0);
+      sender.tx_wire = target;
+      sender.send_raw(atw_fcs_append(body), 0, 0.0, depart);
+      wait_ns(real'($urandom_range(3000, 200)));
+    end
+  endtask
+
+  task automatic mac_traffic(int i, int p, int count, int max_length);
+    for (int n = 0; n < count; n++) begin
+      inst[i].mac_send(p, inst[i].mac_data_frame(p, $urandom_range(max_length, 64), n));
+    end
+  endtask
+
+  task automatic wait_mac_idle(int i, int p, real timeout_ns);
+    real limit;
+    limit = now_ns() + timeout_ns;
+    while ((inst[i].mac_queue[p].size() > 0 || inst[i].mac_active[p] != null) && now_ns() < limit) begin
+      wait_cycles(i, 64);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+
+  // MAC RX repeats PHY RX 6 cycles later and MAC TX reaches the PHY unchanged
+  task automatic test_passthrough();
+    atw_node source[2];
+    start_watchdog(400_000);
+    hops = 1;
+    build_line(1, 80.0);
+    gm.enabled = 0;
+    power_up(1);
+    configure(0);
+    for (int speed = 1; speed >= 0; speed--) begin
+      $display("passthrough: %s", speed ? "1 Gb/s" : "100 Mb/s");
+      for (int p = 0; p < 2; p++) begin
+        inst[0].speed_1g[p] = speed;
+        link[p].set_speed(speed);
+      end
+      wait_cycles(0, 50);
+      fork
+        send_noise(link[0].down, speed ? 60 : 12, speed ? 1518 : 400);
+        send_noise(link[1].up, speed ? 60 : 12, speed ? 1518 : 400);
+        mac_traffic(0, 0, speed ? 40 : 8, speed ? 1518 : 300);
+        mac_traffic(0, 1, speed ? 40 : 8, speed ? 1518 : 300);
+      join
+      wait_mac_idle(0, 0, 2.0e6);
+      wait_mac_idle(0, 1, 2.0e6);
+      wait_ns(50000.0);
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (inst[0].ts_checked[p] < 10) inst[0].error($sformatf("port %0d: only %0d ingress timestamps checked", p, inst[0].ts_checked[p]));
+      if (inst[0].mac_frames_checked[p] < 40) inst[0].error($sformatf("port %0d: only %0d MAC TX frames seen at PHY TX", p, inst[0].mac_frames_checked[p]));
+    end
+    finish(1);
+  endtask
+
+  // Peer delay against neighbours at +/-100 ppm on both ports
+  task automatic test_pdelay();
+    start_watchdog(2_000_000);
+    build_line(1, 120.0);
+    gm.enabled = 0;
+    gm.initiate_pdelay = 1;
+    gm.osc.set_freq_ppm(100.0);
+    partner.osc.set_freq_ppm(-100.0);
+    set_oscillator(inst[0].osc, 20.0, 0.0);
+    link[0].set_delay(120.0, 0.0);
+    link[1].set_delay(350.0, 0.0);
+    gm.link_mean_ns = 120.0;
+    partner.link_mean_ns = 350.0;
+    power_up(1);
+    configure(0);
+    gm.run();
+    partner.run();
+    wait_ns(20.0 * PDELAY_NS);
+    for (int p = 0; p < 2; p++) begin
+      if (inst[0].pd_hist[p].size() == 0) begin
+        inst[0].error($sformatf("port %0d completed no peer delay exchange as initiator", p));
+      end
+    end
+    for (int p = 0; p < 2; p++) check_pdelay_registers(0, p);
+    wait_ns(3.3 * PDELAY_NS);
+    for (int p = 0; p < 2; p++) check_pdelay_registers(0, p);
+    if (gm.pd_checked == 0 || partner.pd_checked == 0) begin
+      failures++;
+      $display("ERROR: DUT responder answered no exchange completely (gm %0d, partner %0d)",
+               gm.pd_checked, partner.pd_checked);
+    end
+    finish(1);
+  endtask
+
+  // Two-step relay from port 0 to port 1 with faults on the upstream link
+  task automatic test_relay();
+    start_watchdog(3_000_000);
+    build_line(1, 100.0);
+    gm.osc.set_freq_ppm(40.0);
+    set_oscillator(inst[0].osc, 100.0, 0.0);
+    power_up(1);
+    configure(0);
+    gm.run();
+    partner.run();
+    wait_ns(40.0 * SYNC_NS);
+    $display("relay: clean, %0d checked", inst[0].relay_checked);
+    gm.inject(FAULT_DUPLICATE, 3);
+    wait_ns(10.0 * SYNC_NS);
+    gm.inject(FAULT_FU_LATE, 2);
+    wait_ns(10.0 * SYNC_NS);
+    gm.inject(FAULT_FCS, 2);
+    wait_ns(4.0 * SYNC_NS);
+    gm.inject(FAULT_TRUNCATE, 2);
+    wait_ns(10.0 * SYNC_NS);
+    foreach (gm.poisoned[k]) inst[0].poisoned.push_back(gm.poisoned[k]);
+    if (inst[0].relay_checked < 20) inst[0].error($sformatf("only %0d relayed Follow_Ups checked", inst[0].relay_checked));
+    finish(1);
+  endtask
+
+  // Wait until the servo of every instance is locked, polling every 10 Syncs
+  task automatic wait_lock(int count, int max_syncs, output bit locked);
+    logic [31:0] status;
+    int waited;
+    waited = 0;
+    locked = 0;
+    while (!locked && waited < max_syncs) begin
+      wait_ns(10.0 * SYNC_NS);
+      waited += 10;
+      locked = 1;
+      for (int i = 0; i < count; i++) begin
+        apb_read(i, SERVO_STATUS(0), status);
+        if (status[1:0] != `ATW_SERVO_LOCKED) locked = 0;
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      apb_read(i, SERVO_STATUS(0), status);
+      $display("lock: hop %0d servo STATUS %h after %0d Syncs, time error %0.2f ns", i + 1, status,
+               waited, inst[i].te_last);
+      if (status[1:0] != `ATW_SERVO_LOCKED) begin
+        inst[i].error($sformatf("servo not locked after %0d Syncs", waited));
+      end
+    end
+  endtask
+
+  // Acquire from reset against a grandmaster on the PTP timescale
+  task automatic test_servo_acquire();
+    bit locked;
+    start_watchdog(5_000_000);
+    build_line(1, 100.0);
+    gm.set_timescale(PTP_EPOCH_SEC + 48'($urandom_range(1_000_000)), real'($urandom_range(999_999_999)));
+    gm.osc.set_freq_ppm(-30.0);
+    set_oscillator(inst[0].osc, 100.0, 0.0);
+    inst[0].steps_allowed[0] = 100;
+    power_up(1);
+    configure(0);
+    gm.run();
+    partner.run();
+    wait_lock(1, 300, locked);
+    if (!locked) finish(1);
+    wait_ns(20.0 * SYNC_NS);
+    inst[0].steps_allowed[0] = inst[0].steps_seen[0];
+    inst[0].start_te(15.0);
+    wait_ns(100.0 * SYNC_NS);
+    $display("servo_acquire: max|TE| %0.2f ns over %0d samples", inst[0].te_max, inst[0].te_samples);
+    if (inst[0].te_samples == 0) inst[0].error("no time error samples");
+    finish(1);
+  endtask
+
+  // Grandmaster feeding a line of instances
+  task automatic test_chain();
+    bit locked;
+    start_watchdog(5_000_000);
+    build_line(hops, 100.0);
+    gm.set_timescale(PTP_EPOCH_SEC, real'($urandom_range(999_999_999)));
+    set_oscillator(gm.osc, 90.0, 100.0);
+    set_oscillator(partner.osc, 90.0, 100.0);
+    for (int i = 0; i < hops; i++) begin
+      set_oscillator(inst[i].osc, 90.0, 100.0);
+      inst[i].steps_allowed[0] = 100;
+      $display("chain: hop %0d oscillator %0.2f ppm, drift %0.2f ppm/s", i + 1, inst[i].osc.ppm,
+               inst[i].osc.drift);
+    end
+    power_up(hops);
+    for (int i = 0; i < hops; i++) configure(i);
+    gm.run();
+    partner.run();
+    wait_lock(hops, 300, locked);
+    if (!locked) finish(hops);
+    wait_ns(20.0 * SYNC_NS);
+    for (int i = 0; i < hops; i++) begin
+      inst[i].steps_allowed[0] = inst[i].steps_seen[0];
+      inst[i].start_te(15.0 * real'(i + 1));
+    end
+    wait_ns(100.0 * SYNC_NS);
+    for (int i = 0; i < hops; i++) begin
+      $display("chain: hop %0d domain 0 max|TE| %0.2f ns (limit %0.1f ns, %0d samples, mean %0.2f ns)",
+               i + 1, inst[i].te_max, 15.0 * real'(i + 1), inst[i].te_samples,
+               (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0);
+      if (inst[i].te_samples == 0) inst[i].error("no time error samples");
+    end
+    finish(hops);
+  endtask
+
+  // Each reset alone in mid-traffic, then an access and a frame at once
+  task automatic test_resets();
+    logic [31:0] data;
+    start_watchdog(3_000_000);
+    build_line(1, 100.0);
+    power_up(1);
+    configure(0);
+    gm.run();
+    partner.run();
+    wait_ns(10.0 * SYNC_NS);
+
+    // Core reset
+    $display("resets: core");
+    mac_traffic(0, 1, 20, 1518);
+    wait_ns(20000.0);
+    foreach (inst[0].mac_expect[1][k]) inst[0].mac_expect[1][k].may_cut = 1;
+    foreach (inst[0].mac_queue[1][k]) inst[0].mac_queue[1][k].may_cut = 1;
+    if (inst[0].mac_active[1] != null) inst[0].mac_active[1].may_cut = 1;
+    inst[0].set_reset(0);
+    inst[0].mac_queue[1].delete();
+    wait_cycles(0, 5);
+
+    // Queue an access and a MAC frame so both start in the first cycle out of reset
+    mac_traffic(0, 1, 2, 200);
+    fork
+      apb_expect(0, ID, `ATW_ID_VALUE, "ID in the first cycle after core reset");
+    join_none
+    inst[0].release_request = 1;
+    wait_cycles(0, 20);
+    configure(0);
+    wait_ns(10.0 * SYNC_NS);
+
+    // Port reset by register inside a PHY TX frame
+    $display("resets: port 1 by PORT_RESET inside a PHY TX frame");
+    inst[0].mac_send(1, inst[0].mac_data_frame(1, 1500, 900));
+    inst[0].mac_queue[1][0].may_cut = 1;
+    wait_ns(3000.0);
+    inst[0].port_reset[1] = 1;
+    apb_write(0, PORT_RESET, 32'h2);
+    wait_cycles(0, 8);
+    apb_write(0, PORT_RESET, 32'h0);
+    inst[0].port_reset[1] = 0;
+    mac_traffic(0, 1, 4, 300);
+    apb_expect(0, SCRATCH, 32'h0, "SCRATCH after port reset");
+    wait_ns(10.0 * SYNC_NS);
+
+    // Port reset by link down
+    $display("resets: port 1 link down");
+    inst[0].link_up[1] = 0;
+    wait_cycles(0, 30);
+    inst[0].link_up[1] = 1;
+    apb_write(0, SCRATCH, 32'hA5A5_0001);
+    apb_expect(0, SCRATCH, 32'hA5A5_0001, "SCRATCH after link down");
+    wait_ns(10.0 * SYNC_NS);
+
+    // Domain reset
+    $display("resets: domain 0");
+    apb_write(0, DOM_RESET, 32'h1);
+    wait_cycles(0, 8);
+    apb_write(0, DOM_RESET, 32'h0);
+    apb_expect(0, DOM_CFG(0), dom_cfg_value(1, 0), "DOM_CFG(0) after domain reset");
+    wait_ns(20.0 * SYNC_NS);
+    if (inst[0].tx_err_frames[1] == 0) inst[0].error("no PHY TX frame was ended with err by the port reset");
+    finish(1);
+  endtask
+
+  // Speed change of the relay's master port under traffic
+  task automatic test_speed_change();
+    start_watchdog(4_000_000);
+    build_line(1, 100.0);
+    power_up(1);
+    configure(0);
+    gm.run();
+    partner.run();
+    wait_ns(30.0 * SYNC_NS);
+    for (int round = 0; round < 2; round++) begin
+      bit speed;
+      speed = (round == 0) ? 0 : 1;
+      $display("speed_change: port 1 to %s", speed ? "1 Gb/s" : "100 Mb/s");
+      mac_traffic(0, 1, 10, 600);
+      wait_ns(5000.0);
+      inst[0].speed_1g[1] = speed;
+      link[1].set_speed(speed);
+      wait_ns(30.0 * SYNC_NS);
+    end
+    if (inst[0].relay_checked < 10) inst[0].error($sformatf("only %0d relayed Follow_Ups checked", inst[0].relay_checked));
+    finish(1);
+  endtask
+
+  // Models alone: grandmaster and link partner measure each other
+  task automatic test_models();
+    atw_link direct;
+    start_watchdog(2_000_000);
+    gm = new("gm", 64'h00_1B_19_FF_FE_00_00_A0);
+    partner = new("partner", 64'h00_1B_19_FF_FE_00_00_B0);
+    direct = new("direct");
+    direct.set_delay(250.0, 0.0);
+    direct.down.to_model = 1;
+    direct.up.to_model = 1;
+    gm.tx_wire = direct.down;
+    partner.rx_wire = direct.down;
+    partner.tx_wire = direct.up;
+    gm.rx_wire = direct.up;
+    gm.link_mean_ns = 250.0;
+    partner.link_mean_ns = 250.0;
+    gm.initiate_pdelay = 1;
+    gm.pdelay_interval_ns = PDELAY_NS;
+    partner.pdelay_interval_ns = PDELAY_NS;
+    partner.one_step_resp = 1;
+    gm.sync_interval_ns = SYNC_NS;
+    gm.osc.set_freq_ppm(100.0);
+    partner.osc.set_freq_ppm(-100.0);
+    gm.run();
+    partner.run();
+    wait_ns(20.0 * PDELAY_NS);
+    if (gm.pd_checked < 10 || partner.pd_checked < 10) begin
+      failures++;
+      $display("ERROR: models checked %0d and %0d exchanges", gm.pd_checked, partner.pd_checked);
+    end
+    if (partner.syncs_seen < 100 || partner.follow_ups_seen != partner.syncs_seen) begin
+      failures++;
+      $display("ERROR: partner saw %0d Syncs and %0d Follow_Ups", partner.syncs_seen, partner.follow_ups_seen);
+    end
+    finish(0);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test selection
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "passthrough";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("HOPS=%d", hops)) hops = 2;
+    if (!$value$plusargs("PCAP_DIR=%s", build_dir)) build_dir = "build/dvtop/pcap";
+    if (hops < 1 || hops > MAX_HOPS) hops = 2;
+    failures = 0;
+    gm = null;
+    partner = null;
+    foreach (peer[j]) peer[j] = null;
+    void'($urandom(seed));
+    #1ps;
+    foreach (inst[i]) inst[i].build_dir = build_dir;
+    $display("tb_top: test %s, seed %0d, hops %0d", test_name, seed, hops);
+    case (test_name)
+      "passthrough": test_passthrough();
+      "pdelay": test_pdelay();
+      "relay": test_relay();
+      "servo_acquire": test_servo_acquire();
+      "chain": test_chain();
+      "resets": test_resets();
+      "speed_change": test_speed_change();
+      "models": test_models();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  end
+
+endmodule

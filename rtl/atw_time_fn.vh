@@ -1,0 +1,59 @@
+// Time difference functions for the protocol engines
+
+`ifndef ATW_PARTS_W
+`define ATW_PARTS_W 62
+`endif
+
+// Split a - b into seconds, nanoseconds and 2^-16 ns parts
+function [`ATW_PARTS_W-1:0] time_parts;
+    input [`ATW_SEC_W-1:0] a_sec;
+    input [31:0]           a_ns;
+    input [15:0]           a_frac;
+    input [`ATW_SEC_W-1:0] b_sec;
+    input [31:0]           b_ns;
+    input [15:0]           b_frac;
+    reg   [`ATW_SEC_W-1:0] sec_diff;
+    reg   [11:0]           sec_sat;
+    reg   [32:0]           ns_diff;
+    reg   [16:0]           frac_diff;
+    begin
+        sec_diff = a_sec - b_sec;
+
+        // Clamp the seconds to +/-2047 so the product stays inside 48 bits
+        if (!sec_diff[`ATW_SEC_W-1] && (|sec_diff[`ATW_SEC_W-2:11])) begin
+            sec_sat = 12'h7FF;
+        end else if (sec_diff[`ATW_SEC_W-1] && !(&sec_diff[`ATW_SEC_W-2:11])) begin
+            sec_sat = 12'h800;
+        end else begin
+            sec_sat = sec_diff[11:0];
+        end
+
+        ns_diff   = {1'b0, a_ns} - {1'b0, b_ns};
+        frac_diff = {1'b0, a_frac} - {1'b0, b_frac};
+        time_parts = {sec_sat, ns_diff, frac_diff};
+    end
+endfunction
+
+// Join the parts into an interval in 2^-16 ns
+function signed [`ATW_IVL_W-1:0] parts_interval;
+    input [`ATW_PARTS_W-1:0] parts;
+    reg signed [47:0] sec_ns;
+    reg signed [47:0] total_ns;
+    reg        [29:0] ns_per_sec;
+    integer           bit_index;
+    begin
+        ns_per_sec = `ATW_NS_PER_SEC;
+
+        // Multiply the seconds by 10^9 with shifts and adds
+        sec_ns = 48'sd0;
+        for (bit_index = 0; bit_index < 30; bit_index = bit_index + 1) begin
+            if (ns_per_sec[bit_index]) begin
+                sec_ns = sec_ns + ({{36{parts[61]}}, parts[61:50]} <<< bit_index);
+            end
+        end
+
+        total_ns = sec_ns + {{15{parts[49]}}, parts[49:17]};
+        parts_interval = ({{16{total_ns[47]}}, total_ns} <<< 16)
+                       + {{47{parts[16]}}, parts[16:0]};
+    end
+endfunction
