@@ -675,8 +675,7 @@ interval, scale ``KP`` and ``KI`` down by the same factor.
 Lock. A PI sample with \|*m*\| < ``LOCK_THRESHOLD`` x 2^16 advances a run
 counter, and any other PI sample clears it. The counter is also cleared by a
 step, on entry to holdover, by a large median in the locked state and by the
-gate tripping. Acquire becomes
-locked when the counter reaches ``LOCK_COUNT``.
+gate tripping. Acquire becomes locked when the counter reaches ``LOCK_COUNT``.
 
 =============== ============================================ ===============
 State           Left when                                    To
@@ -693,8 +692,9 @@ holdover        a fresh sample arrives with PTSF-lossSync    acquire
 =============== ============================================ ===============
 
 Holdover keeps the last adjust in force. Free-run clears the integrator and
-sends FREQ with value 0 once on entry. Every state change of any domain sets
-IRQ bit 0.
+sends FREQ with value 0 once on entry, or when the domain reset ends if it
+entered through a reset, because the clock ignores commands to a domain in
+reset. Every state change of any domain sets IRQ bit 0.
 
 Sync registers
 ~~~~~~~~~~~~~~
@@ -896,12 +896,12 @@ Port roles
 ^^^^^^^^^^
 
 By default the port roles come from external port configuration
-(externalPortConfiguration in IEEE Std 802.1AS-2020). You write ``PORT_ROLE`` and the ``GM`` flag of each
-domain. The role in force, which drives the sync engine and ``ROLE_STATUS``, is
-the configured role, except that a port in reset, a port whose asCapable is
-false and every port of a domain in reset are disabled. The sync engine
-therefore sends nothing on such a port. A change of any role in force sets IRQ
-bit 3.
+(externalPortConfiguration in IEEE Std 802.1AS-2020). You write ``PORT_ROLE``
+and the ``GM`` flag of each domain. The role in force, which drives the sync
+engine and ``ROLE_STATUS``, is the configured role, except that a port in
+reset, a port whose asCapable is false and every port of a domain in reset are
+disabled. The sync engine therefore sends nothing on such a port. A change of
+any role in force sets IRQ bit 3.
 
 With ``AUTO`` set the domain chooses its roles and its grandmaster by the
 data-set comparison of IEEE Std 802.1AS-2020, 10.3.5. ``PORT_ROLE`` then only
@@ -1556,10 +1556,11 @@ and TR_LEN is at most 64. The TLV holds the TR_LEN entries of slot TR_SLOT of
 port TR_PORT followed by ``CLOCK_ID``, so TR_LEN 0 gives a TLV with this
 instance alone. Any other Announce has no TLV and a messageLength of 64.
 
-For a TLV the builder sets its hold on the slot in the cycle after it takes the
-request, reads the entries in order with up to four in its buffer, and starts
-the frame once two entries (or all of them, if fewer) are buffered. It releases
-the hold in the cycle after the ``eof`` beat has gone. A read must be answered
+When TR_LEN is above 0 the builder sets its hold on the slot in the cycle after
+it takes the request, reads the entries in order with up to four in its buffer,
+and starts the frame once two entries (or all of them, if fewer) are buffered.
+It releases the hold in the cycle after the ``eof`` beat has gone. With TR_LEN 0
+the store is neither held nor read. A read must be answered
 within 11 cycles of its first ``tr_rd_valid`` cycle, or the frame is still sent
 without a gap but ends with ``err`` and counts in TRACE_UNDERRUN.
 
@@ -1572,10 +1573,11 @@ unless a MAC frame is waiting (a ``sof`` beat is offered) and ``MAC_FAIR`` or
 more local frames were sent since the last MAC frame. ``MAC_FAIR`` = 0 lets a
 waiting MAC frame go first every time.
 
-Inside a MAC frame ``s_mac_tx_ready`` follows ``m_phy_tx_ready`` of the same
-cycle, so it is not driven from a register. Outside a MAC frame every beat
-without ``sof`` is taken and dropped, even while a local frame is sent, and
-counted in HEADLESS_DROP. The sideband is taken with the ``sof`` beat.
+MAC TX enters a two-beat buffer, so ``s_mac_tx_ready`` is driven from a
+register and drops in the cycle after the buffer fills. A beat without ``sof``
+that leaves the buffer outside a MAC frame is dropped and counted in
+HEADLESS_DROP, even while a local frame is sent. The sideband is taken with the
+``sof`` beat.
 
 Port editor registers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -33,3 +33,4 @@ rtl/atw_port_tx.v
 rtl/atw_tx_build.v
 rtl/atw_edit.v
 rtl/atw_edit_calc.v
+rtl/atw_servo_dom.v

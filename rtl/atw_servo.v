@@ -84,24 +84,6 @@ module atw_servo #(
     localparam [1:0] KIND_PROP = 2'd1;
     localparam [1:0] KIND_INT  = 2'd2;
 
-    // Register words inside a domain block
-    localparam [3:0] R_CFG         = 4'h0;
-    localparam [3:0] R_KP          = 4'h1;
-    localparam [3:0] R_KI          = 4'h2;
-    localparam [3:0] R_STEP_THR    = 4'h3;
-    localparam [3:0] R_FREQ_CLAMP  = 4'h4;
-    localparam [3:0] R_LOCK_THR    = 4'h5;
-    localparam [3:0] R_GATE        = 4'h6;
-    localparam [3:0] R_LIMITS      = 4'h7;
-    localparam [3:0] R_STATUS      = 4'h8;
-    localparam [3:0] R_FREQ_ADJ    = 4'h9;
-    localparam [3:0] R_OFFSET_LO   = 4'hA;
-    localparam [3:0] R_OFFSET_HI   = 4'hB;
-    localparam [3:0] R_SAMPLES     = 4'hC;
-    localparam [3:0] R_STALE       = 4'hD;
-    localparam [3:0] R_REJECTED    = 4'hE;
-    localparam [3:0] R_STEPS       = 4'hF;
-
     localparam [31:0] ONE_SECOND_NS = 32'd1000000000;
 
     // Engine registers
@@ -580,333 +562,57 @@ module atw_servo #(
         end
 
         for (d = 0; d < ND; d = d + 1) begin : g_dom
-            wire       engine_here = (eng_dom_reg == d);
-            wire       reg_here    = reg_decoded && (reg_dom == d);
-            wire       reg_wr      = reg_here && reg_write;
-            wire [EW-1:0] step_epoch_now = dom_step_epoch[d*EW +: EW];
+            atw_servo_dom u_dom (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .dom_rst         (dom_rst[d]),
+                .sync_loss       (sync_loss[d]),
+                .step_epoch      (dom_step_epoch[d*EW +: EW]),
+                .reg_select      (reg_decoded && (reg_dom == d)),
+                .reg_write       (reg_write),
+                .reg_word        (reg_word),
+                .reg_wdata       (reg_wdata),
+                .reg_value       (dom_rdata_bus[d*DW +: DW]),
+                .engine_here     (eng_dom_reg == d),
+                .eng_resume      (eng_resume),
+                .eng_count_sample(eng_count_sample),
+                .eng_count_stale (eng_count_stale),
+                .eng_push        (eng_push),
+                .eng_reject      (eng_reject),
+                .eng_set_median  (eng_set_median),
+                .eng_step        (eng_step),
+                .eng_unlock      (eng_unlock),
+                .eng_commit      (eng_commit),
+                .eng_lock_hit    (eng_lock_hit),
+                .eng_full        (eng_full_reg),
+                .eng_sat         (eng_sat_reg),
+                .eng_index       (eng_index_reg),
+                .eng_integral    (eng_integral_reg),
+                .eng_adjust      (eng_adjust_reg),
+                .zero_taken      (zero_fire && (zero_dom == d)),
+                .state           (dom_state_bus[d*SW +: SW]),
+                .state_change    (dom_state_change[d]),
+                .unusable        (unusable[d]),
+                .count           (dom_count_bus[d*3 +: 3]),
+                .median          (dom_median_bus[d*3 +: 3]),
+                .window_full     (dom_full_bus[d*WIN*FW +: WIN*FW]),
+                .window_sat      (dom_sat_bus[d*WIN*IW +: WIN*IW]),
+                .integral        (dom_integral_bus[d*AW +: AW]),
+                .zero_pending    (dom_zero_pending[d]),
+                .step_wait       (dom_step_wait[d]),
+                .cfg_kp          (cfg_kp_bus[d*31 +: 31]),
+                .cfg_ki          (cfg_ki_bus[d*31 +: 31]),
+                .cfg_step_thr    (cfg_step_thr_bus[d*32 +: 32]),
+                .cfg_clamp       (cfg_clamp_bus[d*31 +: 31]),
+                .cfg_lock_thr    (cfg_lock_thr_bus[d*32 +: 32]),
+                .cfg_gate        (cfg_gate_bus[d*32 +: 32])
+            );
 
-            reg        enable_reg;
-            reg  [2:0] window_reg;
-            reg [30:0] kp_reg;
-            reg [30:0] ki_reg;
-            reg [31:0] step_thr_reg;
-            reg [30:0] clamp_reg;
-            reg [31:0] lock_thr_reg;
-            reg [31:0] gate_reg;
-            reg [15:0] lock_count_cfg_reg;
-            reg [15:0] reject_limit_reg;
-
-            reg [SW-1:0] state_reg;
-            reg [SW-1:0] state_next;
-            reg  [2:0] count_reg;
-            reg  [2:0] count_next;
-            reg  [2:0] write_ptr_reg;
-            reg  [2:0] write_ptr_next;
-            reg  [2:0] median_reg;
-            reg  [2:0] median_next;
-            reg [WIN*FW-1:0] full_reg;
-            reg [WIN*FW-1:0] full_next;
-            reg [WIN*IW-1:0] sat_reg;
-            reg [WIN*IW-1:0] sat_next;
-            reg [AW-1:0] integral_reg;
-            reg [AW-1:0] integral_next;
-            reg [31:0] adjust_reg;
-            reg [31:0] adjust_next;
-            reg [15:0] lock_run_reg;
-            reg [15:0] lock_run_next;
-            reg [15:0] reject_run_reg;
-            reg [15:0] reject_run_next;
-            reg        unusable_reg;
-            reg        unusable_next;
-            reg        zero_pending_reg;
-            reg        zero_pending_next;
-            reg        step_wait_reg;
-            reg [EW-1:0] seen_epoch_reg;
-            reg [IW-1:0] last_offset_reg;
-            reg [31:0] offset_hi_latch_reg;
-            reg [31:0] samples_reg;
-            reg [31:0] stale_reg;
-            reg [31:0] rejected_reg;
-            reg [31:0] steps_reg;
-
-            wire       go_free = dom_rst[d] || !enable_reg;
-            wire [2:0] window_size = (window_reg == 3'd5) ? 3'd5 :
-                                     (window_reg == 3'd3) ? 3'd3 : 3'd1;
-            wire       reject_trip = (reject_limit_reg != 16'd0) &&
-                                     ({1'b0, reject_run_reg} + 17'd1 >= {1'b0, reject_limit_reg});
-
-            // Configuration registers
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    enable_reg         <= 1'b1;
-                    window_reg         <= 3'd1;
-                    kp_reg             <= 31'h0003_0000;
-                    ki_reg             <= 31'h0000_8000;
-                    step_thr_reg       <= 32'd1000;
-                    clamp_reg          <= 31'h0100_0000;
-                    lock_thr_reg       <= 32'd50;
-                    gate_reg           <= 32'd0;
-                    lock_count_cfg_reg <= 16'd8;
-                    reject_limit_reg   <= 16'd8;
-                end else if (reg_wr) begin
-                    case (reg_word)
-                        R_CFG: begin
-                            enable_reg <= reg_wdata[0];
-                            window_reg <= reg_wdata[10:8];
-                        end
-                        R_KP:         kp_reg       <= reg_wdata[30:0];
-                        R_KI:         ki_reg       <= reg_wdata[30:0];
-                        R_STEP_THR:   step_thr_reg <= reg_wdata;
-                        R_FREQ_CLAMP: clamp_reg    <= reg_wdata[30:0];
-                        R_LOCK_THR:   lock_thr_reg <= reg_wdata;
-                        R_GATE:       gate_reg     <= reg_wdata;
-                        R_LIMITS: begin
-                            lock_count_cfg_reg <= reg_wdata[15:0];
-                            reject_limit_reg   <= reg_wdata[31:16];
-                        end
-                        default: begin
-                        end
-                    endcase
-                end
-            end
-
-            // Loop state
-            always @(*) begin
-                state_next        = state_reg;
-                count_next        = count_reg;
-                write_ptr_next    = write_ptr_reg;
-                median_next       = median_reg;
-                full_next         = full_reg;
-                sat_next          = sat_reg;
-                integral_next     = integral_reg;
-                adjust_next       = adjust_reg;
-                lock_run_next     = lock_run_reg;
-                reject_run_next   = reject_run_reg;
-                unusable_next     = unusable_reg;
-                zero_pending_next = zero_pending_reg && !(zero_fire && (zero_dom == d));
-
-                // Apply the engine result
-                if (engine_here && eng_resume) begin
-                    state_next = `ATW_SERVO_ACQUIRE;
-                end
-                if (engine_here && eng_reject) begin
-                    reject_run_next = reject_run_reg + 16'd1;
-                    if (reject_trip) begin
-                        reject_run_next = 16'd0;
-                        unusable_next   = 1'b1;
-                        count_next      = 3'd0;
-                        write_ptr_next  = 3'd0;
-                        lock_run_next   = 16'd0;
-                        state_next      = `ATW_SERVO_ACQUIRE;
-                    end
-                end
-                if (engine_here && eng_push) begin
-                    reject_run_next = 16'd0;
-                    unusable_next   = 1'b0;
-                    full_next[write_ptr_reg*FW +: FW] = eng_full_reg;
-                    sat_next[write_ptr_reg*IW +: IW]  = eng_sat_reg;
-                    write_ptr_next = (write_ptr_reg + 3'd1 >= window_size) ? 3'd0 : write_ptr_reg + 3'd1;
-                    count_next     = (count_reg >= window_size) ? window_size : count_reg + 3'd1;
-                end
-                if (engine_here && eng_set_median) begin
-                    median_next = eng_index_reg;
-                end
-                if (engine_here && eng_step) begin
-                    count_next     = 3'd0;
-                    write_ptr_next = 3'd0;
-                    lock_run_next  = 16'd0;
-                end
-                if (engine_here && eng_unlock) begin
-                    lock_run_next = 16'd0;
-                    state_next    = `ATW_SERVO_ACQUIRE;
-                end
-                if (engine_here && eng_commit) begin
-                    integral_next = eng_integral_reg;
-                    adjust_next   = eng_adjust_reg;
-                    if (eng_lock_hit) begin
-                        lock_run_next = (lock_run_reg == 16'hFFFF) ? lock_run_reg : lock_run_reg + 16'd1;
-                        if ((state_reg == `ATW_SERVO_ACQUIRE) &&
-                            ({1'b0, lock_run_reg} + 17'd1 >= {1'b0, lock_count_cfg_reg})) begin
-                            state_next = `ATW_SERVO_LOCKED;
-                        end
-                    end else begin
-                        lock_run_next = 16'd0;
-                    end
-                end
-
-                // Empty the window after any step of the domain clock or a new size
-                if ((step_epoch_now != seen_epoch_reg) || (reg_wr && (reg_word == R_CFG))) begin
-                    count_next     = 3'd0;
-                    write_ptr_next = 3'd0;
-                end
-
-                // Hold over while sync is lost
-                if (sync_loss[d] && ((state_reg == `ATW_SERVO_ACQUIRE) ||
-                                     (state_reg == `ATW_SERVO_LOCKED))) begin
-                    state_next     = `ATW_SERVO_HOLDOVER;
-                    count_next     = 3'd0;
-                    write_ptr_next = 3'd0;
-                    lock_run_next  = 16'd0;
-                end
-
-                // Leave free-run once enabled
-                if (state_reg == `ATW_SERVO_FREE) begin
-                    state_next = `ATW_SERVO_ACQUIRE;
-                end
-
-                // Free-run while disabled or in reset
-                if (go_free) begin
-                    state_next        = `ATW_SERVO_FREE;
-                    count_next        = 3'd0;
-                    write_ptr_next    = 3'd0;
-                    integral_next     = {AW{1'b0}};
-                    adjust_next       = 32'd0;
-                    lock_run_next     = 16'd0;
-                    reject_run_next   = 16'd0;
-                    unusable_next     = 1'b0;
-                    zero_pending_next = (state_reg != `ATW_SERVO_FREE) ||
-                                        (zero_pending_reg && !(zero_fire && (zero_dom == d)));
-                end
-            end
-
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    state_reg        <= `ATW_SERVO_FREE;
-                    count_reg        <= 3'd0;
-                    write_ptr_reg    <= 3'd0;
-                    median_reg       <= 3'd0;
-                    integral_reg     <= {AW{1'b0}};
-                    adjust_reg       <= 32'd0;
-                    lock_run_reg     <= 16'd0;
-                    reject_run_reg   <= 16'd0;
-                    unusable_reg     <= 1'b0;
-                    zero_pending_reg <= 1'b0;
-                    seen_epoch_reg   <= {EW{1'b0}};
-                    step_wait_reg    <= 1'b0;
-                end else begin
-                    state_reg        <= state_next;
-                    count_reg        <= count_next;
-                    write_ptr_reg    <= write_ptr_next;
-                    median_reg       <= median_next;
-                    integral_reg     <= integral_next;
-                    adjust_reg       <= adjust_next;
-                    lock_run_reg     <= lock_run_next;
-                    reject_run_reg   <= reject_run_next;
-                    unusable_reg     <= unusable_next;
-                    zero_pending_reg <= zero_pending_next;
-                    seen_epoch_reg   <= step_epoch_now;
-
-                    // Hold off samples until the clock has taken the step
-                    if (go_free || (step_epoch_now != seen_epoch_reg)) begin
-                        step_wait_reg <= 1'b0;
-                    end else if (engine_here && eng_step) begin
-                        step_wait_reg <= 1'b1;
-                    end
-                end
-            end
-
-            // Window contents need no reset because count_reg qualifies them
-            always @(posedge clk) begin
-                full_reg <= full_next;
-                sat_reg  <= sat_next;
-            end
-
-            // Last accepted offset and counters
-            wire [31:0] samples_next  = count_step(samples_reg, reg_wr && (reg_word == R_SAMPLES),
-                                                   engine_here && eng_count_sample);
-            wire [31:0] stale_next    = count_step(stale_reg, reg_wr && (reg_word == R_STALE),
-                                                   engine_here && eng_count_stale);
-            wire [31:0] rejected_next = count_step(rejected_reg, reg_wr && (reg_word == R_REJECTED),
-                                                   engine_here && eng_reject);
-            wire [31:0] steps_next    = count_step(steps_reg, reg_wr && (reg_word == R_STEPS),
-                                                   engine_here && eng_step);
-
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    last_offset_reg     <= {IW{1'b0}};
-                    offset_hi_latch_reg <= 32'd0;
-                    samples_reg         <= 32'd0;
-                    stale_reg           <= 32'd0;
-                    rejected_reg        <= 32'd0;
-                    steps_reg           <= 32'd0;
-                end else begin
-                    if (engine_here && eng_push) begin
-                        last_offset_reg <= eng_sat_reg;
-                    end
-                    if (reg_here && !reg_write && (reg_word == R_OFFSET_LO)) begin
-                        offset_hi_latch_reg <= last_offset_reg[63:32];
-                    end
-                    samples_reg  <= samples_next;
-                    stale_reg    <= stale_next;
-                    rejected_reg <= rejected_next;
-                    steps_reg    <= steps_next;
-                end
-            end
-
-            // Read mux
-            reg [DW-1:0] read_value;
-            always @(*) begin
-                case (reg_word)
-                    R_CFG:        read_value = {21'd0, window_reg, 7'd0, enable_reg};
-                    R_KP:         read_value = {1'b0, kp_reg};
-                    R_KI:         read_value = {1'b0, ki_reg};
-                    R_STEP_THR:   read_value = step_thr_reg;
-                    R_FREQ_CLAMP: read_value = {1'b0, clamp_reg};
-                    R_LOCK_THR:   read_value = lock_thr_reg;
-                    R_GATE:       read_value = gate_reg;
-                    R_LIMITS:     read_value = {reject_limit_reg, lock_count_cfg_reg};
-                    R_STATUS:     read_value = {25'd0,
-                                                (state_reg == `ATW_SERVO_ACQUIRE) ||
-                                                (state_reg == `ATW_SERVO_HOLDOVER),
-                                                unusable_reg, sync_loss[d], 2'd0, state_reg};
-                    R_FREQ_ADJ:   read_value = adjust_reg;
-                    R_OFFSET_LO:  read_value = last_offset_reg[31:0];
-                    R_OFFSET_HI:  read_value = offset_hi_latch_reg;
-                    R_SAMPLES:    read_value = samples_reg;
-                    R_STALE:      read_value = stale_reg;
-                    R_REJECTED:   read_value = rejected_reg;
-                    default:      read_value = steps_reg;
-                endcase
-            end
-
-            assign dom_state_bus[d*SW +: SW]          = state_reg;
-            assign dom_count_bus[d*3 +: 3]            = count_reg;
-            assign dom_median_bus[d*3 +: 3]           = median_reg;
-            assign dom_full_bus[d*WIN*FW +: WIN*FW]   = full_reg;
-            assign dom_sat_bus[d*WIN*IW +: WIN*IW]    = sat_reg;
-            assign dom_integral_bus[d*AW +: AW]       = integral_reg;
-            assign dom_zero_pending[d]                = zero_pending_reg;
-            assign dom_step_wait[d]                   = step_wait_reg;
-            assign dom_rst_all[d]                     = dom_rst[d];
-            assign sync_loss_all[d]                   = sync_loss[d];
-            assign dom_rdata_bus[d*DW +: DW]          = read_value;
-            assign dom_state_change[d]                = (state_next != state_reg);
-            assign cfg_kp_bus[d*31 +: 31]             = kp_reg;
-            assign cfg_ki_bus[d*31 +: 31]             = ki_reg;
-            assign cfg_step_thr_bus[d*32 +: 32]       = step_thr_reg;
-            assign cfg_clamp_bus[d*31 +: 31]          = clamp_reg;
-            assign cfg_lock_thr_bus[d*32 +: 32]       = lock_thr_reg;
-            assign cfg_gate_bus[d*32 +: 32]           = gate_reg;
-            assign state[d*SW +: SW]                  = state_reg;
-            assign unusable[d]                        = unusable_reg;
+            assign dom_rst_all[d]            = dom_rst[d];
+            assign sync_loss_all[d]          = sync_loss[d];
+            assign state[d*SW +: SW]         = dom_state_bus[d*SW +: SW];
         end
     endgenerate
-
-    // Saturating counter with clear on write
-    function [31:0] count_step;
-        input [31:0] value;
-        input        clear;
-        input        increment;
-        begin
-            if (clear) begin
-                count_step = {31'd0, increment};
-            end else if (increment && (value != 32'hFFFF_FFFF)) begin
-                count_step = value + 32'd1;
-            end else begin
-                count_step = value;
-            end
-        end
-    endfunction
 
     // Register read response
     always @(*) begin
