@@ -1693,8 +1693,9 @@ Test timescale
 
 The top-level tests compress every message interval by 2^10 against the
 IEEE Std 802.1AS-2020 defaults, so that a lock and a time-error measurement
-fit in a few minutes of simulation. The loop gains of the servo defaults are
-set for this Sync interval. Cycle counts assume the nominal 12.5 ns clock.
+take a few hundred Sync intervals (tens of milliseconds of simulated time).
+The loop gains of the servo defaults are set for this Sync interval. Cycle
+counts assume the nominal 12.5 ns clock.
 
 ==================== ============ ============ ========= =========================
 Message              log interval Interval     Cycles    Registers
@@ -1715,5 +1716,5 @@ The Sync receipt timeout is three Sync intervals (``SYNC_RECEIPT_TIMEOUT``
 grandmaster and the link partner) starts at a random offset within +/-90 ppm
 and drifts linearly at up to +/-100 ppm/s of simulated time, which is a drift
 of about 0.1 ppm/s scaled by the same 2^10. The frequency therefore stays
-within +/-100 ppm over a 73 ms chain run. Links have a 100 ns mean delay
-unless a test states otherwise.
+within +/-100 ppm over a chain run of up to 420 Sync intervals. Links have a
+100 ns mean delay unless a test states otherwise.

@@ -1,0 +1,8 @@
+rtl/atw_rr_arb.v
+rtl/atw_ram_1p.v
+-f dv/models.f
+rtl/atw_bmca_regs.v
+rtl/atw_bmca_cmp.v
+rtl/atw_bmca.v
+dv/checkers/atw_bmca_chk.sv
+dv/unit/bmca/tb_bmca.sv

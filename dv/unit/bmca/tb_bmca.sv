@@ -1,0 +1,595 @@
+// BMCA unit testbench
+
+`timescale 1ns / 1ps
+`include "atw_defs.vh"
+
+module tb_bmca;
+
+    localparam NP = 4;
+    localparam ND = 2;
+    localparam EW = `ATW_EPOCH_W;
+    localparam DW = `ATW_DESC_W;
+    localparam QW = `ATW_TXREQ_W;
+    localparam WATCHDOG = 400_000;
+
+    localparam [63:0] OWN_ID = 64'h0011_22FF_FE33_4455;
+    localparam [63:0] GM_ID = 64'hA1B2_C3FF_FED4_E5F6;
+    localparam [63:0] NEIGHBOR_ID = 64'h0A0B_0CFF_FE0D_0E0F;
+    localparam [63:0] LOW_ID = 64'h0001_02FF_FE03_0405;
+
+    // Register offsets inside a domain block
+    localparam [15:0] R_BMCA_CFG      = 16'h00;
+    localparam [15:0] R_PRIORITY      = 16'h04;
+    localparam [15:0] R_QUALITY       = 16'h08;
+    localparam [15:0] R_PORT_ROLE     = 16'h0C;
+    localparam [15:0] R_ANN_INTERVAL  = 16'h10;
+    localparam [15:0] R_ANN_LOG       = 16'h14;
+    localparam [15:0] R_ANN_TIMEOUT   = 16'h18;
+    localparam [15:0] R_STEPS_LIMIT   = 16'h1C;
+    localparam [15:0] R_TIME_SOURCE   = 16'h20;
+    localparam [15:0] R_SIG_INTERVAL  = 16'h24;
+    localparam [15:0] R_SIG_LOG       = 16'h28;
+    localparam [15:0] R_ROLE_STATUS   = 16'h2C;
+    localparam [15:0] R_GM_INFO       = 16'h30;
+    localparam [15:0] R_GM_QUALITY    = 16'h34;
+    localparam [15:0] R_GM_ID_LO      = 16'h38;
+    localparam [15:0] R_GM_ID_HI      = 16'h3C;
+    localparam [15:0] R_GM_STEPS      = 16'h40;
+    localparam [15:0] R_GM_TIME       = 16'h44;
+    localparam [15:0] R_RX_ANNOUNCE   = 16'h60;
+    localparam [15:0] R_DISCARD_STEPS = 16'h64;
+    localparam [15:0] R_DISCARD_OWN   = 16'h68;
+    localparam [15:0] R_DISCARD_LOOP  = 16'h6C;
+    localparam [15:0] R_ANN_TIMEOUTS  = 16'h70;
+    localparam [15:0] R_TX_ANNOUNCE   = 16'h74;
+    localparam [15:0] R_RX_SIGNALING  = 16'h78;
+    localparam [15:0] R_TX_SIGNALING  = 16'h7C;
+
+    logic                        clk = 1'b0;
+    logic                        rst_n = 1'b0;
+    logic [NP-1:0]               port_rst = '0;
+    logic [NP*EW-1:0]            port_epoch = '0;
+    logic [ND-1:0]               dom_rst = '0;
+    logic [ND*EW-1:0]            dom_epoch = '0;
+    logic                        reg_valid = 1'b0;
+    logic                        reg_write = 1'b0;
+    logic [15:0]                 reg_addr = '0;
+    logic [31:0]                 reg_wdata = '0;
+    logic [31:0]                 reg_rdata;
+    logic                        reg_hit;
+    logic [ND*8-1:0]             cfg_dom_number = {8'd20, 8'd0};
+    logic [ND*4-1:0]             cfg_dom_major_sdo = {4'd1, 4'd1};
+    logic [ND*8-1:0]             cfg_dom_minor_sdo = '0;
+    logic [NP-1:0]               desc_valid = '0;
+    logic [NP*DW-1:0]            desc_data = '0;
+    logic [NP-1:0]               desc_ready;
+    logic [NP-1:0]               ann_valid;
+    logic [NP*QW-1:0]            ann_data;
+    logic [NP-1:0]               ann_ready = '0;
+    logic [NP-1:0]               sig_valid;
+    logic [NP*QW-1:0]            sig_data;
+    logic [NP-1:0]               sig_ready = '0;
+    logic                        tr_valid;
+    logic [2:0]                  tr_port;
+    logic [2:0]                  tr_slot;
+    logic [1:0]                  tr_dom;
+    logic                        tr_commit;
+    logic [NP-1:0]               as_capable = '1;
+    logic [ND-1:0]               sync_loss = '0;
+    logic [ND-1:0]               servo_unusable = '0;
+    logic [ND*NP*2-1:0]          role;
+    logic [ND-1:0]               is_gm;
+    logic [`ATW_IRQ_W-1:0]       irq_event;
+
+    atw_bmca #(
+        .NUM_PORTS  (NP),
+        .NUM_DOMAINS(ND)
+    ) dut (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .port_rst         (port_rst),
+        .port_epoch       (port_epoch),
+        .dom_rst          (dom_rst),
+        .dom_epoch        (dom_epoch),
+        .reg_valid        (reg_valid),
+        .reg_write        (reg_write),
+        .reg_addr         (reg_addr),
+        .reg_wdata        (reg_wdata),
+        .reg_rdata        (reg_rdata),
+        .reg_hit          (reg_hit),
+        .cfg_clock_id     (OWN_ID),
+        .cfg_dom_number   (cfg_dom_number),
+        .cfg_dom_major_sdo(cfg_dom_major_sdo),
+        .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
+        .desc_valid       (desc_valid),
+        .desc_data        (desc_data),
+        .desc_ready       (desc_ready),
+        .ann_valid        (ann_valid),
+        .ann_data         (ann_data),
+        .ann_ready        (ann_ready),
+        .sig_valid        (sig_valid),
+        .sig_data         (sig_data),
+        .sig_ready        (sig_ready),
+        .tr_valid         (tr_valid),
+        .tr_port          (tr_port),
+        .tr_slot          (tr_slot),
+        .tr_dom           (tr_dom),
+        .tr_commit        (tr_commit),
+        .as_capable       (as_capable),
+        .sync_loss        (sync_loss),
+        .servo_unusable   (servo_unusable),
+        .role             (role),
+        .is_gm            (is_gm),
+        .irq_event        (irq_event)
+    );
+
+    always #6.25 clk = ~clk;
+
+    // Observed traffic
+    typedef struct {
+        int         port;
+        int         slot;
+        int         dom;
+        bit         commit;
+    } trace_cmd_t;
+
+    trace_cmd_t     trace_cmds[$];
+    logic [QW-1:0]  ann_seen [NP][$];
+    logic [QW-1:0]  sig_seen [NP][$];
+    int             role_irqs = 0;
+    int             timeout_irqs = 0;
+    int             cycle = 0;
+    int             checks = 0;
+    int             seed;
+
+    always @(posedge clk) begin
+        cycle++;
+        if (rst_n) begin
+            if (tr_valid) trace_cmds.push_back('{port: tr_port, slot: tr_slot, dom: tr_dom, commit: tr_commit});
+            for (int p = 0; p < NP; p++) begin
+                if (ann_valid[p] && ann_ready[p]) ann_seen[p].push_back(ann_data[p*QW +: QW]);
+                if (sig_valid[p] && sig_ready[p]) sig_seen[p].push_back(sig_data[p*QW +: QW]);
+            end
+            if (irq_event[`ATW_IRQ_ROLE]) role_irqs++;
+            if (irq_event[`ATW_IRQ_ANN_TIMEOUT]) timeout_irqs++;
+        end
+    end
+
+    // Random TX backpressure
+    always @(negedge clk) begin
+        ann_ready = NP'($urandom) | NP'($urandom);
+        sig_ready = NP'($urandom);
+    end
+
+    task automatic fail(input string reason);
+        $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+        $fatal(1, "%s", reason);
+    endtask
+
+    task automatic expect_equal(input string what, input logic [63:0] seen, input logic [63:0] want);
+        checks++;
+        if (seen !== want) fail($sformatf("%s is %h, expected %h", what, seen, want));
+    endtask
+
+    // Register access, response one cycle after the request
+    task automatic reg_write_word(input int dom, input logic [15:0] offset, input logic [31:0] value);
+        @(negedge clk);
+        reg_valid = 1'b1;
+        reg_write = 1'b1;
+        reg_addr = `ATW_WIN_BMCA + 16'(dom * 'h80) + offset;
+        reg_wdata = value;
+        @(negedge clk);
+        reg_valid = 1'b0;
+        reg_write = 1'b0;
+        if (!reg_hit) fail($sformatf("write to %h not decoded", reg_addr));
+    endtask
+
+    task automatic reg_read_word(input int dom, input logic [15:0] offset, output logic [31:0] value);
+        @(negedge clk);
+        reg_valid = 1'b1;
+        reg_write = 1'b0;
+        reg_addr = `ATW_WIN_BMCA + 16'(dom * 'h80) + offset;
+        @(negedge clk);
+        reg_valid = 1'b0;
+        if (!reg_hit) fail($sformatf("read of %h not decoded", reg_addr));
+        value = reg_rdata;
+    endtask
+
+    task automatic expect_reg(input string name, input int dom, input logic [15:0] offset, input logic [31:0] want);
+        logic [31:0] value;
+        reg_read_word(dom, offset, value);
+        expect_equal($sformatf("%s of domain %0d", name, dom), 64'(value), 64'(want));
+    endtask
+
+    // Build an Announce descriptor
+    function automatic logic [DW-1:0] announce(input int port, input int dom, input logic [63:0] source,
+                                               input logic [15:0] steps, input bit trace_valid, input int slot,
+                                               input int length, input bit own_in_trace, input bit overflow);
+        logic [DW-1:0] desc = '0;
+        logic [`ATW_BODY_W-1:0] body = '0;
+        logic [79:0] source_port = {source, 16'd1};
+        body[`ATW_B_UTC_OFFSET] = 16'd37;
+        body[`ATW_B_PRIO1] = 8'd100;
+        body[`ATW_B_QUALITY] = 32'h06_21_4E5D;
+        body[`ATW_B_PRIO2] = 8'd101;
+        body[`ATW_B_GM_ID] = GM_ID;
+        body[`ATW_B_STEPS] = steps;
+        body[`ATW_B_TIME_SOURCE] = 8'h20;
+        body[`ATW_B_TR_SLOT] = slot[2:0];
+        body[`ATW_B_TR_LEN] = length[6:0];
+        body[`ATW_B_TR_OVERFLOW] = overflow;
+        body[`ATW_B_TR_OWN_ID] = own_in_trace;
+        body[`ATW_B_TR_PORT] = port[2:0];
+        body[`ATW_B_TR_VALID] = trace_valid;
+        desc[`ATW_D_TYPE] = `ATW_MSG_ANNOUNCE;
+        desc[`ATW_D_PORT] = port[2:0];
+        desc[`ATW_D_DOM] = dom[1:0];
+        desc[`ATW_D_FLAGS] = 16'h0008;
+        desc[`ATW_D_SRC_ID] = source_port;
+        desc[`ATW_D_PORT_EPOCH] = port_epoch[port*EW +: EW];
+        desc[`ATW_D_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
+        desc[`ATW_D_BODY] = body;
+        return desc;
+    endfunction
+
+    function automatic logic [DW-1:0] signaling(input int port, input int dom);
+        logic [DW-1:0] desc = '0;
+        desc[`ATW_D_TYPE] = `ATW_MSG_SIGNALING;
+        desc[`ATW_D_PORT] = port[2:0];
+        desc[`ATW_D_DOM] = dom[1:0];
+        desc[`ATW_D_SRC_ID] = {NEIGHBOR_ID, 16'd1};
+        desc[`ATW_D_PORT_EPOCH] = port_epoch[port*EW +: EW];
+        desc[`ATW_D_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
+        return desc;
+    endfunction
+
+    task automatic send_desc(input int port, input logic [DW-1:0] desc);
+        @(negedge clk);
+        desc_valid[port] = 1'b1;
+        desc_data[port*DW +: DW] = desc;
+        forever begin
+            @(posedge clk);
+            if (desc_ready[port]) break;
+        end
+        @(negedge clk);
+        desc_valid[port] = 1'b0;
+        repeat (4) @(negedge clk);
+    endtask
+
+    task automatic expect_trace(input string what, input int port, input int slot, input int dom, input bit commit);
+        if (trace_cmds.size() != 1) fail($sformatf("%s: %0d trace commands, expected 1", what, trace_cmds.size()));
+        expect_equal({what, " trace port"}, 64'(trace_cmds[0].port), 64'(port));
+        expect_equal({what, " trace slot"}, 64'(trace_cmds[0].slot), 64'(slot));
+        expect_equal({what, " trace domain"}, 64'(trace_cmds[0].dom), 64'(dom));
+        expect_equal({what, " trace commit"}, 64'(trace_cmds[0].commit), 64'(commit));
+        void'(trace_cmds.pop_front());
+    endtask
+
+    task automatic expect_no_trace(input string what);
+        if (trace_cmds.size() != 0) fail($sformatf("%s: unexpected trace command", what));
+    endtask
+
+    task automatic clear_seen();
+        for (int p = 0; p < NP; p++) begin
+            ann_seen[p].delete();
+            sig_seen[p].delete();
+        end
+    endtask
+
+    // Check every Announce of one domain on one port
+    task automatic check_announces(input string what, input int port, input int dom, input int min_count,
+                                   input int max_count, input bit as_gm, input logic [15:0] steps,
+                                   input bit trace_valid, input int trace_port, input int trace_slot,
+                                   input int trace_len);
+        int count = 0;
+        int last_seq = -1;
+        foreach (ann_seen[port][i]) begin
+            logic [QW-1:0] request = ann_seen[port][i];
+            logic [`ATW_BODY_W-1:0] body = request[`ATW_Q_BODY];
+            if (int'(request[`ATW_Q_DOM]) != dom) continue;
+            count++;
+            expect_equal({what, " type"}, 64'(request[`ATW_Q_TYPE]), 64'(`ATW_MSG_ANNOUNCE));
+            expect_equal({what, " handle"}, 64'(request[`ATW_Q_HANDLE]),
+                         64'({4'd0, 2'(dom), `ATW_MSG_ANNOUNCE, `ATW_ENG_BMCA}));
+            expect_equal({what, " domainNumber"}, 64'(request[`ATW_Q_DOMAIN_NUM]), 64'(cfg_dom_number[dom*8 +: 8]));
+            expect_equal({what, " log interval"}, 64'(request[`ATW_Q_LOG_INT]), 64'(dom == 0 ? 8'hFD : 8'h00));
+            expect_equal({what, " port epoch"}, 64'(request[`ATW_Q_PORT_EPOCH]), 64'(port_epoch[port*EW +: EW]));
+            if (last_seq >= 0) expect_equal({what, " sequenceId"}, 64'(request[`ATW_Q_SEQ]), 64'(16'(last_seq + 1)));
+            last_seq = request[`ATW_Q_SEQ];
+            expect_equal({what, " stepsRemoved"}, 64'(body[`ATW_B_STEPS]), 64'(steps));
+            expect_equal({what, " TR_VALID"}, 64'(body[`ATW_B_TR_VALID]), 64'(trace_valid));
+            expect_equal({what, " TR_OVERFLOW"}, 64'(body[`ATW_B_TR_OVERFLOW]), 64'(!trace_valid));
+            if (trace_valid) begin
+                expect_equal({what, " TR_LEN"}, 64'(body[`ATW_B_TR_LEN]), 64'(trace_len));
+                if (trace_len != 0) begin
+                    expect_equal({what, " TR_PORT"}, 64'(body[`ATW_B_TR_PORT]), 64'(trace_port));
+                    expect_equal({what, " TR_SLOT"}, 64'(body[`ATW_B_TR_SLOT]), 64'(trace_slot));
+                end
+            end
+            if (as_gm) begin
+                expect_equal({what, " grandmasterIdentity"}, body[`ATW_B_GM_ID], OWN_ID);
+                expect_equal({what, " priority1"}, 64'(body[`ATW_B_PRIO1]), 64'd7);
+                expect_equal({what, " priority2"}, 64'(body[`ATW_B_PRIO2]), 64'd9);
+                expect_equal({what, " quality"}, 64'(body[`ATW_B_QUALITY]), 64'h0621_4E5D);
+                expect_equal({what, " flags"}, 64'(request[`ATW_Q_FLAGS]), 64'h0008);
+            end else begin
+                expect_equal({what, " grandmasterIdentity"}, body[`ATW_B_GM_ID], GM_ID);
+                expect_equal({what, " priority1"}, 64'(body[`ATW_B_PRIO1]), 64'd100);
+                expect_equal({what, " priority2"}, 64'(body[`ATW_B_PRIO2]), 64'd101);
+                expect_equal({what, " timeSource"}, 64'(body[`ATW_B_TIME_SOURCE]), 64'h20);
+                expect_equal({what, " flags"}, 64'(request[`ATW_Q_FLAGS]), 64'h0008);
+            end
+        end
+        if (count < min_count || count > max_count)
+            fail($sformatf("%s: %0d Announces on port %0d, expected %0d to %0d", what, count, port, min_count, max_count));
+    endtask
+
+    logic [31:0] value;
+
+    initial begin
+        if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        $display("tb_bmca: seed %0d", seed);
+        repeat (5) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+
+        // Reset values
+        $display("tb_bmca: reset values");
+        expect_reg("PRIORITY", 0, R_PRIORITY, 32'h0000_F8F8);
+        expect_reg("CLOCK_QUALITY", 1, R_QUALITY, 32'hF8FE_4100);
+        expect_reg("STEPS_REMOVED_LIMIT", 0, R_STEPS_LIMIT, 32'd255);
+        expect_reg("ANN_RECEIPT_TIMEOUT", 0, R_ANN_TIMEOUT, 32'd240_000_000);
+        expect_reg("ROLE_STATUS", 0, R_ROLE_STATUS, 32'd0);
+        expect_reg("GM_INFO", 0, R_GM_INFO, 32'd0);
+
+        // Domain 0 relays from port 0, domain 1 is grandmaster on every port
+        $display("tb_bmca: configure");
+        reg_write_word(0, R_PORT_ROLE, 32'b01_01_01_10);
+        reg_write_word(0, R_ANN_INTERVAL, 32'd400);
+        reg_write_word(0, R_ANN_LOG, 32'h0000_00FD);
+        reg_write_word(0, R_ANN_TIMEOUT, 32'd3000);
+        reg_write_word(1, R_PORT_ROLE, 32'b01_01_01_01);
+        reg_write_word(1, R_PRIORITY, 32'h0000_0907);
+        reg_write_word(1, R_QUALITY, 32'h0621_4E5D);
+        reg_write_word(1, R_ANN_INTERVAL, 32'd600);
+        reg_write_word(1, R_SIG_INTERVAL, 32'd700);
+        reg_write_word(1, R_SIG_LOG, 32'd3);
+        reg_write_word(1, R_BMCA_CFG, 32'h3);
+        repeat (4) @(negedge clk);
+        expect_reg("ROLE_STATUS", 0, R_ROLE_STATUS, 32'b01_01_01_10);
+        expect_equal("role output", 64'(role), 64'({8'b01_01_01_01, 8'b01_01_01_10}));
+        expect_equal("is_gm", 64'(is_gm), 64'b10);
+        if (role_irqs == 0) fail("no role interrupt");
+
+        // A qualified Announce on the slave port is recorded and committed
+        $display("tb_bmca: Announce receipt and qualification");
+        trace_cmds.delete();
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 1, 2, 5, 0, 0));
+        expect_trace("qualified", 0, 2, 0, 1);
+        expect_reg("GM_INFO", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd0, 1'b1});
+        expect_reg("GM_ID_LO", 0, R_GM_ID_LO, GM_ID[31:0]);
+        expect_reg("GM_ID_HI", 0, R_GM_ID_HI, GM_ID[63:32]);
+        expect_reg("GM_STEPS_REMOVED", 0, R_GM_STEPS, 32'd3);
+        expect_reg("GM_QUALITY", 0, R_GM_QUALITY, 32'h0621_4E5D);
+        expect_reg("GM_TIME_SOURCE", 0, R_GM_TIME, 32'h0820_0025);
+
+        // Discards, each releases its slot
+        send_desc(0, announce(0, 0, OWN_ID, 16'd3, 1, 3, 5, 0, 0));
+        expect_trace("own", 0, 3, 0, 0);
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd255, 1, 4, 5, 0, 0));
+        expect_trace("steps", 0, 4, 0, 0);
+        reg_write_word(0, R_STEPS_LIMIT, 32'd10);
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd10, 1, 5, 5, 0, 0));
+        expect_trace("steps at limit", 0, 5, 0, 0);
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 1, 6, 5, 1, 0));
+        expect_trace("loop", 0, 6, 0, 0);
+
+        // Qualified on a master port only releases
+        send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd1, 1, 1, 2, 0, 0));
+        expect_trace("master port", 1, 1, 0, 0);
+
+        // Stale port epoch is dropped without a trace command
+        begin
+            automatic logic [DW-1:0] stale = announce(0, 0, NEIGHBOR_ID, 16'd1, 1, 7, 2, 0, 0);
+            stale[`ATW_D_PORT_EPOCH] = 4'd9;
+            send_desc(0, stale);
+            expect_no_trace("stale");
+        end
+        send_desc(2, signaling(2, 1));
+        expect_no_trace("signaling");
+
+        expect_reg("RX_ANNOUNCE", 0, R_RX_ANNOUNCE, 32'd6);
+        expect_reg("DISCARD_OWN", 0, R_DISCARD_OWN, 32'd1);
+        expect_reg("DISCARD_STEPS", 0, R_DISCARD_STEPS, 32'd2);
+        expect_reg("DISCARD_LOOP", 0, R_DISCARD_LOOP, 32'd1);
+        expect_reg("RX_SIGNALING", 1, R_RX_SIGNALING, 32'd1);
+        expect_reg("GM_STEPS_REMOVED", 0, R_GM_STEPS, 32'd3);
+
+        // Announce and Signaling transmit, the slave port keeps the trace alive
+        $display("tb_bmca: Announce transmit");
+        clear_seen();
+        for (int k = 0; k < 4; k++) begin
+            repeat (500) @(negedge clk);
+            send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 1, 2, 5, 0, 0));
+            expect_trace("refresh", 0, 2, 0, 1);
+        end
+        for (int p = 1; p < NP; p++) begin
+            check_announces($sformatf("relay port %0d", p), p, 0, 4, 7, 0, 16'd4, 1, 0, 2, 5);
+            check_announces($sformatf("gm port %0d", p), p, 1, 2, 5, 1, 16'd0, 1, 0, 0, 0);
+        end
+        check_announces("slave port", 0, 0, 0, 0, 0, 16'd4, 1, 0, 2, 5);
+        check_announces("gm port 0", 0, 1, 2, 5, 1, 16'd0, 1, 0, 0, 0);
+        for (int p = 0; p < NP; p++) begin
+            if (sig_seen[p].size() < 2 || sig_seen[p].size() > 5)
+                fail($sformatf("%0d Signaling messages on port %0d", sig_seen[p].size(), p));
+            foreach (sig_seen[p][i]) begin
+                automatic logic [QW-1:0] request = sig_seen[p][i];
+                automatic logic [`ATW_BODY_W-1:0] body = request[`ATW_Q_BODY];
+                expect_equal("Signaling type", 64'(request[`ATW_Q_TYPE]), 64'(`ATW_MSG_SIGNALING));
+                expect_equal("Signaling domain", 64'(request[`ATW_Q_DOM]), 64'd1);
+                expect_equal("Signaling target", 64'(body[`ATW_B_TARGET_ID]), 64'hFFFF_FFFF_FFFF_FFFF);
+                expect_equal("Signaling subtype", 64'(body[`ATW_B_SIG_SUBTYPE]), 64'd4);
+                expect_equal("Signaling interval", 64'(body[`ATW_B_SIG_INT0]), 64'd3);
+                expect_equal("Signaling log interval", 64'(request[`ATW_Q_LOG_INT]), 64'h7F);
+                if (i > 0) expect_equal("Signaling sequenceId", 64'(request[`ATW_Q_SEQ]),
+                                        64'(16'(sig_seen[p][i-1][`ATW_Q_SEQ] + 1)));
+            end
+        end
+        expect_reg("ANN_TIMEOUT", 0, R_ANN_TIMEOUTS, 32'd0);
+
+        // Receipt timeout ages the information and releases the trace
+        $display("tb_bmca: receipt timeout");
+        trace_cmds.delete();
+        repeat (3200) @(negedge clk);
+        expect_reg("ANN_TIMEOUT", 0, R_ANN_TIMEOUTS, 32'd1);
+        if (timeout_irqs != 1) fail($sformatf("%0d timeout interrupts", timeout_irqs));
+        expect_reg("GM_INFO valid", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd0, 1'b0});
+        expect_trace("timeout", 0, 2, 0, 0);
+        clear_seen();
+        repeat (1000) @(negedge clk);
+        for (int p = 0; p < NP; p++) check_announces("aged relay", p, 0, 0, 0, 0, 16'd4, 1, 0, 2, 5);
+        expect_reg("ANN_TIMEOUT once", 0, R_ANN_TIMEOUTS, 32'd1);
+
+        // An empty trace is relayed as own identity, a lost one not at all
+        $display("tb_bmca: trace flags");
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 0, 0, 0, 0, 0));
+        expect_no_trace("empty trace");
+        clear_seen();
+        repeat (900) @(negedge clk);
+        check_announces("empty trace relay", 1, 0, 1, 4, 0, 16'd4, 1, 0, 0, 0);
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 0, 0, 3, 0, 0));
+        clear_seen();
+        repeat (900) @(negedge clk);
+        check_announces("lost trace relay", 2, 0, 1, 4, 0, 16'd4, 0, 0, 0, 0);
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 1, 1, 64, 0, 1));
+        expect_trace("overflow", 0, 1, 0, 1);
+        clear_seen();
+        repeat (900) @(negedge clk);
+        check_announces("overflow relay", 3, 0, 1, 4, 0, 16'd4, 0, 0, 0, 0);
+
+        // asCapable loss disables the port for every domain
+        $display("tb_bmca: asCapable and port reset");
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd3, 1, 3, 2, 0, 0));
+        trace_cmds.delete();
+        role_irqs = 0;
+        @(negedge clk);
+        as_capable[2] = 1'b0;
+        repeat (3) @(negedge clk);
+        expect_reg("ROLE_STATUS", 0, R_ROLE_STATUS, 32'b01_00_01_10);
+        expect_reg("ROLE_STATUS", 1, R_ROLE_STATUS, 32'b01_00_01_01);
+        if (role_irqs != 1) fail($sformatf("%0d role interrupts for one change", role_irqs));
+        clear_seen();
+        repeat (1300) @(negedge clk);
+        check_announces("not asCapable", 2, 0, 0, 0, 0, 16'd4, 1, 0, 3, 2);
+        check_announces("not asCapable", 2, 1, 0, 0, 1, 16'd0, 1, 0, 0, 0);
+        check_announces("asCapable", 1, 0, 2, 5, 0, 16'd4, 1, 0, 3, 2);
+        as_capable[2] = 1'b1;
+
+        // Port reset of the slave port drops the information silently
+        @(negedge clk);
+        port_rst[0] = 1'b1;
+        port_epoch[0 +: EW] = port_epoch[0 +: EW] + 1'b1;
+        repeat (3) @(negedge clk);
+        port_rst[0] = 1'b0;
+        repeat (3) @(negedge clk);
+        expect_reg("GM_INFO after port reset", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd0, 1'b0});
+        repeat (100) @(negedge clk);
+        expect_no_trace("port reset");
+
+        // Loss of Sync ages the domain
+        $display("tb_bmca: loss of Sync and counters");
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd2, 1, 4, 2, 0, 0));
+        expect_trace("after reset", 0, 4, 0, 1);
+        @(negedge clk);
+        sync_loss[0] = 1'b1;
+        repeat (40) @(negedge clk);
+        expect_reg("GM_INFO after loss of Sync", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd1, 3'd0, 1'b0});
+        expect_trace("loss of Sync", 0, 4, 0, 0);
+        sync_loss[0] = 1'b0;
+
+        // A slave port that is reconfigured ages its information
+        send_desc(0, announce(0, 0, NEIGHBOR_ID, 16'd2, 1, 5, 2, 0, 0));
+        expect_trace("before reconfiguration", 0, 5, 0, 1);
+        reg_write_word(0, R_PORT_ROLE, 32'b01_01_01_11);
+        repeat (40) @(negedge clk);
+        expect_reg("GM_INFO after reconfiguration", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd0, 1'b0});
+        expect_trace("reconfiguration", 0, 5, 0, 0);
+        reg_write_word(0, R_PORT_ROLE, 32'b01_01_01_10);
+
+        // Counters clear on write
+        reg_write_word(0, R_RX_ANNOUNCE, 32'd0);
+        expect_reg("RX_ANNOUNCE cleared", 0, R_RX_ANNOUNCE, 32'd0);
+        reg_read_word(1, R_TX_ANNOUNCE, value);
+        if (value == 0) fail("TX_ANNOUNCE did not count");
+        reg_read_word(1, R_TX_SIGNALING, value);
+        if (value == 0) fail("TX_SIGNALING did not count");
+
+        // Domain reset clears GM and stops transmit
+        dom_rst[1] = 1'b1;
+        repeat (3) @(negedge clk);
+        expect_equal("is_gm in domain reset", 64'(is_gm), 64'b00);
+        clear_seen();
+        repeat (1300) @(negedge clk);
+        for (int p = 0; p < NP; p++) check_announces("domain reset", p, 1, 0, 0, 1, 16'd0, 1, 0, 0, 0);
+        dom_rst[1] = 1'b0;
+
+        // Roles from the data-set comparison
+        $display("tb_bmca: data-set comparison");
+        reg_write_word(0, R_STEPS_LIMIT, 32'd255);
+        reg_write_word(0, R_PORT_ROLE, 32'b01_01_01_01);
+        reg_write_word(0, R_BMCA_CFG, 32'h4);
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS alone", 0, R_ROLE_STATUS, 32'b01_01_01_01);
+        expect_equal("is_gm alone", 64'(is_gm[0]), 64'd1);
+
+        // A better grandmaster on port 1 makes it the slave port
+        trace_cmds.delete();
+        send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd2, 1, 1, 2, 0, 0));
+        expect_trace("ranked on a master port", 1, 1, 0, 0);
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS one neighbor", 0, R_ROLE_STATUS, 32'b01_01_10_01);
+        expect_equal("is_gm with a better neighbor", 64'(is_gm[0]), 64'd0);
+        send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd2, 1, 2, 2, 0, 0));
+        expect_trace("recorded on the chosen slave port", 1, 2, 0, 1);
+        expect_reg("GM_INFO chosen", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd1, 1'b1});
+
+        // A shorter path on port 2 wins, port 1 then hears a better master and is passive
+        send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd1, 1, 3, 2, 0, 0));
+        send_desc(2, announce(2, 0, LOW_ID, 16'd1, 1, 1, 2, 0, 0));
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS two neighbors", 0, R_ROLE_STATUS, 32'b01_10_11_01);
+        expect_reg("GM_INFO aged on the old slave port", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd1, 1'b0});
+
+        // Better own priority makes this instance grandmaster again
+        reg_write_word(0, R_PRIORITY, 32'h0000_0907);
+        reg_write_word(0, R_QUALITY, 32'h0621_4E5D);
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS as grandmaster", 0, R_ROLE_STATUS, 32'b01_01_01_01);
+        expect_equal("is_gm when better", 64'(is_gm[0]), 64'd1);
+        clear_seen();
+        repeat (900) @(negedge clk);
+        for (int p = 0; p < NP; p++) check_announces("chosen grandmaster", p, 0, 1, 4, 1, 16'd0, 1, 0, 0, 0);
+
+        // Vectors age out with the receipt timeout
+        reg_write_word(0, R_PRIORITY, 32'h0000_F8F8);
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS back to port 2", 0, R_ROLE_STATUS, 32'b01_10_11_01);
+        reg_write_word(0, R_ANN_TIMEOUTS, 32'd0);
+        repeat (3200) @(negedge clk);
+        expect_reg("ROLE_STATUS after timeout", 0, R_ROLE_STATUS, 32'b01_01_01_01);
+        expect_reg("ANN_TIMEOUT of both ports", 0, R_ANN_TIMEOUTS, 32'd2);
+        expect_equal("is_gm after timeout", 64'(is_gm[0]), 64'd1);
+
+        $display("tb_bmca: %0d checks", checks);
+        $display("TEST PASSED");
+        $finish;
+    end
+
+    initial begin
+        #(WATCHDOG * 12.5);
+        $display("TEST FAILED: watchdog after %0d cycles", cycle);
+        $fatal(1, "watchdog");
+    end
+
+endmodule
