@@ -11,14 +11,14 @@ status. This document gives everything that is seen at the ports and registers.
 Parameters
 ----------
 
-============== ======= ==================================================
-Parameter      Default Range
-============== ======= ==================================================
-``NUM_PORTS``  4       2 to 8
-``NUM_DOMAINS`` 4      1 to 4
-``FIFO_DEPTH`` 16      8 to 64, power of two (two-step, software timestamp
-                       and event FIFOs)
-============== ======= ==================================================
+=============== ======= ==================================================
+Parameter       Default Range
+=============== ======= ==================================================
+``NUM_PORTS``   4       2 to 8
+``NUM_DOMAINS`` 4       1 to 4
+``FIFO_DEPTH``  16      8 to 64, power of two (two-step, software timestamp
+                        and event FIFOs)
+=============== ======= ==================================================
 
 The stored pathTrace is at most 64 entries (``PATH_TRACE_MAX``).
 
@@ -122,34 +122,34 @@ port, port 0 in the low bits.
 Global signals
 ~~~~~~~~~~~~~~
 
-=================== ====== ============ ===================================
-Port                Dir    Width        Description
-=================== ====== ============ ===================================
-``clk``             in     1            Core clock, 80 MHz
-``rst_n``           in     1            Core reset, active low, synchronous
-``s_apb_psel``      in     1            APB4 select
-``s_apb_penable``   in     1            APB4 enable
-``s_apb_pwrite``    in     1            APB4 write
-``s_apb_paddr``     in     16           APB4 byte address
-``s_apb_pwdata``    in     32           APB4 write data
-``s_apb_pstrb``     in     4            APB4 write strobes
-``s_apb_pprot``     in     3            APB4 protection, ignored
-``s_apb_prdata``    out    32           APB4 read data
-``s_apb_pready``    out    1            APB4 ready
-``s_apb_pslverr``   out    1            APB4 error
-``irq``             out    1            Interrupt, level, active high
-``port_link_up``    in     NUM_PORTS    Link up per port
-``port_speed``      in     NUM_PORTS    1 for 1 Gb/s, 0 for 100 Mb/s
-``pps_in``          in     1            1PPS input, asynchronous
-``event_in``        in     4            Event inputs, asynchronous
-``periodic_out``    out    4            Periodic or 1PPS outputs
-``gate_start``      out    NUM_PORTS    Gate-cycle start strobe, one cycle
-``gate_phase``      out    4 x NUM_PORTS Sub-cycle phase of the start
-``tod_sec``         out    48 x ND      Time of day, seconds, per domain
-``tod_ns``          out    30 x ND      Time of day, nanoseconds
-``tod_frac``        out    16 x ND      Time of day, top 16 fraction bits
-``tod_epoch``       out    4 x ND       Step epoch of the domain clock
-=================== ====== ============ ===================================
+=================== ====== ============== ===================================
+Port                Dir    Width          Description
+=================== ====== ============== ===================================
+``clk``             in     1              Core clock, 80 MHz
+``rst_n``           in     1              Core reset, active low, synchronous
+``s_apb_psel``      in     1              APB4 select
+``s_apb_penable``   in     1              APB4 enable
+``s_apb_pwrite``    in     1              APB4 write
+``s_apb_paddr``     in     16             APB4 byte address
+``s_apb_pwdata``    in     32             APB4 write data
+``s_apb_pstrb``     in     4              APB4 write strobes
+``s_apb_pprot``     in     3              APB4 protection, ignored
+``s_apb_prdata``    out    32             APB4 read data
+``s_apb_pready``    out    1              APB4 ready
+``s_apb_pslverr``   out    1              APB4 error
+``irq``             out    1              Interrupt, level, active high
+``port_link_up``    in     NUM_PORTS      Link up per port
+``port_speed``      in     NUM_PORTS      1 for 1 Gb/s, 0 for 100 Mb/s
+``pps_in``          in     1              1PPS input, asynchronous
+``event_in``        in     4              Event inputs, asynchronous
+``periodic_out``    out    4              Periodic or 1PPS outputs
+``gate_start``      out    NUM_PORTS      Gate-cycle start strobe, one cycle
+``gate_phase``      out    4 x NUM_PORTS  Sub-cycle phase of the start
+``tod_sec``         out    48 x ND        Time of day, seconds, per domain
+``tod_ns``          out    30 x ND        Time of day, nanoseconds
+``tod_frac``        out    16 x ND        Time of day, top 16 fraction bits
+``tod_epoch``       out    4 x ND         Step epoch of the domain clock
+=================== ====== ============== ===================================
 
 Frame streams
 ~~~~~~~~~~~~~
@@ -421,25 +421,25 @@ Base           Size             Block
 Global registers
 ~~~~~~~~~~~~~~~~
 
-=========== ============== ===== ========== =====================================
-Offset      Name           Access Reset     Fields
-=========== ============== ===== ========== =====================================
-0x000       ID             RO    0x41545750 ASCII "ATWP"
-0x004       PARAMS         RO    -          [3:0] NUM_PORTS, [7:4] NUM_DOMAINS,
-                                            [15:8] FIFO_DEPTH
-0x008       SCRATCH        RW    0
-0x010       IRQ_STATUS     W1C   0          One bit per source (table below)
-0x014       IRQ_ENABLE     RW    0          ``irq`` = OR of status AND enable
-0x020       CLOCK_ID_LO    RW    0          clockIdentity [31:0]
-0x024       CLOCK_ID_HI    RW    0          clockIdentity [63:32]
-0x030       PORT_RESET     RW    0          Bit *p* holds port *p* in reset
-0x034       DOM_RESET      RW    0          Bit *d* holds domain *d* in reset
-0x040 + 4d  DOM_CFG(d)     RW    see text   [0] ENABLE, [15:8] domainNumber,
-                                            [19:16] majorSdoId,
-                                            [27:20] minorSdoId
-0x050       EPOCHS         RO    0          [4p+3:4p] port epochs (ports 0-7)
-0x054       DOM_EPOCHS     RO    0          [4d+3:4d] domain epochs
-=========== ============== ===== ========== =====================================
+=========== ============== ====== ========== =====================================
+Offset      Name           Access Reset      Fields
+=========== ============== ====== ========== =====================================
+0x000       ID             RO     0x41545750 ASCII "ATWP"
+0x004       PARAMS         RO     -          [3:0] NUM_PORTS, [7:4] NUM_DOMAINS,
+                                             [15:8] FIFO_DEPTH
+0x008       SCRATCH        RW     0
+0x010       IRQ_STATUS     W1C    0          One bit per source (table below)
+0x014       IRQ_ENABLE     RW     0          ``irq`` = OR of status AND enable
+0x020       CLOCK_ID_LO    RW     0          clockIdentity [31:0]
+0x024       CLOCK_ID_HI    RW     0          clockIdentity [63:32]
+0x030       PORT_RESET     RW     0          Bit *p* holds port *p* in reset
+0x034       DOM_RESET      RW     0          Bit *d* holds domain *d* in reset
+0x040 + 4d  DOM_CFG(d)     RW     see text   [0] ENABLE, [15:8] domainNumber,
+                                             [19:16] majorSdoId,
+                                             [27:20] minorSdoId
+0x050       EPOCHS         RO     0          [4p+3:4p] port epochs (ports 0-7)
+0x054       DOM_EPOCHS     RO     0          [4d+3:4d] domain epochs
+=========== ============== ====== ========== =====================================
 
 ``DOM_CFG(d)`` resets to domainNumber *d*, majorSdoId 1, minorSdoId 0 and
 ENABLE clear.
@@ -1332,10 +1332,10 @@ Ingress checks
 
 The parser reads every PHY RX beat once, in the cycle after it arrives, and
 never holds the stream. A frame begins with a ``sof`` beat, and beats outside a
-frame are ignored. A frame is a PTP frame when one of these holds:
+frame are ignored. A frame is a PTP frame when, after no, one or two VLAN tags
+(TPID 0x8100 or 0x88A8, in any order), one of these holds:
 
-- after no, one or two VLAN tags (TPID 0x8100 or 0x88A8, in any order) the
-  EtherType is 0x88F7,
+- the EtherType is 0x88F7,
 - the EtherType is 0x0800, the IPv4 version is 4, IHL is 5 or more, MF is clear,
   the fragment offset is 0, the protocol is 17, and the UDP destination port is
   319 or 320 (the UDP header starts 4 x IHL bytes into the IPv4 header),

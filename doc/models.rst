@@ -102,7 +102,8 @@ Findings and rules
 ------------------
 
 Writing and running the models fixed the following rules. Each is stated in
-:doc:`interface` and has a top-level test or is listed as a known issue.
+the interface specification and has a top-level test or is listed as a known
+issue.
 
 ============================================== ================================
 Finding                                        Rule
