@@ -6,11 +6,11 @@ HOPS   ?=
 JOBS   ?= $(shell nproc)
 BUILD  ?= build
 
-RTL_FILES := $(shell cat rtl/atw.f)
+RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test model mutants clean
 
 all: lint elab test
 
@@ -44,3 +44,7 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Run the mutants whose tests pass against a copy of the tree each
+mutants:
+	@scripts/mutants_run.py $(BUILD)/mutants

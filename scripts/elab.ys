@@ -1,5 +1,5 @@
 # Elaboration checks of the default build
-read_slang -Irtl --top atw_ptp -f rtl/atw.f
+read_slang -Irtl --top atw_ptp -f rtl/atw.f -f dv/models.f
 hierarchy -check -top atw_ptp
 proc
 flatten
