@@ -1451,9 +1451,11 @@ package atw_ref_pkg;
       reset_loop();
     endfunction
 
+    // Acts as a write of SERVO_CFG, which empties the window
     function void configure(int window, real kp, real ki, int step_threshold_ns,
                             real freq_clamp, int lock_threshold_ns, int outlier_gate_ns,
                             int lock_count, int reject_limit);
+      empty_window();
       window_size = (window == 3 || window == 5) ? window : 1;
       this.kp = kp;
       this.ki = ki;

@@ -180,6 +180,11 @@ def build_corpus():
         offset = ptp_offset(data)
         add("truncated_%s_%d" % (encap, keep), "truncated", with_fcs(data[:offset + keep]))
 
+    # Headers that end exactly at the FCS
+    add("truncated_l2_empty", "truncated", with_fcs(encapsulate(message(SYNC), "l2")[:14]))
+    add("truncated_ipv4_empty", "truncated",
+        with_fcs(encapsulate(message(SYNC), "ipv4")[:14 + 20 + 8]))
+
     # messageLength beyond the data
     add("length_sync_80", "length", with_fcs(encapsulate(message(SYNC, length=80), "l2")))
     add("length_follow_up_cut", "length",
@@ -272,6 +277,8 @@ def build_corpus():
     # Encapsulations at the edge of the parser rules
     add("good_tags_8100_88a8", "ok", with_fcs(encapsulate(message(SYNC), "adq")))
     add("other_three_tags", "not_ptp", with_fcs(encapsulate(message(SYNC), "vlan3")))
+    add("good_vlan_ipv4_sync", "ok", with_fcs(tagged_udp(message(SYNC), 6)))
+    add("good_qinq_ipv6_follow_up", "ok", with_fcs(tagged_udp(message(FOLLOW_UP), 4)))
     add("good_ipv4_options", "ok",
         with_fcs(encapsulate(message(SYNC), "ipv4", ip_fields={"options": [b"\x01" * 4]})))
     add("good_ipv4_bad_header_checksum", "ok",
@@ -331,6 +338,20 @@ def flip_udp_checksum(data):
 def set_udp_length(data, length):
     position = ptp_offset(data) - 4
     return data[:position] + struct.pack(">H", length) + data[position + 2:]
+
+
+def tagged_udp(ptp, ip_version):
+    """UDP message behind one 0x8100 tag (IPv4) or 0x88A8 and 0x8100 tags (IPv6)."""
+    port = 319 if is_event(ptp) else 320
+    if ip_version == 4:
+        packet = Ether(dst="01:00:5e:00:01:81", src=SRC_MAC) / Dot1Q(vlan=5) / \
+            IP(src="192.168.10.1", dst="224.0.1.129", ttl=1) / UDP(sport=port, dport=port) / Raw(ptp)
+    else:
+        packet = Ether(dst="33:33:00:00:01:81", src=SRC_MAC) / Dot1AD(vlan=5) / Dot1Q(vlan=6) / \
+            IPv6(src="fe80::ff:fe00:a01", dst="ff0e::181", hlim=1) / \
+            UDP(sport=port, dport=port) / Raw(ptp)
+    data = bytes(packet)
+    return data + bytes(max(0, 60 - len(data)))
 
 
 def ipv6_with_extension(ptp):

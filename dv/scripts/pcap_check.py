@@ -151,6 +151,10 @@ def expected_fields(frame):
     if message_type == 0xB:
         fields["ptp.v2.an.grandmasterclockidentity"] = struct.unpack(">Q", ptp[53:61])[0]
         fields["ptp.v2.an.localstepsremoved"] = struct.unpack(">H", ptp[61:63])[0]
+    if message_type == 0xB and len(ptp) >= 68 and ptp[64:66] == b"\x00\x08":
+        count = min(struct.unpack(">H", ptp[66:68])[0], fields["ptp.v2.messagelength"] - 68) // 8
+        fields["ptp.v2.an.pathsequence"] = [int.from_bytes(ptp[68 + 8 * i:76 + 8 * i], "big")
+                                            for i in range(max(count, 0))]
     if message_type == 0xC:
         fields["ptp.v2.sig.targetportidentity"] = struct.unpack(">Q", ptp[34:42])[0]
         fields["ptp.v2.sig.targetportid"] = struct.unpack(">H", ptp[42:44])[0]
@@ -191,6 +195,11 @@ def check_frame(frame, decoded):
     # Field values against the raw bytes
     for name, value in fields.items():
         text = decoded.get(name, "")
+        if isinstance(value, list):
+            entries = [number(item) for item in text.split(",") if item]
+            if entries != value:
+                faults.append("%s holds %d entries, frame %d" % (name, len(entries), len(value)))
+            continue
         if text == "":
             faults.append("%s not decoded" % name)
             continue
