@@ -1649,8 +1649,9 @@ The editor does not request multiplies. ``mul_req_valid`` is held low, because
 rateRatio-scaled residence and one-step Sync and Pdelay_Resp editing are not
 built yet.
 
-A port reset empties the line. If a PHY TX frame has begun, the beat on PHY TX
-is replaced at once by an ``eof`` beat with ``err`` and zero data, which waits
+A port reset empties the line. If a PHY TX frame has begun, the beat that is
+offered next on PHY TX becomes the last one, with ``eof`` and ``err`` set and
+its data kept, so the frame leaves as a prefix of the original. That beat waits
 for ``m_phy_tx_ready``, and no new frame is taken until it has gone.
 
 Arithmetic engine

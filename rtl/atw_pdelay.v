@@ -400,9 +400,10 @@ module atw_pdelay #(
         timer_any  = 1'b0;
         timer_port = {ARB_W{1'b0}};
         for (p = NP - 1; p >= 0; p = p - 1) begin
-            timeout_due[p] = ex_open[p] && due(now_reg, timeout_at[p]);
-            pause_due[p]   = paused[p] && due(now_reg, pause_at[p]);
-            req_due[p]     = cfg_enable_reg && !paused[p] && due(now_reg, req_at[p]);
+            // Hold the timers of a port in reset, or they would fire every cycle
+            timeout_due[p] = !port_rst[p] && ex_open[p] && due(now_reg, timeout_at[p]);
+            pause_due[p]   = !port_rst[p] && paused[p] && due(now_reg, pause_at[p]);
+            req_due[p]     = !port_rst[p] && cfg_enable_reg && !paused[p] && due(now_reg, req_at[p]);
             if (timeout_due[p] || pause_due[p] || req_due[p]) begin
                 timer_any  = 1'b1;
                 timer_port = p[ARB_W-1:0];

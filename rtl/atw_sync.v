@@ -727,7 +727,7 @@ module atw_sync #(
                             body_reg    <= job_desc_reg[`ATW_D_BODY];
                             fu_corr_reg <= job_corr;
                             state_reg   <= S_UP_MUL;
-                        end else begin
+                        end else if (job_from_slave) begin
                             count_inc[job_di*NUM_CNT + CNT_FU_NO_MATCH] <= 1'b1;
                         end
                     end
