@@ -1,0 +1,337 @@
+// APB slave and global register testbench
+
+module tb_regs;
+
+    localparam NP = 4;
+    localparam ND = 4;
+    localparam WATCHDOG = 200000;
+    localparam ROUNDS = 3000;
+
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+
+    always #5 clk = ~clk;
+
+    logic        psel = 1'b0;
+    logic        penable = 1'b0;
+    logic        pwrite = 1'b0;
+    logic [15:0] paddr = '0;
+    logic [31:0] pwdata = '0;
+    logic [3:0]  pstrb = '0;
+    logic [31:0] prdata;
+    logic        pready;
+    logic        pslverr;
+    logic        irq;
+
+    logic        reg_valid;
+    logic        reg_write;
+    logic [15:0] reg_addr;
+    logic [31:0] reg_wdata;
+    logic [31:0] regs_rdata;
+    logic        regs_hit;
+
+    logic [NP-1:0]    link_up = '1;
+    logic [11:0]      irq_event = '0;
+    logic [63:0]      clock_id;
+    logic [ND-1:0]    dom_enable;
+    logic [ND*8-1:0]  dom_number;
+    logic [ND*4-1:0]  dom_major;
+    logic [ND*8-1:0]  dom_minor;
+    logic [NP-1:0]    port_rst;
+    logic [ND-1:0]    dom_rst;
+    logic [NP*4-1:0]  port_epoch;
+    logic [ND*4-1:0]  dom_epoch;
+
+    // A second unit that decodes one word in the clock window
+    logic [31:0] other_rdata;
+    logic        other_hit;
+    logic [31:0] other_value;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            other_hit <= 1'b0;
+            other_rdata <= '0;
+            other_value <= 32'h0404_0404;
+        end else begin
+            other_hit <= reg_valid && reg_addr == 16'h0404;
+            other_rdata <= (reg_valid && reg_addr == 16'h0404 && !reg_write) ? other_value : '0;
+            if (reg_valid && reg_write && reg_addr == 16'h0404) other_value <= reg_wdata;
+        end
+    end
+
+    atw_regs #(
+        .NUM_PORTS  (NP),
+        .NUM_DOMAINS(ND),
+        .FIFO_DEPTH (16)
+    ) dut (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .s_apb_psel       (psel),
+        .s_apb_penable    (penable),
+        .s_apb_pwrite     (pwrite),
+        .s_apb_paddr      (paddr),
+        .s_apb_pwdata     (pwdata),
+        .s_apb_pstrb      (pstrb),
+        .s_apb_pprot      (3'd0),
+        .s_apb_prdata     (prdata),
+        .s_apb_pready     (pready),
+        .s_apb_pslverr    (pslverr),
+        .irq              (irq),
+        .reg_valid        (reg_valid),
+        .reg_write        (reg_write),
+        .reg_addr         (reg_addr),
+        .reg_wdata        (reg_wdata),
+        .reg_rdata        (regs_rdata | other_rdata),
+        .reg_hit          (regs_hit | other_hit),
+        .regs_rdata       (regs_rdata),
+        .regs_hit         (regs_hit),
+        .port_link_up     (link_up),
+        .irq_event        (irq_event),
+        .cfg_clock_id     (clock_id),
+        .cfg_dom_enable   (dom_enable),
+        .cfg_dom_number   (dom_number),
+        .cfg_dom_major_sdo(dom_major),
+        .cfg_dom_minor_sdo(dom_minor),
+        .port_rst         (port_rst),
+        .dom_rst          (dom_rst),
+        .port_epoch       (port_epoch),
+        .dom_epoch        (dom_epoch)
+    );
+
+    int seed = 1;
+    int errors = 0;
+    int checks = 0;
+    int accesses = 0;
+    int slverr_seen = 0;
+
+    // Register model
+    logic [31:0] m_scratch;
+    logic [11:0] m_status;
+    logic [11:0] m_enable;
+    logic        m_irq;
+    logic [31:0] m_status_read;
+    logic [63:0] m_clock_id;
+    logic [NP-1:0] m_port_reset;
+    logic [ND-1:0] m_dom_reset;
+    logic [31:0] m_dom_cfg[ND];
+    logic [NP-1:0] m_port_rst;
+    logic [ND-1:0] m_dom_rst;
+    logic [3:0]  m_port_epoch[NP];
+    logic [3:0]  m_dom_epoch[ND];
+
+    task automatic fail(string text);
+        errors++;
+        if (errors <= 20) $display("ERROR: %0t %s", $time, text);
+    endtask
+
+    // One APB transfer, counting the access cycles
+    task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                       input logic [3:0] strobe, output logic [31:0] rdata, output bit error);
+        int cycles;
+        @(negedge clk);
+        psel = 1;
+        penable = 0;
+        pwrite = write;
+        paddr = addr;
+        pwdata = data;
+        pstrb = strobe;
+        @(negedge clk);
+        penable = 1;
+        cycles = 1;
+        while (!pready) begin
+            @(negedge clk);
+            cycles++;
+        end
+        rdata = prdata;
+        error = pslverr;
+        @(posedge clk);
+        #1;
+        psel = 0;
+        penable = 0;
+        accesses++;
+        checks++;
+        if (cycles != 3) fail($sformatf("access to %h took %0d access cycles", addr, cycles));
+        if (error) slverr_seen++;
+    endtask
+
+    function automatic bit decoded(logic [15:0] addr);
+        if (addr == 16'h0404) return 1;
+        if (addr inside {16'h0000, 16'h0004, 16'h0008, 16'h0010, 16'h0014, 16'h0020, 16'h0024,
+                         16'h0030, 16'h0034, 16'h0050, 16'h0054}) return 1;
+        if (addr >= 16'h0040 && addr < 16'h0040 + 4 * ND && addr[1:0] == 0) return 1;
+        return 0;
+    endfunction
+
+    function automatic logic [31:0] model_read(logic [15:0] addr);
+        logic [31:0] value;
+        value = '0;
+        case (addr)
+            16'h0000: value = 32'h4154_5750;
+            16'h0004: value = {16'd0, 8'd16, 4'(ND), 4'(NP)};
+            16'h0008: value = m_scratch;
+            16'h0010: value = {20'd0, m_status};
+            16'h0014: value = {20'd0, m_enable};
+            16'h0020: value = m_clock_id[31:0];
+            16'h0024: value = m_clock_id[63:32];
+            16'h0030: value = {{(32-NP){1'b0}}, m_port_reset};
+            16'h0034: value = {{(32-ND){1'b0}}, m_dom_reset};
+            16'h0050: for (int p = 0; p < NP; p++) value[4*p +: 4] = m_port_epoch[p];
+            16'h0054: for (int d = 0; d < ND; d++) value[4*d +: 4] = m_dom_epoch[d];
+            16'h0404: value = dut_other();
+            default: begin
+                if (addr >= 16'h0040 && addr < 16'h0040 + 4 * ND) value = m_dom_cfg[(addr - 16'h0040) / 4];
+            end
+        endcase
+        return value;
+    endfunction
+
+    function automatic logic [31:0] dut_other();
+        return other_value;
+    endfunction
+
+    // Track derived resets and epochs every cycle
+    always @(posedge clk) begin
+        logic [NP-1:0] port_next;
+        logic [ND-1:0] dom_next;
+        if (rst_n) begin
+            checks++;
+            if (port_rst !== m_port_rst || dom_rst !== m_dom_rst)
+                fail($sformatf("resets %b %b, model %b %b", port_rst, dom_rst, m_port_rst, m_dom_rst));
+            for (int p = 0; p < NP; p++) begin
+                if (port_epoch[4*p +: 4] !== m_port_epoch[p]) fail($sformatf("port %0d epoch %0d, model %0d", p, port_epoch[4*p +: 4], m_port_epoch[p]));
+            end
+            for (int d = 0; d < ND; d++) begin
+                if (dom_epoch[4*d +: 4] !== m_dom_epoch[d]) fail($sformatf("domain %0d epoch %0d, model %0d", d, dom_epoch[4*d +: 4], m_dom_epoch[d]));
+                if (dom_enable[d] !== m_dom_cfg[d][0] || dom_number[8*d +: 8] !== m_dom_cfg[d][15:8] ||
+                    dom_major[4*d +: 4] !== m_dom_cfg[d][19:16] || dom_minor[8*d +: 8] !== m_dom_cfg[d][27:20])
+                    fail($sformatf("domain %0d configuration outputs differ", d));
+            end
+            if (clock_id !== m_clock_id) fail("cfg_clock_id differs");
+            // The interrupt output is registered, one cycle behind the status
+            if (irq !== m_irq) fail($sformatf("irq %b, model %b", irq, m_irq));
+            m_irq <= |(m_status & m_enable);
+            port_next = m_port_reset | ~link_up;
+            for (int d = 0; d < ND; d++) dom_next[d] = m_dom_reset[d] | ~m_dom_cfg[d][0];
+            for (int p = 0; p < NP; p++) if (port_next[p] && !m_port_rst[p]) m_port_epoch[p]++;
+            for (int d = 0; d < ND; d++) if (dom_next[d] && !m_dom_rst[d]) m_dom_epoch[d]++;
+            m_port_rst <= port_next;
+            m_dom_rst <= dom_next;
+        end
+    end
+
+    // Apply a write to the model in the cycle the register bus carries it
+    always @(posedge clk) begin
+        if (rst_n) begin
+            logic [11:0] status_next;
+            status_next = m_status;
+            if (reg_valid && !reg_write && reg_addr == 16'h0010) m_status_read <= {20'd0, m_status};
+            if (reg_valid && reg_write) begin
+                case (reg_addr)
+                    16'h0008: m_scratch <= reg_wdata;
+                    16'h0010: status_next = status_next & ~reg_wdata[11:0];
+                    16'h0014: m_enable <= reg_wdata[11:0];
+                    16'h0020: m_clock_id[31:0] <= reg_wdata;
+                    16'h0024: m_clock_id[63:32] <= reg_wdata;
+                    16'h0030: m_port_reset <= reg_wdata[NP-1:0];
+                    16'h0034: m_dom_reset <= reg_wdata[ND-1:0];
+                    default: begin
+                        if (reg_addr >= 16'h0040 && reg_addr < 16'h0040 + 4 * ND)
+                            m_dom_cfg[(reg_addr - 16'h0040) / 4] <= reg_wdata & 32'h0FFF_FF01;
+                    end
+                endcase
+            end
+            m_status <= status_next | irq_event;
+        end
+    end
+
+    // Watchdog
+    initial begin
+        repeat (WATCHDOG) @(posedge clk);
+        $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
+        $fatal(1);
+    end
+
+    // Random interrupt events and link changes
+    always @(negedge clk) begin
+        if (rst_n) begin
+            irq_event <= ($urandom % 8 == 0) ? 12'(1 << ($urandom % 12)) : '0;
+            if ($urandom % 300 == 0) link_up[$urandom % NP] <= ~link_up[$urandom % NP];
+        end
+    end
+
+    initial begin
+        logic [31:0] rdata;
+        logic [31:0] expect_data;
+        logic [15:0] addr;
+        logic [31:0] data;
+        logic [3:0]  strobe;
+        bit          error;
+        bit          write;
+
+        if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        $display("tb_regs: seed %0d, %0d ports, %0d domains", seed, NP, ND);
+
+        m_scratch = '0;
+        m_status = '0;
+        m_enable = '0;
+        m_irq = 0;
+        m_clock_id = '0;
+        m_port_reset = '0;
+        m_dom_reset = '0;
+        m_port_rst = '1;
+        m_dom_rst = '1;
+        for (int d = 0; d < ND; d++) begin
+            m_dom_cfg[d] = {4'd0, 8'd0, 4'd1, 8'(d), 8'd0};
+            m_dom_epoch[d] = '0;
+        end
+        for (int p = 0; p < NP; p++) m_port_epoch[p] = '0;
+
+        // Resets are high and nothing is issued during core reset
+        repeat (4) @(posedge clk);
+        #1;
+        checks++;
+        if (port_rst !== '1 || dom_rst !== '1) fail("port or domain reset low during core reset");
+        @(negedge clk);
+        rst_n = 1;
+
+        for (int round = 0; round < ROUNDS; round++) begin
+            write = $urandom % 2;
+            case ($urandom % 8)
+                0: addr = 16'h0400 + 16'($urandom % 16) * 4;
+                1: addr = 16'($urandom);
+                2: addr = 16'h0040 + 16'($urandom % 6) * 4;
+                default: addr = 16'($urandom % 24) * 4;
+            endcase
+            if ($urandom % 10 == 0) addr = 16'h0010;
+            data = $urandom;
+            if (addr == 16'h0030) data = data & 32'h0000_0001;
+            strobe = write ? (($urandom % 6 == 0) ? 4'($urandom) : 4'hF) : 4'h0;
+            expect_data = model_read(addr);
+            apb(write, addr, data, strobe, rdata, error);
+            checks++;
+            if (error !== (!decoded(addr) || (write && strobe != 4'hF)))
+                fail($sformatf("%s %h strobe %h: PSLVERR %b", write ? "write" : "read", addr, strobe, error));
+            if (!write && decoded(addr) && addr != 16'h0010 && addr != 16'h0050 && addr != 16'h0054 && rdata !== expect_data)
+                fail($sformatf("read %h gave %h, model %h", addr, rdata, expect_data));
+            if (!write && addr == 16'h0010 && rdata !== m_status_read)
+                fail($sformatf("IRQ_STATUS read %h, model %h", rdata, m_status_read));
+            if (write && rdata !== 0) fail("PRDATA not zero on a write");
+            if (round % 1000 == 0) $display("tb_regs: round %0d, %0d checks, %0d errors", round, checks, errors);
+        end
+
+        $display("tb_regs: %0d accesses, %0d with PSLVERR, %0d checks, %0d errors", accesses, slverr_seen, checks, errors);
+        if (slverr_seen < 100 || accesses < ROUNDS) begin
+            $display("ERROR: too little coverage");
+            errors++;
+        end
+        if (errors == 0) begin
+            $display("TEST PASSED");
+        end else begin
+            $display("TEST FAILED: %0d errors", errors);
+            $fatal(1);
+        end
+        $finish;
+    end
+
+endmodule
