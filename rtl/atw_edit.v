@@ -708,7 +708,7 @@ module atw_edit #(
             plan_count_next = 2'd0;
             if (!(abort_reg && m_phy_tx_valid && !m_phy_tx_ready)) begin
                 line_valid_next[OUT_STAGE] = open_after;
-                line_data_next[OUT_STAGE*BW +: BW] = {BW{1'b0}};
+                line_data_next[OUT_STAGE*BW +: BW] = out_take ? e_out_data : m_phy_tx_data;
                 line_sof_next[OUT_STAGE] = 1'b0;
                 line_eof_next[OUT_STAGE] = 1'b1;
                 line_odd_next[OUT_STAGE] = 1'b0;

@@ -68,6 +68,7 @@ module atw_port_tx #(
 
     localparam NQ = `ATW_NUM_TXQ;
     localparam QW = `ATW_TXREQ_W;
+    localparam MAC_W = `ATW_BEAT_W + 5 + `ATW_TS_W + `ATW_PORT_W + 17;
 
     // Mux selection
     localparam [1:0] SEL_NONE = 2'd0;
@@ -120,6 +121,14 @@ module atw_port_tx #(
     reg  [1:0]              sel_next;
     reg  [7:0]              local_run_reg;
     reg  [7:0]              local_run_next;
+    reg  [1:0]              skid_count_reg;
+    reg  [1:0]              skid_count_next;
+    reg  [MAC_W-1:0]        skid_head_reg;
+    reg  [MAC_W-1:0]        skid_head_next;
+    reg  [MAC_W-1:0]        skid_tail_reg;
+    reg  [MAC_W-1:0]        skid_tail_next;
+    reg                     mac_ready_reg;
+    reg                     mac_ready_next;
 
     reg  [NQ-1:0]           stale;
     reg  [NQ-1:0]           drop;
@@ -149,8 +158,24 @@ module atw_port_tx #(
     wire                    build_underrun;
     wire                    build_take = pick_valid && build_ready;
     wire                    build_fire = build_valid && (sel_reg == SEL_LOCAL) && m_ready;
-    wire                    mac_fire = s_mac_tx_valid && s_mac_tx_ready;
-    wire                    headless = (sel_reg != SEL_MAC) && s_mac_tx_valid && !s_mac_tx_sof;
+    wire                    mac_valid = (skid_count_reg != 2'd0);
+    wire [`ATW_BEAT_W-1:0]  mac_data = skid_head_reg[MAC_W-1 -: `ATW_BEAT_W];
+    wire                    mac_sof = skid_head_reg[MAC_W-17];
+    wire                    mac_eof = skid_head_reg[MAC_W-18];
+    wire                    mac_odd = skid_head_reg[MAC_W-19];
+    wire                    mac_err = skid_head_reg[MAC_W-20];
+    wire                    mac_transit = skid_head_reg[MAC_W-21];
+    wire [`ATW_TS_W-1:0]    mac_ts = skid_head_reg[MAC_W-22 -: `ATW_TS_W];
+    wire [`ATW_PORT_W-1:0]  mac_in_port = skid_head_reg[MAC_W-22-`ATW_TS_W -: `ATW_PORT_W];
+    wire                    mac_sw_req = skid_head_reg[16];
+    wire [15:0]             mac_sw_tag = skid_head_reg[15:0];
+    wire                    headless = (sel_reg != SEL_MAC) && mac_valid && !mac_sof;
+    wire                    mac_pop = !port_rst && ((sel_reg == SEL_MAC) ? m_ready && mac_valid : headless);
+    wire                    mac_fire = mac_valid && mac_pop;
+    wire                    mac_push = s_mac_tx_valid && s_mac_tx_ready;
+    wire [MAC_W-1:0]        mac_beat = {s_mac_tx_data, s_mac_tx_sof, s_mac_tx_eof, s_mac_tx_odd, s_mac_tx_err,
+                                        s_mac_tx_transit, s_mac_tx_ts, s_mac_tx_in_port, s_mac_tx_sw_req,
+                                        s_mac_tx_sw_tag};
 
     /* verilator lint_off UNUSEDSIGNAL */
     wire [1:0]              unused_grant = follow_grant;
@@ -249,7 +274,7 @@ module atw_port_tx #(
     always @(*) begin
         sel_next = sel_reg;
         local_run_next = local_run_reg;
-        mac_wait = s_mac_tx_valid && s_mac_tx_sof;
+        mac_wait = mac_valid && mac_sof;
 
         // A request being taken or built counts as a waiting local frame
         local_wait = build_valid || !build_ready || pick_valid;
@@ -273,29 +298,62 @@ module atw_port_tx #(
                 end
             end
             default: begin
-                if (mac_fire && s_mac_tx_eof) begin
+                if (mac_fire && mac_eof) begin
                     sel_next = SEL_NONE;
                 end
             end
         endcase
     end
 
-    // Beats without a sof are taken and dropped
-    assign s_mac_tx_ready = !port_rst && ((sel_reg == SEL_MAC) ? m_ready : headless);
+    // Take MAC TX into a two-beat skid buffer so that its ready comes from a register
+    assign s_mac_tx_ready = mac_ready_reg && !port_rst;
 
-    assign m_valid = (sel_reg == SEL_LOCAL) ? build_valid : (sel_reg == SEL_MAC) && s_mac_tx_valid;
-    assign m_data = (sel_reg == SEL_LOCAL) ? build_data : s_mac_tx_data;
-    assign m_sof = (sel_reg == SEL_LOCAL) ? build_sof : s_mac_tx_sof;
-    assign m_eof = (sel_reg == SEL_LOCAL) ? build_eof : s_mac_tx_eof;
-    assign m_odd = (sel_reg == SEL_LOCAL) ? 1'b0 : s_mac_tx_odd;
-    assign m_err = (sel_reg == SEL_LOCAL) ? build_err : s_mac_tx_err;
+    always @(*) begin
+        skid_count_next = skid_count_reg;
+        skid_head_next = skid_head_reg;
+        skid_tail_next = skid_tail_reg;
+        case ({mac_push, mac_pop && mac_valid})
+            2'b10: begin
+                if (skid_count_reg == 2'd0) begin
+                    skid_head_next = mac_beat;
+                end else begin
+                    skid_tail_next = mac_beat;
+                end
+                skid_count_next = skid_count_reg + 1'b1;
+            end
+            2'b01: begin
+                skid_head_next = skid_tail_reg;
+                skid_count_next = skid_count_reg - 1'b1;
+            end
+            2'b11: begin
+                if (skid_count_reg == 2'd1) begin
+                    skid_head_next = mac_beat;
+                end else begin
+                    skid_head_next = skid_tail_reg;
+                    skid_tail_next = mac_beat;
+                end
+            end
+            default: begin
+                skid_count_next = skid_count_reg;
+            end
+        endcase
+        mac_ready_next = (skid_count_next != 2'd2);
+    end
+
+    // Beats without a sof are taken and dropped
+    assign m_valid = (sel_reg == SEL_LOCAL) ? build_valid : (sel_reg == SEL_MAC) && mac_valid;
+    assign m_data = (sel_reg == SEL_LOCAL) ? build_data : mac_data;
+    assign m_sof = (sel_reg == SEL_LOCAL) ? build_sof : mac_sof;
+    assign m_eof = (sel_reg == SEL_LOCAL) ? build_eof : mac_eof;
+    assign m_odd = (sel_reg == SEL_LOCAL) ? 1'b0 : mac_odd;
+    assign m_err = (sel_reg == SEL_LOCAL) ? build_err : mac_err;
     assign m_local = (sel_reg == SEL_LOCAL);
     assign m_req = build_req;
-    assign m_transit = (sel_reg == SEL_MAC) && s_mac_tx_transit;
-    assign m_ts = s_mac_tx_ts;
-    assign m_in_port = s_mac_tx_in_port;
-    assign m_sw_req = (sel_reg == SEL_MAC) && s_mac_tx_sw_req;
-    assign m_sw_tag = s_mac_tx_sw_tag;
+    assign m_transit = (sel_reg == SEL_MAC) && mac_transit;
+    assign m_ts = mac_ts;
+    assign m_in_port = mac_in_port;
+    assign m_sw_req = (sel_reg == SEL_MAC) && mac_sw_req;
+    assign m_sw_tag = mac_sw_tag;
 
     assign reg_rdata = rdata_reg;
     assign reg_hit = hit_reg;
@@ -371,8 +429,8 @@ module atw_port_tx #(
         end
         resp_drop_next = count_up(resp_drop_next, !port_rst && drop[`ATW_TXQ_PD_RESP] && !stale[`ATW_TXQ_PD_RESP]);
         stale_drop_next = count_up(stale_drop_next, !port_rst && |(drop & stale));
-        headless_next = count_up(headless_next, headless && s_mac_tx_ready);
-        mac_frames_next = count_up(mac_frames_next, mac_fire && s_mac_tx_sof && sel_reg == SEL_MAC);
+        headless_next = count_up(headless_next, headless && mac_pop);
+        mac_frames_next = count_up(mac_frames_next, mac_fire && mac_sof && sel_reg == SEL_MAC);
         underrun_next = count_up(underrun_next, build_underrun);
     end
 
@@ -409,10 +467,18 @@ module atw_port_tx #(
             since_resp_reg <= 32'hFFFF_FFFF;
             sel_reg <= SEL_NONE;
             local_run_reg <= 8'd0;
+            skid_count_reg <= 2'd0;
+            skid_head_reg <= {MAC_W{1'b0}};
+            skid_tail_reg <= {MAC_W{1'b0}};
+            mac_ready_reg <= 1'b1;
         end else begin
             since_resp_reg <= since_resp_next;
             sel_reg <= sel_next;
             local_run_reg <= local_run_next;
+            skid_count_reg <= skid_count_next;
+            skid_head_reg <= skid_head_next;
+            skid_tail_reg <= skid_tail_next;
+            mac_ready_reg <= mac_ready_next;
         end
     end
 

@@ -410,7 +410,7 @@ module atw_tx_build #(
             tr_len_next = s_body[`ATW_B_TR_LEN];
             rd_count_next = 7'd0;
             bad_next = 1'b0;
-            hold_valid_next = (s_line == `ATW_TXQ_ANNOUNCE) && announce_tlv;
+            hold_valid_next = (s_line == `ATW_TXQ_ANNOUNCE) && announce_tlv && (s_body[`ATW_B_TR_LEN] != 7'd0);
             hold_set_next = 1'b1;
         end
 
@@ -429,7 +429,7 @@ module atw_tx_build #(
             out_valid_next = 1'b0;
             if (out_eof_reg) begin
                 state_next = ST_IDLE;
-                hold_valid_next = tlv_reg;
+                hold_valid_next = tlv_reg && (tr_len_reg != 7'd0);
                 hold_set_next = 1'b0;
             end
         end
