@@ -483,7 +483,7 @@ module atw_edit #(
             // Decide the edit on the first PTP word
             if (!s_sof && parse_reg == PS_PTP) begin
                 if (in_index == {{(INDEX_W-6){1'b0}}, plan_ptp_reg[in_ptr_reg*6 +: 6]}) begin
-                    if (s_data[3:0] == `ATW_VERSION_PTP && plan_port_reg[in_ptr_reg*PW +: PW] < NUM_PORTS &&
+                    if (s_data[3:0] == `ATW_VERSION_PTP && {{(32-PW){1'b0}}, plan_port_reg[in_ptr_reg*PW +: PW]} < NUM_PORTS &&
                         !plan_local_reg[in_ptr_reg] && plan_transit_reg) begin
                         if (s_data[11:8] == `ATW_MSG_SYNC && (udp_reg ? (tc_cfg_reg != 2'b00) : tc_cfg_reg[1])) begin
                             plan_edit_next[in_ptr_reg] = 1'b1;
