@@ -69,20 +69,20 @@ APB master                   ``apb_write`` and ``apb_read`` tasks, checks the
 Every model has fault injection through ``inject(kind, n)``, which applies to
 the next *n* frames it sends:
 
-================== ===========================================================
-Kind               Effect
-================== ===========================================================
-FAULT_TRUNCATE     Frame cut inside the PTP message, with a good FCS
-FAULT_FCS          FCS corrupted
-FAULT_DUPLICATE    Frame sent twice, 2 us apart
-FAULT_DELAY_SYNC   Sync held on the wire for ``sync_delay_ns``
-FAULT_DROP         Frame not sent
-FAULT_REORDER      Frame sent after the next one
-FAULT_ROGUE_STEPS  Announce with stepsRemoved 255
-FAULT_SECOND_RESP  A second Pdelay_Resp from another clockIdentity
-FAULT_FU_LATE      Follow_Up sent after the next Sync
-FAULT_RESP_LATE    Pdelay_Resp delayed by ``late_ns``
-================== ===========================================================
+======================= ======================================================
+Kind                    Effect
+======================= ======================================================
+FAULT_TRUNCATE          Frame cut inside the PTP message, with a good FCS
+FAULT_FCS               FCS corrupted
+FAULT_DUPLICATE         Frame sent twice, 2 us apart
+FAULT_DELAY_SYNC        Sync held on the wire for ``sync_delay_ns``
+FAULT_DROP              Frame not sent
+FAULT_REORDER           Frame sent after the next one
+FAULT_ROGUE_STEPS       Announce with stepsRemoved 255
+FAULT_SECOND_RESPONDER  A second Pdelay_Resp from another clockIdentity
+FAULT_FU_LATE           Follow_Up sent after the next Sync
+FAULT_RESP_LATE         Pdelay_Resp delayed by ``late_ns``
+======================= ======================================================
 
 A constant time offset (the liar of the faulty-bridge case) is set with
 ``set_liar(ns)`` and is added to the correctionField of every Sync
@@ -147,11 +147,12 @@ pdelay          Grandmaster at +100 ppm on port 0 (120 ns), partner at       ``M
                                                                              asCapable set, responder checks pass
 relay           Two-step relay port 0 to port 1, then duplicates,            At least 20 relayed Follow_Ups checked,
                 Follow_Ups after the next Sync, FCS errors and truncation    none fails
-servo_acquire   Grandmaster near 1.7e9 s, instance from reset                max\|TE\| at most 15 ns over 100 Syncs
-                                                                             after 300 Syncs of acquisition, no step
-                                                                             after lock
-chain           ``HOPS`` instances, every oscillator within +/-100 ppm       max\|TE\| at hop *n* at most *n* x 15 ns
-                with a drift ramp                                            over 200 Syncs after 400 Syncs
+servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Servo locked within 300 Syncs, then
+                                                                             max\|TE\| at most 15 ns over 100 Syncs
+                                                                             and no step
+chain           ``HOPS`` instances, every oscillator within +/-100 ppm       Every servo locked within 300 Syncs,
+                with a drift ramp                                            then max\|TE\| at hop *n* at most *n* x
+                                                                             15 ns over 100 Syncs
 resets          Core reset, ``PORT_RESET`` inside a PHY TX frame, link       No check fails, the cut frame ends with
                 down, ``DOM_RESET``, each in mid-traffic, followed by an     ``eof`` and ``err``, every access after a
                 APB access and traffic at once                               reset completes normally
@@ -162,7 +163,10 @@ corpus          Every frame of the ingress corpus into port 0, one at a      Eve
                 100 Mb/s                                                     corpus totals, RX_PTP = RX_GOOD + errors
 =============== ============================================================ ===========================================
 
-The chain test simulates 600 Sync intervals, about 73 ms.
+The servo state is polled over APB every 10 Sync intervals, so a test stops
+waiting as soon as every servo is locked. Time error is measured from 20 Sync
+intervals after lock. A chain run therefore simulates at most 420 Sync
+intervals (51 ms), and fails early when a servo does not lock.
 
 Timescale
 ---------
@@ -170,7 +174,7 @@ Timescale
 The tests use the compressed intervals given in the interface specification
 ("Test timescale"). The oscillator of every instance, the grandmaster and the
 link partner starts at a random offset within +/-90 ppm and drifts at up to
-+/-100 ppm/s, so no clock leaves +/-100 ppm within the 73 ms of a chain run.
++/-100 ppm/s, so no clock leaves +/-100 ppm within a chain run.
 
 Reference model, corpus and captures
 ------------------------------------
@@ -215,19 +219,145 @@ the FCS, an IPv4 header checksum or a UDP checksum is not good. A UDP checksum
 of zero is accepted over IPv4 only. Captures should therefore hold only PTP
 frames that ended without ``err`` (``atw_pcap::write_ptp``).
 
+Review-case tests
+-----------------
+
+These tests work the failing cases of the "Design review" document through the
+whole instance. Each one is in its own file, dv/tests/<name>_test.sv,
+and runs with ``make test TEST=<name>``. A check that watches PHY TX reads the
+frame, its ``sof`` cycle, the returned phase and the true departure time from
+the PHY adapter model, so an egress time is compared with both the timestamp
+rule and the true departure.
+
+two_domains (DR-10)
+~~~~~~~~~~~~~~~~~~~
+
+The instance is grandmaster of domains 0 and 1, which are enabled in
+back-to-back writes so their Syncs leave port 1 in pairs with equal
+sequenceIds. Domain 1 is loaded near the PTP epoch, so a swap between the
+domains moves a time by years. The link partner sends each Pdelay_Req with the
+sequenceId of the instance's next own Pdelay_Req, from 2 us before to 2 us
+after it, with a peer delay interval of 20,000 cycles. Every Follow_Up must carry
+its own Sync's domain egress time, and every Pdelay_Resp_Follow_Up its own
+Pdelay_Resp's LocalClock egress time, within 2^-16 ns of the rule and within
+one phase step of the true departure. Every Pdelay_Resp must carry the
+``m_mac_rx_ts`` timestamp of the request it answers, and port 1 must publish a
+meanLinkDelay within 2 ns of the true link. The test needs at least 30 Follow_Ups per
+domain, 15 Pdelay_Resp_Follow_Ups, 20 equal-sequenceId Sync pairs and 10
+Pdelay_Req and Pdelay_Resp pairs, and no mis-paired time.
+
+neighbour_restart (DR-14)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The grandmaster's Sync counter starts at 20,000 and, after 60 intervals, is
+restarted at 0 right after a Follow_Up, without a link drop. ``LAST_SEQ`` is
+polled every 2 us. The new counter must show within the sync receipt timeout
+plus two intervals of the restart. In the next 20 intervals at least 15 servo
+samples must be counted and 15 relayed Follow_Ups must reach the partner.
+
+two_responders (DR-5)
+~~~~~~~~~~~~~~~~~~~~~
+
+A scripted responder answers port 0 as responder A and, in chosen exchanges,
+also as responder B (same clock, another sourcePortIdentity, another
+turnaround). The orders Resp_A Resp_B FU_B FU_A, Resp_A FU_A Resp_B FU_B and
+Resp_B Resp_A FU_A FU_B are each played twice, with single-responder exchanges
+between them. Requests sent before the test's register writes are left
+unanswered, so the model and the design start from the same exchange.
+``PD_GATE`` is 0 so the gate cannot hide a mixed exchange, and
+``MULTI_RESP_LIMIT`` is 255 so the port is never blocked. After each exchange,
+``MEAN_LINK_DELAY`` and ``NRR`` must equal the testbench's peer delay model
+within one LSB, the delay must be within 2 ns of the true link and the ratio
+within 25 ppm of the true oscillator ratio. ``MULTI_RESP`` must count exactly
+one event per two-responder exchange.
+
+pdelay_outlier (DR-15)
+~~~~~~~~~~~~~~~~~~~~~~
+
+After eight clean exchanges on port 0, one Pdelay_Resp is delayed by 1 us on
+the wire, twice, with four clean exchanges after each. ``OUTLIER`` must count
+one for each delayed response, and ``MEAN_LINK_DELAY`` must stay within 2 ns of
+the true link delay and equal the model.
+
+asymmetry (DR-11, DR-16)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the chain test with a different true asymmetry on every link (35, -20
+and 25 ns for two hops) and the matching ``ASYMMETRY`` on both ends of each
+link. Every relayed correction must be within one LSB of the relay model, at
+least 50 are checked per hop, and max\|TE\| at hop *n* must stay within
+*n* x 15 ns over 100 Syncs.
+
+pdelay_flood (DR-17)
+~~~~~~~~~~~~~~~~~~~~
+
+With ``MAC_FAIR`` 2 and ``PD_RESP_SPACING`` 2,000 cycles on port 1, the partner
+sends valid Pdelay_Req frames back to back at 1 Gb/s for 2 ms while 60 MAC frames
+of 1,518 bytes wait on port 1. During the flood at least 80 % of the Syncs and
+Follow_Ups of the interval and every MAC frame must leave port 1, the
+Pdelay_Resp frames on PHY TX must stay within the spacing (flood time / spacing
++ 3), and ``RESP_DROP`` must count at least half of the requests in
+``RX_REQ``.
+
+step_pending (DR-2)
+~~~~~~~~~~~~~~~~~~~
+
+``LOCK_COUNT`` is set to 65,535 so the servo stays in acquire, where one large
+sample is stepped at once. After 150 Syncs the grandmaster's time jumps by
++20 us, and while the next Sync waits for its Follow_Up the domain is stepped
+by +20 us through ``CMD``. The domain must step exactly once (``tod_epoch`` and
+``STEP_STATUS``), the servo ``STEPS`` counter must not move, and the time error
+must be within 100 ns 40 Syncs later.
+
+announce_trace (DR-8)
+~~~~~~~~~~~~~~~~~~~~~
+
+In five rounds the grandmaster sends a good Announce with a pathTrace of two to
+six entries, followed back to back by an Announce with a bad FCS and a
+truncated Announce, both with another trace. Every Announce that leaves port 1
+from 50 us after the round starts must carry the good trace followed by
+``CLOCK_ID``, at least one per round. The port 0 error counters must move as
+the ingress check of ``atw_ref_pkg`` gives for the two bad frames.
+
+Results on the current design
+-----------------------------
+
+The table gives the last run of each top-level test of this document, with
+its seed, on the design as it stands. A failing test stays in the suite and
+is listed here with its first cause.
+
+============== ==== ====== ==================================================
+Test           Seed Result First cause
+============== ==== ====== ==================================================
+passthrough    1    pass   48 of 48 MAC frames per port, every ingress
+                           timestamp exact at 1 Gb/s and 100 Mb/s
+pdelay         2    fail   ``NRR`` differs from the model by about 0.05 ppm;
+                           ``MEAN_LINK_DELAY`` matches
+relay          3    fail   Relayed correctionField up to about 0.02 ns away
+                           from the relay formula
+servo_acquire  4    fail   Locked after 50 Syncs, max\|TE\| 0.52 ns; fails
+                           only on the relayed correctionField check
+chain (2 hops) 3    fail   max\|TE\| 0.54 ns at hop 1 and 77.7 ns at hop 2
+chain_h4       3    fail   max\|TE\| 0.21, 79.9, 227.8 and 380.7 ns at hops
+                           1 to 4
+resets         5    fail   Relayed correctionField check only
+speed_change   6    fail   Relayed correctionField check; one responder
+                           exchange 73 ns off across the speed change
+============== ==== ====== ==================================================
+
+The captures of the relay run pass dv/scripts/pcap_check.sh (122 frames, no
+fault).
+
 Not covered yet
 ---------------
 
 - One-step Sync relay and one-step egress editing, transparent-clock editing of
   UDP transit frames, and the seconds rollover inside a one-step edit.
-- More than one domain, the faulty-bridge (liar) and storm tests, the BMCA
-  data-set comparison (not built), pathTrace relaying, gate and periodic
-  outputs, event inputs and 1PPS.
-- A restarted neighbour and a delayed Pdelay_Resp (the models can produce
-  both, no test uses them yet), a step while a two-step Sync is pending, two
-  Pdelay responders in several orders, and asymmetry on every link.
+- The faulty-bridge (liar) and storm tests, the BMCA data-set comparison (not
+  built), pathTrace relaying, gate and periodic outputs, event inputs and
+  1PPS.
 - The servo is not compared with the double-precision loop model
-  (``atw_servo_model``) at the top level. The
-  offset samples are not visible at the ports, so the bad-frame check relies
-  on the relay pairing and on the time error.
+  (``atw_servo_model``) at the top level. The offset samples are not visible
+  at the ports, so the bad-frame check relies on the relay pairing and on the
+  time error.
 - Port count other than 4 and domain count other than 4 at the top level.

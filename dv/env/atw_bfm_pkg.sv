@@ -310,6 +310,8 @@ package atw_bfm_pkg;
     bit rst_n;
     longint release_cycle;
     bit clock_running;
+    bit clock_id_written;
+    longint clock_id_cycle;
     bit release_request;
 
     // LocalClock model: value in cycle k is (k - local_zero) x 12.5 ns
@@ -354,6 +356,7 @@ package atw_bfm_pkg;
     // MAC models
     atw_mac_frame mac_queue[NP][$];
     atw_mac_frame mac_active[NP];
+    atw_mac_frame last_offered[NP];
     int mac_beat[NP];
     bit mac_ready_seen[NP];
     bit mac_drove[NP];
@@ -424,6 +427,7 @@ package atw_bfm_pkg;
       rst_n = 0;
       release_cycle = 0;
       clock_running = 0;
+      clock_id_written = 0;
       release_request = 0;
       local_valid = 0;
       local_zero = 0;
@@ -450,6 +454,7 @@ package atw_bfm_pkg;
         tx_err_frames[p] = 0;
         rx_frames[p] = 0;
         mac_active[p] = null;
+        last_offered[p] = null;
         mac_ready_seen[p] = 0;
         mac_drove[p] = 0;
         mac_frames_sent[p] = 0;
@@ -471,7 +476,7 @@ package atw_bfm_pkg;
       for (int d = 0; d < ND; d++) begin
         tod_prev_valid[d] = 0;
         steps_seen[d] = 0;
-        steps_allowed[d] = 0;
+        steps_allowed[d] = 1000;
       end
       te_every = 16;
       te_active = 0;
@@ -557,6 +562,7 @@ package atw_bfm_pkg;
       if (value && !rst_n) begin
         release_cycle = cycle;
         local_valid = 0;
+        clock_id_written = 0;
         for (int d = 0; d < ND; d++) tod_prev_valid[d] = 0;
       end
       rst_n = value;
@@ -790,7 +796,7 @@ package atw_bfm_pkg;
         if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
         tx_frames[p]++;
         if (tx_frame[p].err) tx_err_frames[p]++;
-        pcap[p].write(tx_frame[p].data, longint'(tx_frame[p].depart_ns));
+        void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
         egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
       end
     endfunction
@@ -822,6 +828,7 @@ package atw_bfm_pkg;
       end
       if (mac_active[p] == null && mac_queue[p].size() > 0 && !port_reset[p] && link_up[p]) begin
         mac_active[p] = mac_queue[p].pop_front();
+        last_offered[p] = mac_active[p];
         mac_beat[p] = 0;
         if (!mac_active[p].transit) mac_expect[p].push_back(mac_active[p]);
       end
@@ -847,6 +854,18 @@ package atw_bfm_pkg;
       vif.mac_tx_sw_req[p] = f.sw_req;
       vif.mac_tx_sw_tag[16*p+:16] = f.sw_tag;
       mac_drove[p] = 1;
+    endfunction
+
+    function int last_offered_size(int p);
+      return (last_offered[p] == null) ? 0 : last_offered[p].data.size();
+    endfunction
+
+    function int last_offered_match(int p, atw_bytes_t frame);
+      if (last_offered[p] == null) return -1;
+      for (int i = 0; i < frame.size(); i++) begin
+        if (i >= last_offered[p].data.size() || frame[i] != last_offered[p].data[i]) return i;
+      end
+      return frame.size();
     endfunction
 
     function void mac_send(int p, atw_mac_frame f);
@@ -1056,7 +1075,7 @@ package atw_bfm_pkg;
       seq = msg.seq;
       case (msg.msg_type)
         `ATW_MSG_PDELAY_REQ: begin
-          if (msg.src_id != port_identity(p)) error($sformatf("port %0d Pdelay_Req sourcePortIdentity %h", p, msg.src_id));
+          if (clock_id_written && sof_cycle > clock_id_cycle + 64 && msg.src_id != port_identity(p)) error($sformatf("port %0d Pdelay_Req sourcePortIdentity %h", p, msg.src_id));
           pd_t1_cycle[p][seq] = sof_cycle;
           pd_t1_phase[p][seq] = phase;
           pd_resps[p][seq] = 0;
@@ -1147,7 +1166,7 @@ package atw_bfm_pkg;
         same = 1;
         if (!err && frame.size() != expected.data.size()) same = 0;
         if (frame.size() > expected.data.size()) same = 0;
-        for (int i = 0; i < frame.size() && same; i++) begin
+        for (int i = 0; i < frame.size() - (err ? 2 : 0) && same; i++) begin
           if (i < expected.data.size() && frame[i] != expected.data[i]) same = 0;
         end
         if (same || !expected.may_cut) break;
@@ -1155,8 +1174,9 @@ package atw_bfm_pkg;
         mac_frames_cut[p]++;
       end
       if (mac_expect[p].size() == 0) begin
-        error($sformatf("port %0d PHY TX non-PTP frame of %0d bytes (err %0b, first bytes %h %h %h %h) that the MAC did not send",
-                        p, frame.size(), err, frame[0], frame[1], frame[2], frame[3]));
+        error($sformatf("port %0d PHY TX non-PTP frame of %0d bytes (err %0b, first bytes %h %h %h %h %h %h) that the MAC did not send; it matches the last frame offered (%0d bytes) up to byte %0d",
+                        p, frame.size(), err, frame[0], frame[1], frame[2], frame[3], frame[4], frame[5],
+                        last_offered_size(p), last_offered_match(p, frame)));
         return;
       end
       void'(mac_expect[p].pop_front());

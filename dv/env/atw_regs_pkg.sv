@@ -156,4 +156,23 @@ package atw_regs_pkg;
   function automatic logic [15:0] MAX_TE_LO(int d); return `ATW_WIN_MON + 16'h100 + 16'(8 * d); endfunction
   function automatic logic [15:0] MAX_TE_HI(int d); return `ATW_WIN_MON + 16'h104 + 16'(8 * d); endfunction
 
+  // Port RX counters and TSU registers, offsets inside the port window
+  localparam int RX_FRAMES = 'h000;
+  localparam int RX_PTP = 'h004;
+  localparam int RX_GOOD = 'h008;
+  localparam int RX_ERR_FIRST = 'h00C;
+  localparam int RX_DROP_PDELAY = 'h02C;
+  localparam int RX_LAT_1G = 'h100;
+  localparam int RX_LAT_100M = 'h104;
+  localparam int TX_LAT_1G = 'h108;
+  localparam int TX_LAT_100M = 'h10C;
+  localparam int ASYMMETRY = 'h110;
+  localparam int PHASE_LATE = 'h140;
+  localparam int TX_SRC_MAC_LO = 'h200;
+  localparam int TX_SRC_MAC_HI = 'h204;
+
+  function automatic logic [15:0] PORT_REG(int p, int offset);
+    return `ATW_WIN_PORT0 + 16'(`ATW_WIN_PORT_STRIDE * p) + 16'(offset);
+  endfunction
+
 endpackage

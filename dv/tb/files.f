@@ -2,6 +2,7 @@
 --timescale 1ns/1ps
 -Irtl
 -Idv/env
+-Idv
 -f rtl/atw.f
 -f dv/models.f
 -f dv/checkers.f

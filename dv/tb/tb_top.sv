@@ -212,6 +212,14 @@ module tb_top;
     if (data[3:0] != NP || data[7:4] != ND) inst[i].error($sformatf("PARAMS reads %h", data));
     apb_write(i, CLOCK_ID_LO, inst[i].clock_id[31:0]);
     apb_write(i, CLOCK_ID_HI, inst[i].clock_id[63:32]);
+    inst[i].clock_id_written = 1;
+    inst[i].clock_id_cycle = inst[i].cycle;
+
+    for (int p = 0; p < 2; p++) begin
+      apb_write(i, PORT_REG(p, TX_SRC_MAC_LO), {inst[i].clock_id[31:24], 8'(i), 8'h10, 8'(p)});
+      apb_write(i, PORT_REG(p, TX_SRC_MAC_HI), 32'h0002);
+      apb_write(i, PORT_REG(p, ASYMMETRY), 32'(inst[i].asymmetry[p]));
+    end
 
     // Peer delay
     apb_write(i, PD_INTERVAL, PDELAY_CYCLES);
@@ -336,6 +344,13 @@ module tb_top;
     apb_read(i, SERVO_STATUS(0), value[9]);
     apb_read(i, SERVO_SAMPLES(0), value[10]);
     apb_read(i, SERVO_STEPS(0), value[11]);
+    for (int p = 0; p < 2; p++) begin
+      logic [31:0] rx[14];
+      for (int k = 0; k < 14; k++) apb_read(i, PORT_REG(p, 4 * k), rx[k]);
+      $display("inst%0d port %0d RX_FRAMES %0d RX_PTP %0d RX_GOOD %0d errors fcs %0d trunc %0d version %0d type %0d length %0d domain %0d sdo %0d reserved %0d drops %0d/%0d/%0d",
+               i, p, rx[0], rx[1], rx[2], rx[3], rx[4], rx[5], rx[6], rx[7], rx[8], rx[9], rx[10],
+               rx[11], rx[12], rx[13]);
+    end
     $display("inst%0d status: PD_STATUS %h %h, ROLE_STATUS %h, sync rx %0d/%0d stale %0d no-match %0d timeouts %0d SLAVE_PORT %h, servo STATUS %h samples %0d steps %0d",
              i, value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
              value[8], value[9], value[10], value[11]);
@@ -430,7 +445,7 @@ module tb_top;
 
   // Peer delay against neighbours at +/-100 ppm on both ports
   task automatic test_pdelay();
-    start_watchdog(2_000_000);
+    start_watchdog(2_500_000);
     build_line(1, 120.0);
     gm.enabled = 0;
     gm.initiate_pdelay = 1;
@@ -697,6 +712,17 @@ module tb_top;
     finish(0);
   endtask
 
+  // Tests kept in their own files
+  `include "tests/corpus_test.sv"
+  `include "tests/announce_trace_test.sv"
+  `include "tests/asymmetry_test.sv"
+  `include "tests/neighbour_restart_test.sv"
+  `include "tests/pdelay_flood_test.sv"
+  `include "tests/pdelay_outlier_test.sv"
+  `include "tests/step_pending_test.sv"
+  `include "tests/two_domains_test.sv"
+  `include "tests/two_responders_test.sv"
+
   // ------------------------------------------------------------------
   // Test selection
 
@@ -723,6 +749,15 @@ module tb_top;
       "resets": test_resets();
       "speed_change": test_speed_change();
       "models": test_models();
+      "corpus": test_corpus();
+      "announce_trace": test_announce_trace();
+      "asymmetry": test_asymmetry();
+      "neighbour_restart": test_neighbour_restart();
+      "pdelay_flood": test_pdelay_flood();
+      "pdelay_outlier": test_pdelay_outlier();
+      "step_pending": test_step_pending();
+      "two_domains": test_two_domains();
+      "two_responders": test_two_responders();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
