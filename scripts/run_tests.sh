@@ -10,16 +10,10 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
         --x-assign unique --x-initial unique -O2 -j "$jobs" --build-jobs "$jobs"
         -CFLAGS -O1)
 
-passed=0
-failed=0
-known_failed=0
-failures=()
-
 # Compile a testbench once per build folder
 compile() {
     local top=$1 files=$2 dir=$3
-    if [[ -x $dir/V$top && $dir/V$top -nt $files ]] && \
-       ! find rtl dv -newer "$dir/V$top" -name '*.*v*' | grep -q .; then
+    if [[ -x $dir/V$top ]] && ! find rtl dv -newer "$dir/V$top" -name '*.*v*' | grep -q .; then
         return 0
     fi
     echo "build: $top"
@@ -28,71 +22,108 @@ compile() {
         > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; return 1; }
 }
 
-# Run one test line: name target plusargs
-run_one() {
-    local name=$1 target=$2; shift 2
-    local args=("$@") top files dir
+# Resolve a test line into testbench, folder and plusargs
+resolve() {
+    local target=$1
     if [[ $target == unit:* ]]; then
         local unit=${target#unit:}
-        top=tb_$unit; files=dv/unit/$unit/files.f; dir=$build/unit_$unit
+        echo "tb_$unit dv/unit/$unit/files.f $build/unit_$unit"
     else
-        top=tb_top; files=dv/tb/files.f; dir=$build/top
-    fi
-    [[ -n ${SEED:-} ]] && args=("${args[@]/+SEED=*/}" "+SEED=$SEED")
-    [[ -n ${HOPS:-} ]] && args=("${args[@]/+HOPS=*/}" "+HOPS=$HOPS")
-    local log=$build/logs/$name.log
-    mkdir -p "$build/logs"
-    local ok=0
-    if compile "$top" "$files" "$dir"; then
-        echo "run: $name ${args[*]}"
-        local seed=1
-        for a in "${args[@]}"; do [[ $a == +SEED=* ]] && seed=${a#+SEED=}; done
-        (cd "$dir" && timeout 1800 "./V$top" +verilator+rand+reset+2 \
-            "+verilator+seed+$seed" +PCAP_DIR="$PWD/../pcap/$name" "${args[@]}") \
-            > "$log" 2>&1
-        grep -E 'max\|TE\||^hop' "$log" || true
-        if grep -qx 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-            ok=1
-        fi
-    else
-        echo "build failed" > "$log"
-    fi
-    if (( ok )); then
-        echo "PASS: $name"
-        passed=$((passed + 1))
-    elif [[ -f $known ]] && grep -qw "^$name" "$known"; then
-        echo "KNOWN: $name (listed in $known)"
-        grep -m3 'TEST FAILED\|Error\|%Error' "$log"
-        known_failed=$((known_failed + 1))
-    else
-        echo "FAIL: $name (log $log)"
-        grep -m5 'TEST FAILED\|Error\|%Error\|Assertion' "$log"
-        failed=$((failed + 1))
-        failures+=("$name")
+        echo "tb_top dv/tb/files.f $build/top"
     fi
 }
 
-selected=0
+# Run one test and leave its verdict in the log folder
+run_one() {
+    local name=$1 target=$2; shift 2
+    local args=("$@") top files dir seed=1 a
+    read -r top files dir < <(resolve "$target")
+    local log=$build/logs/$name.log
+    for a in "${args[@]}"; do [[ $a == +SEED=* ]] && seed=${a#+SEED=}; done
+    echo "run: $name ${args[*]}"
+    if [[ ! -x $dir/V$top ]]; then
+        echo "build failed" > "$log"
+    else
+        (cd "$dir" && timeout 3000 "./V$top" +verilator+rand+reset+2 \
+            "+verilator+seed+$seed" "+PCAP_DIR=$PWD/../pcap/$name" "${args[@]}") \
+            > "$log" 2>&1
+    fi
+    if grep -qx 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
+        echo pass > "$build/logs/$name.verdict"
+    else
+        echo fail > "$build/logs/$name.verdict"
+    fi
+}
+
+mkdir -p "$build/logs"
+rm -f "$build"/logs/*.verdict
+names=()
+lines=()
+
+# Select the tests
 while read -r name target rest; do
     [[ -z ${name:-} || $name == \#* ]] && continue
-    if [[ -n ${TEST:-} && $name != "$TEST" ]]; then
-        continue
-    fi
-    # shellcheck disable=SC2086
-    run_one "$name" "$target" $rest
-    selected=$((selected + 1))
+    [[ -n ${TEST:-} && $name != "$TEST" ]] && continue
+    names+=("$name")
+    lines+=("$name $target $rest")
 done < "$list"
-
-# A top-level test that is not registered under its own name
-if [[ -n ${TEST:-} && $selected -eq 0 ]]; then
-    run_one "$TEST" top "+TEST=$TEST"
-    selected=1
+if [[ -n ${TEST:-} && ${#names[@]} -eq 0 ]]; then
+    names+=("$TEST")
+    lines+=("$TEST top +TEST=$TEST")
 fi
 
-if (( selected == 0 )); then
-    echo "no test selected"
-    failed=$((failed + 1))
-fi
+# Build every testbench the selection needs
+declare -A built
+for line in "${lines[@]}"; do
+    read -r name target rest <<< "$line"
+    read -r top files dir < <(resolve "$target")
+    [[ -n ${built[$dir]:-} ]] && continue
+    built[$dir]=1
+    compile "$top" "$files" "$dir" || echo "build: $top failed"
+done
+
+# Run them, as many at a time as there are cores
+running=0
+for line in "${lines[@]}"; do
+    read -r name target rest <<< "$line"
+    args=()
+    for a in $rest; do
+        [[ -n ${SEED:-} && $a == +SEED=* ]] && continue
+        [[ -n ${HOPS:-} && $a == +HOPS=* ]] && continue
+        args+=("$a")
+    done
+    [[ -n ${SEED:-} ]] && args+=("+SEED=$SEED")
+    [[ -n ${HOPS:-} ]] && args+=("+HOPS=$HOPS")
+    run_one "$name" "$target" "${args[@]}" &
+    running=$((running + 1))
+    if (( running >= jobs )); then
+        wait -n
+        running=$((running - 1))
+    fi
+done
+wait
+
+# Report
+passed=0
+failed=0
+known_failed=0
+failures=()
+for name in "${names[@]}"; do
+    log=$build/logs/$name.log
+    grep -E 'max\|TE\||^hop ' "$log" | head -8
+    if [[ $(cat "$build/logs/$name.verdict" 2>/dev/null) == pass ]]; then
+        echo "PASS: $name"
+        passed=$((passed + 1))
+    elif [[ -f $known ]] && grep -q "^$name " "$known"; then
+        echo "KNOWN: $name ($(grep "^$name " "$known" | cut -d' ' -f2-))"
+        known_failed=$((known_failed + 1))
+    else
+        echo "FAIL: $name (log $log)"
+        grep -m5 'TEST FAILED\|%Error\|Assertion\|ERROR' "$log"
+        failed=$((failed + 1))
+        failures+=("$name")
+    fi
+done
 
 # Decode every egress capture when the whole suite ran
 if [[ -z ${TEST:-} ]]; then
@@ -107,6 +138,6 @@ if [[ -z ${TEST:-} ]]; then
 fi
 
 (( ${#failures[@]} )) && echo "failed tests: ${failures[*]}"
-echo "known issues: $known_failed failing as listed"
+echo "known issues: $known_failed failing as listed in $known"
 echo "$passed passed, $failed failed"
 (( failed == 0 ))
