@@ -32,7 +32,7 @@ without a test says so.
      - high
      - Every domain timestamp, descriptor and sample carries the step epoch.
        Stale samples are dropped and the median window is emptied on a step.
-     - no test yet
+     - ``step_pending``, ``servo`` (unit)
    * - DR-3
      - A short port or domain reset ends while an arithmetic result or a
        descriptor of the old epoch is in flight, or a link drops in the
@@ -55,7 +55,7 @@ without a test says so.
      - medium-high
      - An exchange with two responses is abandoned. The follow-up is matched
        on sequenceId and the responder's sourcePortIdentity.
-     - ``make model`` (pdelay_pairing); top-level test not written yet
+     - ``two_responders``, ``make model`` (pdelay_pairing)
    * - DR-6
      - After a grandmaster frequency step every sample falls outside the
        outlier gate, and the loop gets no input.
@@ -77,7 +77,7 @@ without a test says so.
      - high
      - Eight trace slots per port. The descriptor carries its slot, and a held
        slot is never reused.
-     - ``trace`` (unit); top-level test not written yet
+     - ``announce_trace``, ``trace`` (unit)
    * - DR-9
      - A one-step responder sends only the turnaround, so the initiator has no
        absolute t3 and neighborRateRatio never forms.
@@ -92,13 +92,13 @@ without a test says so.
      - high
      - Every TX request carries a handle that travels into its egress record,
        which is routed by handle.
-     - ``make model`` (egress_pipeline); top-level test not written yet
+     - ``two_domains``, ``make model`` (egress_pipeline)
    * - DR-11
      - The TSU and the sync engine both subtract delayAsymmetry, or neither
        does.
      - medium
      - Only the TSU subtracts it, from Sync ingress timestamps.
-     - ``chain`` (links with asymmetry)
+     - ``asymmetry``
    * - DR-12
      - A transit UDP checksum is updated before the old correctionField has
        been seen, so the carries are wrong.
@@ -120,20 +120,20 @@ without a test says so.
      - high
      - The stored sequenceId is cleared on a sync receipt timeout and when the
        sourcePortIdentity changes. Discarded Syncs do not restart the timeout.
-     - ``make model`` (sync_pairing); top-level test not written yet
+     - ``neighbour_restart``, ``make model`` (sync_pairing)
    * - DR-15
      - One Pdelay_Resp delayed by 1 us moves meanLinkDelay by 500 ns, which
        shifts every domain's offsets and every relayed correction.
      - high
      - An outlier gate on the pdelay measurements, before meanLinkDelay and
        neighborRateRatio are published.
-     - no test yet
+     - ``pdelay_outlier``
    * - DR-16
      - The upstreamTxTime formula of the plan subtracts delayAsymmetry a second
        time, so relayed corrections are too large by the asymmetry.
      - high
      - The formula no longer subtracts it. The TSU alone applies it.
-     - ``chain`` (links with asymmetry)
+     - ``asymmetry``
    * - DR-17
      - A flood of valid Pdelay_Req frames keeps a Pdelay_Resp waiting at every
        frame boundary, so Sync, Announce and MAC frames stop.
@@ -141,7 +141,7 @@ without a test says so.
      - A minimum spacing of Pdelay responses per port, the excess dropped and
        counted, and a turn for a waiting MAC frame after a bounded number of
        local frames.
-     - no test yet
+     - ``pdelay_flood``
    * - DR-18
      - The MAC pauses inside a frame at 100 Mb/s, and the short egress delay
        line leaves a gap inside the PHY TX frame.

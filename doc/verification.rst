@@ -15,9 +15,9 @@ and 3 are present with their links down.
 
 The testbench is module-based SystemVerilog with tasks and bus-functional
 models. It is written from the interface specification and uses no internal
-signal of the design. Expected values come from the reference model package
-(``atw_ref_pkg``) and from models of the specification's peer delay and relay
-arithmetic in the testbench itself.
+signal of the design. Every expected peer delay and relay value comes from
+the reference model package (``atw_ref_pkg``). The testbench itself only keeps
+the LocalClock model that gives the timestamps.
 
 Running the tests
 -----------------
@@ -30,7 +30,9 @@ Each test ends with exactly one ``TEST PASSED`` line, or with ``TEST FAILED``
 and the reason. The plusargs are ``+TEST=<name>``, ``+SEED=<n>``,
 ``+HOPS=<n>`` (1 to 4 instances) and ``+PCAP_DIR=<folder>``. Runs start from a
 random initial state (``+verilator+rand+reset+2``) with assertions on, and
-every test has its own cycle watchdog.
+every test has its own cycle watchdog. With ``+PD_TRACE`` the testbench prints
+t1 to t4 of every peer delay exchange it models, with the model's
+meanLinkDelay, ratio and *k*.
 
 Environment
 -----------
@@ -112,12 +114,19 @@ Ingress timestamp        ``m_mac_rx_ts`` = LocalClock of the ``sof`` cycle -
 PHY TX                   No idle cycle inside a frame, no beat outside one,
                          MAC frames unchanged and in order (or cut with
                          ``err`` by a port reset)
-Correction (relay)       Every relayed Follow_Up correctionField equals the
-                         specification's relay formula within one LSB
-                         (2^-16 ns), computed from the exact ingress and
-                         egress timestamps and from the modelled peer delay
-                         results of the slave port (any of the last three);
-                         cumulativeScaledRateOffset equal to the model
+Peer delay               Each completed exchange of a DUT initiator port is
+                         passed to ``atw_pd_port``. The published
+                         ``MEAN_LINK_DELAY`` must be within one LSB (2^-16 ns)
+                         of one of the model's last three results, and ``NRR``
+                         within one epsilon step. A port has one open
+                         exchange, which its next Pdelay_Req abandons, and a
+                         core or port reset clears the model of the port
+Correction (relay)       Every relayed Follow_Up correctionField equals
+                         ``atw_relay_corr_spec`` within one LSB (2^-16 ns),
+                         with the slave port's peer delay results from
+                         ``atw_pd_port`` (any of the last three);
+                         cumulativeScaledRateOffset equal to
+                         ``atw_rate_ratio``
 Domain time              Every cycle, each domain's ``tod_*`` grows unless
                          ``tod_epoch`` changes; an epoch change beyond the
                          steps a test allows fails
@@ -189,6 +198,14 @@ specification, the ingress check order and a double-precision model of the
 servo loop. Where the specification gives no rounding, a result is rounded
 toward minus infinity once, at the end of its formula. A comment block at the
 top of the package lists its types and functions.
+
+The scoreboards give the model the times the design used. t1, t4 and the Sync
+ingress and egress times are formed with the timestamp rule from the ``sof``
+cycle and phase of the PHY adapter models (the ingress check holds
+``m_mac_rx_ts`` to the same rule), and t2, t3, the correctionFields and
+cumulativeScaledRateOffset are taken from the received frames. Because the
+interface specification fixes every floor, the only allowance is one LSB
+(2^-16 ns, ``TOLERANCE_LSB``) on a correction or delay.
 
 The ``refmodel`` unit test checks the package against facts that do not come
 from it: the CRC-32 check value and the 802.3 residue, an IPv4 header checksum
@@ -331,21 +348,24 @@ Test           Seed Result First cause
 ============== ==== ====== ==================================================
 passthrough    1    pass   48 of 48 MAC frames per port, every ingress
                            timestamp exact at 1 Gb/s and 100 Mb/s
-pdelay         2    fail   ``NRR`` differs from the model by about 0.05 ppm;
-                           ``MEAN_LINK_DELAY`` matches
-relay          3    fail   Relayed correctionField up to about 0.02 ns away
-                           from the relay formula
-servo_acquire  4    fail   Locked after 50 Syncs, max\|TE\| 0.52 ns; fails
-                           only on the relayed correctionField check
-chain (2 hops) 3    fail   max\|TE\| 0.54 ns at hop 1 and 77.7 ns at hop 2
-chain_h4       3    fail   max\|TE\| 0.21, 79.9, 227.8 and 380.7 ns at hops
-                           1 to 4
-resets         5    fail   Relayed correctionField check only
-speed_change   6    fail   Relayed correctionField check; one responder
-                           exchange 73 ns off across the speed change
+pdelay         2    pass   ``NRR`` equal to the model and
+                           ``MEAN_LINK_DELAY`` within one LSB on both ports,
+                           at both reads
+relay          3    pass   62 of 62 relayed Follow_Ups within one LSB
+servo_acquire  4    pass   Locked after 50 Syncs, max\|TE\| 0.55 ns, 137
+                           relayed Follow_Ups within one LSB
+chain (2 hops) 3    pass   max\|TE\| 0.41 ns at hop 1 and 0.68 ns at hop 2,
+                           138 relayed Follow_Ups per hop within one LSB
+chain_h4       3    pass   max\|TE\| 0.60, 1.02, 0.95 and 1.31 ns at hops 1
+                           to 4, 132 relayed Follow_Ups per hop within one
+                           LSB
+resets         5    pass   28 relayed Follow_Ups within one LSB
+speed_change   6    fail   The link partner's meanLinkDelay from two of ten
+                           responder exchanges at 100 Mb/s is 3.78 and
+                           3.85 us; 58 of 58 relayed Follow_Ups pass
 ============== ==== ====== ==================================================
 
-The captures of the relay run pass dv/scripts/pcap_check.sh (122 frames, no
+The captures of the relay run pass dv/scripts/pcap_check.sh (173 frames, no
 fault).
 
 Not covered yet

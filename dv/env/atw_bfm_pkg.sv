@@ -14,6 +14,10 @@ package atw_bfm_pkg;
   localparam atw_fine_t CYCLE_FINE = atw_fine_t'(64'd12_5) * ATW_FINE_PER_NS / 10;
   localparam atw_fine_t PHASE_FINE = atw_fine_t'(`ATW_PHASE_STEP) <<< 16;
 
+  // Allow one LSB (2^-16 ns) on a relayed correctionField and on the
+  // published peer delay results
+  localparam atw_ivl_t TOLERANCE_LSB = 1;
+
   // ------------------------------------------------------------------
   // APB master, advanced by tick() once per cycle
 
@@ -192,104 +196,6 @@ package atw_bfm_pkg;
   } atw_accepted_t;
 
   // ------------------------------------------------------------------
-  // Peer delay results of one DUT initiator port, as the specification
-  // publishes them
-
-  class atw_pd_model;
-    int window;
-    int gate_ns;
-    int gate_limit;
-    bit delay_valid;
-    bit ratio_valid;
-    atw_ivl_t mld;
-    int nrr_eps;
-    bit ref_valid;
-    atw_fine_t t3_ref;
-    atw_fine_t t4_ref;
-    int since_ref;
-    int outlier_run;
-    int exchanges;
-    int outliers;
-
-    function new();
-      window = 4;
-      gate_ns = 100;
-      gate_limit = 4;
-      clear();
-    endfunction
-
-    function void clear();
-      delay_valid = 0;
-      ratio_valid = 0;
-      mld = 0;
-      nrr_eps = 0;
-      ref_valid = 0;
-      since_ref = 0;
-      outlier_run = 0;
-      exchanges = 0;
-      outliers = 0;
-    endfunction
-
-    // Returns 1 when the exchange was published
-    function bit exchange(atw_fine_t t1, atw_fine_t t2, atw_fine_t t3, atw_fine_t t4);
-      atw_fine_t initiator;
-      atw_fine_t responder;
-      atw_fine_t delay;
-      atw_fine_t diff;
-      initiator = (t4 - t1) >>> 16;
-      responder = (t3 - t2) >>> 16;
-      delay = atw_floor_div(initiator + ((initiator * atw_fine_t'(nrr_eps)) >>> `ATW_RATE_SHIFT) - responder, 2);
-      exchanges++;
-
-      // Outlier gate against the published delay
-      diff = delay - atw_fine_t'(mld);
-      if (diff < 0) diff = -diff;
-      if (delay_valid && gate_ns != 0 && diff > (atw_fine_t'(gate_ns) <<< 16)) begin
-        outlier_run++;
-        outliers++;
-        if (outlier_run < gate_limit) return 0;
-      end
-      outlier_run = 0;
-      mld = atw_ivl_t'(delay);
-      delay_valid = 1;
-
-      // Ratio against the reference exchange
-      if (!ref_valid) begin
-        ref_valid = 1;
-        t3_ref = t3;
-        t4_ref = t4;
-        since_ref = 0;
-        return 1;
-      end
-      since_ref++;
-      begin
-        atw_fine_t dt3;
-        atw_fine_t dt4;
-        atw_fine_t quotient;
-        atw_fine_t spread;
-        dt3 = (t3 - t3_ref) >>> 16;
-        dt4 = (t4 - t4_ref) >>> 16;
-        spread = dt3 - dt4;
-        if (spread < 0) spread = -spread;
-        if (dt4 >= (atw_fine_t'(1) <<< 8) && dt4 <= (atw_fine_t'(1) <<< 56) &&
-            spread < (atw_fine_t'(1) <<< 46)) begin
-          quotient = atw_floor_div((dt3 - dt4) <<< 33, dt4 >>> 8);
-          if (quotient >= -(atw_fine_t'(1) <<< 31) && quotient < (atw_fine_t'(1) <<< 31)) begin
-            nrr_eps = int'(quotient);
-            ratio_valid = 1;
-          end
-        end
-      end
-      if (since_ref >= window) begin
-        t3_ref = t3;
-        t4_ref = t4;
-        since_ref = 0;
-      end
-      return 1;
-    endfunction
-  endclass
-
-  // ------------------------------------------------------------------
   // One atw_ptp instance with its PHY adapters, MAC models and checks
 
   class atw_instance;
@@ -373,13 +279,14 @@ package atw_bfm_pkg;
     int ready_changes;
 
     // Peer delay model of the DUT initiator
-    atw_pd_model pd_model[NP];
+    atw_pd_port pd_model[NP];
     longint pd_t1_cycle[NP][logic [15:0]];
     int pd_t1_phase[NP][logic [15:0]];
     atw_fine_t pd_t2[NP][logic [15:0]];
     atw_fine_t pd_t4[NP][logic [15:0]];
     int pd_resps[NP][logic [15:0]];
     bit pd_one_step[NP][logic [15:0]];
+    logic [159:0] pd_resp_ids[NP][logic [15:0]];
     atw_pd_state_t pd_hist[NP][$];
 
     // Relay model
@@ -420,7 +327,7 @@ package atw_bfm_pkg;
       apb = new(vif_in, name);
       gm = null;
       errors = 0;
-      verbose = 0;
+      verbose = $test$plusargs("PD_TRACE");
       cycle = 0;
       edge_ns = 0.0;
       period_ns = 12.5;
@@ -463,7 +370,7 @@ package atw_bfm_pkg;
         mac_rx_in_frame[p] = 0;
         mac_rx_frames[p] = 0;
         ts_checked[p] = 0;
-        pd_model[p] = new();
+        pd_model[p] = new(4, 100, 4);
         pcap[p] = new();
       end
       mac_gap_allowed = 0;
@@ -542,6 +449,11 @@ package atw_bfm_pkg;
       return {clock_id, 16'(p + 1)};
     endfunction
 
+    // CLOCK_ID as the design holds it, zero until the write
+    function logic [79:0] register_identity(int p);
+      return {clock_id_written ? clock_id : 64'd0, 16'(p + 1)};
+    endfunction
+
     // Called at the rising edge so the cycle start time is known exactly
     function void rising_edge(real t_ns);
       // Take MAC TX ready as the DUT sees it at this edge
@@ -562,6 +474,7 @@ package atw_bfm_pkg;
       if (value && !rst_n) begin
         release_cycle = cycle;
         local_valid = 0;
+        clear_pdelay();
         clock_id_written = 0;
         for (int d = 0; d < ND; d++) tod_prev_valid[d] = 0;
       end
@@ -581,6 +494,7 @@ package atw_bfm_pkg;
       vif.port_link_up = '0;
       for (int p = 0; p < NP; p++) begin
         vif.port_link_up[p] = link_up[p];
+        if (port_reset[p] || !link_up[p]) clear_port_pdelay(p);
         vif.port_speed[p] = speed_1g[p];
         phy_rx_tick(p);
         phy_tx_tick(p);
@@ -691,7 +605,9 @@ package atw_bfm_pkg;
         atw_fine_t model;
         ts = atw_ts_to_fine(atw_ts_unpack(vif.mac_rx_ts[`ATW_TS_W*p+:`ATW_TS_W]));
         check_ingress_ts(p, ts, expected.cycle, expected.phase);
-        mac_rx_ts_fine[p] = ts;
+
+        // Feed the models the timestamp rule, which the check above holds the design to
+        mac_rx_ts_fine[p] = ingress_ts(p, expected.cycle, expected.phase);
         mac_rx_bytes[p].delete();
         mac_rx_in_frame[p] = 1;
       end
@@ -727,7 +643,7 @@ package atw_bfm_pkg;
                  local_zero, release_cycle);
         return;
       end
-      model = local_at(sof_cycle) - adjust;
+      model = ingress_ts(p, sof_cycle, phase);
       ts_checked[p]++;
       if (ts != model) begin
         error($sformatf("port %0d ingress timestamp %0.5f ns, model %0.5f ns (phase %0d)", p,
@@ -791,6 +707,9 @@ package atw_bfm_pkg;
       tx_frame[p].data.push_back(vif.phy_tx_data[16*p+8+:8]);
       if (!(vif.phy_tx_eof[p] && vif.phy_tx_odd[p])) tx_frame[p].data.push_back(vif.phy_tx_data[16*p+:8]);
       if (vif.phy_tx_eof[p]) begin
+        // Hold ready low for the preamble and inter-frame gap, 20 byte times,
+        // so the departure time of the next frame is the time it enters the wire
+        tx_credit[p] -= 10.0;
         tx_in_frame[p] = 0;
         tx_frame[p].err = vif.phy_tx_err[p];
         if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
@@ -799,6 +718,10 @@ package atw_bfm_pkg;
         void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
         egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
       end
+    endfunction
+
+    function atw_fine_t ingress_ts(int p, longint sof_cycle, int phase);
+      return local_at(sof_cycle) - atw_ivl_to_fine(rx_lat[p]) - atw_fine_t'(phase) * PHASE_FINE;
     endfunction
 
     function atw_fine_t egress_ts(int p, longint sof_cycle, int phase);
@@ -969,7 +892,8 @@ package atw_bfm_pkg;
       seq = msg.seq;
       case (msg.msg_type)
         `ATW_MSG_PDELAY_RESP: begin
-          if (msg.req_id != port_identity(p) || !pd_t1_cycle[p].exists(seq)) return;
+          if (msg.req_id != register_identity(p) || !pd_t1_cycle[p].exists(seq)) return;
+          pd_resp_ids[p][seq] = {msg.req_id, msg.src_id};
           pd_resps[p][seq]++;
           pd_t4[p][seq] = ts;
           pd_one_step[p][seq] = !msg.flags[`ATW_FLAG_TWO_STEP];
@@ -981,7 +905,8 @@ package atw_bfm_pkg;
           end
         end
         `ATW_MSG_PDELAY_RFU: begin
-          if (msg.req_id != port_identity(p) || !pd_t2[p].exists(seq) || pd_one_step[p][seq]) return;
+          if (!pd_t2[p].exists(seq) || pd_one_step[p][seq]) return;
+          if ({msg.req_id, msg.src_id} != pd_resp_ids[p][seq]) return;
           pd_exchange(p, seq, atw_wts_to_fine(msg.origin) + atw_ivl_to_fine(msg.corr));
         end
         `ATW_MSG_SYNC: if (p == slave_port) begin
@@ -1014,24 +939,41 @@ package atw_bfm_pkg;
       endcase
     endfunction
 
+    // Drop the peer delay results the design clears on a core or port reset
+    function void clear_port_pdelay(int p);
+      if (pd_model[p].delay_valid || pd_model[p].have_reference) pd_model[p].reset();
+      pd_hist[p].delete();
+      pd_t1_cycle[p].delete();
+      pd_t1_phase[p].delete();
+      pd_t2[p].delete();
+      pd_t4[p].delete();
+    endfunction
+
+    function void clear_pdelay();
+      for (int p = 0; p < NP; p++) clear_port_pdelay(p);
+    endfunction
+
     function void pd_exchange(int p, logic [15:0] seq, atw_fine_t t3);
       atw_pd_state_t state;
       atw_fine_t t1;
       if (pd_resps[p][seq] == 1 && local_valid) begin
         int previous_eps;
         t1 = egress_ts(p, pd_t1_cycle[p][seq], pd_t1_phase[p][seq]);
-        previous_eps = pd_model[p].nrr_eps;
+        previous_eps = pd_model[p].ratio_valid ? pd_model[p].eps : 0;
         if (pd_model[p].exchange(t1, pd_t2[p][seq], t3, pd_t4[p][seq])) begin
           // The delay is published at once and the new ratio one divide later
           state.nrr_eps = previous_eps;
-          state.mld = pd_model[p].mld;
+          state.mld = pd_model[p].delay;
           pd_hist[p].push_back(state);
-          state.nrr_eps = pd_model[p].nrr_eps;
+          state.nrr_eps = pd_model[p].ratio_valid ? pd_model[p].eps : 0;
           pd_hist[p].push_back(state);
           while (pd_hist[p].size() > 6) void'(pd_hist[p].pop_front());
         end
-        if (verbose) $display("%s: port %0d pdelay seq %0d meanLinkDelay %0.3f ns nrr %0d", name, p,
-                              seq, real'(pd_model[p].mld) / 65536.0, pd_model[p].nrr_eps);
+        if (verbose) begin
+          $display("%s: port %0d pdelay seq %0d t1 %0d t2 %0d t3 %0d t4 %0d (2^-16 ns) meanLinkDelay %0d nrr %0d k %0d",
+                   name, p, seq, t1 >>> 16, pd_t2[p][seq] >>> 16, t3 >>> 16, pd_t4[p][seq] >>> 16,
+                   pd_model[p].delay, pd_model[p].ratio_valid ? pd_model[p].eps : 0, pd_model[p].k);
+        end
       end
       pd_t1_cycle[p].delete(seq);
       pd_t1_phase[p].delete(seq);
@@ -1076,6 +1018,12 @@ package atw_bfm_pkg;
       case (msg.msg_type)
         `ATW_MSG_PDELAY_REQ: begin
           if (clock_id_written && sof_cycle > clock_id_cycle + 64 && msg.src_id != port_identity(p)) error($sformatf("port %0d Pdelay_Req sourcePortIdentity %h", p, msg.src_id));
+
+          // Abandon the open exchange, because a port has only one
+          pd_t1_cycle[p].delete();
+          pd_t1_phase[p].delete();
+          pd_t2[p].delete();
+          pd_t4[p].delete();
           pd_t1_cycle[p][seq] = sof_cycle;
           pd_t1_phase[p][seq] = phase;
           pd_resps[p][seq] = 0;
@@ -1127,17 +1075,13 @@ package atw_bfm_pkg;
       detail = "";
       for (int i = entry.pd.size() - 1; i >= 0 && !matched; i--) begin
         int rr;
-        atw_fine_t link_local;
-        atw_fine_t residence;
         atw_ivl_t model;
         atw_ivl_t diff;
         rr = atw_rate_ratio(entry.csro, entry.pd[i].nrr_eps);
-        link_local = atw_fine_t'(entry.pd[i].mld) -
-                     ((atw_fine_t'(entry.pd[i].mld) * atw_fine_t'(entry.pd[i].nrr_eps)) >>> `ATW_RATE_SHIFT);
-        residence = ((egress - entry.t_in) >>> 16) + link_local;
-        model = entry.corr + atw_ivl_t'(residence + ((residence * atw_fine_t'(rr)) >>> `ATW_RATE_SHIFT));
+        model = atw_relay_corr_spec(entry.corr, rr, entry.pd[i].nrr_eps, entry.pd[i].mld, egress,
+                                    entry.t_in);
         diff = got - model;
-        if (diff >= -1 && diff <= 1) begin
+        if (diff >= -TOLERANCE_LSB && diff <= TOLERANCE_LSB) begin
           matched = 1;
           if (msg.csro != rr) begin
             error($sformatf("port %0d relayed cumulativeScaledRateOffset %0d, model %0d", p,
@@ -1152,6 +1096,9 @@ package atw_bfm_pkg;
         relay_failed++;
         error($sformatf("port %0d relayed correction %0.5f ns:%s%s", p, real'(got) / 65536.0,
                         detail, (entry.pd.size() == 0) ? " no peer delay exchange completed" : ""));
+        $display("%s: relay inputs (2^-16 ns) ingress %0d egress %0d received corr %0d csro %0d, sent csro %0d, newest D %0d n %0d",
+                 name, entry.t_in >>> 16, egress >>> 16, entry.corr, entry.csro, int'(msg.csro),
+                 (entry.pd.size() > 0) ? entry.pd[$].mld : 0, (entry.pd.size() > 0) ? entry.pd[$].nrr_eps : 0);
       end
     endfunction
 

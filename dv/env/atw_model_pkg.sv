@@ -336,7 +336,11 @@ package atw_model_pkg;
     // Put a frame on the wire when it is free; returns the departure time
     task automatic send_raw(atw_bytes_t frame, bit bad, real extra_ns, output real depart);
       atw_wire_frame f;
-      wait_until_ns(tx_wire.free_ns - tx_wire.delay_ns);
+
+      // Wait again when another sender of this node took the wire first
+      while (now_ns() + 0.001 < tx_wire.free_ns - tx_wire.delay_ns) begin
+        wait_until_ns(tx_wire.free_ns - tx_wire.delay_ns);
+      end
       f = new();
       f.data = frame;
       f.bad = bad;

@@ -68,6 +68,7 @@ package atw_ref_pkg;
   //   atw_time_sub(a, b)                    a - b in 2^-32 ns
   //   atw_time_cmp(a, b)                    -1, 0 or 1
   //   atw_fine_to_ivl / atw_ivl_to_fine     2^-32 ns and 2^-16 ns, floor
+  //   atw_ivl_between(a, b)                 a - b with both floored to 2^-16 ns
   //   atw_fine_to_offset / atw_offset_to_fine
   //   atw_offset_sub(a, b)                  offset of two clock values
   //   atw_ts_ingress(t, rx_lat, phase, asymmetry)
@@ -75,14 +76,18 @@ package atw_ref_pkg;
   //
   // Rates, peer delay and sync
   //   atw_ratio_real(eps) / atw_eps_from_real(ratio)
-  //   atw_rate_apply(ivl, eps)              ivl x (1 + eps 2^-41)
+  //   atw_rate_term(ivl, eps)               floor(ivl x eps / 2^41), ivl cut to
+  //                                         the 48-bit multiplier operand
+  //   atw_rate_apply(ivl, eps)              ivl + atw_rate_term(ivl, eps)
   //   atw_rate_compose(a, b)                epsilon of the product of ratios
   //   atw_nrr_eps_check(dt3, dt4, eps)      divider rule, 0 when not updatable
   //   atw_nrr_eps(t3_first, t4_first, t3_last, t4_last)
   //   atw_mean_link_delay(t1, t2, t3, t4, nrr_eps)
-  //   atw_nrr_window                        sliding-window rate estimate
+  //   atw_nrr_window                        sliding-window rate estimate of
+  //                                         the link models (not the engine)
   //   atw_pd_port                           published delay and ratio of one
-  //                                         initiator port: exchange(t1..t4)
+  //                                         initiator port: exchange(t1..t4),
+  //                                         reset() on a core or port reset
   //   atw_link_local(D, n)                  D' = D - floor(D n / 2^41)
   //   atw_link_gm(D, csro)                  D + floor(D csro / 2^41)
   //   atw_upstream_tx_time(t, D, n)         t - D'
@@ -1105,6 +1110,11 @@ package atw_ref_pkg;
     return ivl[63:0];
   endfunction
 
+  // Interval from b to a, each time floored to 2^-16 ns first
+  function automatic atw_ivl_t atw_ivl_between(atw_fine_t a, atw_fine_t b);
+    return atw_fine_to_ivl(((a >>> 16) - (b >>> 16)) <<< 16);
+  endfunction
+
   function automatic atw_time_t atw_time_add(atw_time_t t, atw_ivl_t ivl);
     return atw_fine_to_time(atw_time_to_fine(t) + atw_ivl_to_fine(ivl));
   endfunction
@@ -1182,12 +1192,20 @@ package atw_ref_pkg;
     return value[31:0];
   endfunction
 
-  function automatic atw_ivl_t atw_rate_apply(atw_ivl_t ivl, int eps);
+  // Low 48 bits of an interval, as the multiplier sees it
+  function automatic atw_fine_t atw_operand48(atw_ivl_t value);
+    return {{80{value[47]}}, value[47:0]};
+  endfunction
+
+  // floor(ivl x eps / 2^41) with ivl taken as a 48-bit multiplier operand
+  function automatic atw_ivl_t atw_rate_term(atw_ivl_t ivl, int eps);
     atw_fine_t product;
-    atw_fine_t wide_ivl;
-    wide_ivl = {{64{ivl[63]}}, ivl};
-    product = wide_ivl * atw_fine_t'(eps);
-    return ivl + atw_ivl_t'(product >>> `ATW_RATE_SHIFT);
+    product = atw_operand48(ivl) * atw_fine_t'(eps);
+    return atw_ivl_t'(product >>> `ATW_RATE_SHIFT);
+  endfunction
+
+  function automatic atw_ivl_t atw_rate_apply(atw_ivl_t ivl, int eps);
+    return ivl + atw_rate_term(ivl, eps);
   endfunction
 
   function automatic int atw_rate_compose(int a, int b);
@@ -1217,8 +1235,8 @@ package atw_ref_pkg;
   function automatic int atw_nrr_eps(atw_fine_t t3_first, atw_fine_t t4_first,
                                      atw_fine_t t3_last, atw_fine_t t4_last);
     int eps;
-    void'(atw_nrr_eps_check(atw_fine_to_ivl(t3_last - t3_first),
-                            atw_fine_to_ivl(t4_last - t4_first), eps));
+    void'(atw_nrr_eps_check(atw_ivl_between(t3_last, t3_first),
+                            atw_ivl_between(t4_last, t4_first), eps));
     return eps;
   endfunction
 
@@ -1226,8 +1244,8 @@ package atw_ref_pkg;
                                                    atw_fine_t t4, int nrr_eps);
     atw_ivl_t initiator;
     atw_ivl_t responder;
-    initiator = atw_fine_to_ivl(t4 - t1);
-    responder = atw_fine_to_ivl(t3 - t2);
+    initiator = atw_ivl_between(t4, t1);
+    responder = atw_ivl_between(t3, t2);
     return (atw_rate_apply(initiator, nrr_eps) - responder) >>> 1;
   endfunction
 
@@ -1327,8 +1345,8 @@ package atw_ref_pkg;
         return 1;
       end
       k++;
-      if (atw_nrr_eps_check(atw_fine_to_ivl(t3 - t3_reference),
-                            atw_fine_to_ivl(t4 - t4_reference), new_eps)) begin
+      if (atw_nrr_eps_check(atw_ivl_between(t3, t3_reference),
+                            atw_ivl_between(t4, t4_reference), new_eps)) begin
         eps = new_eps;
         ratio_valid = 1;
       end
@@ -1343,23 +1361,14 @@ package atw_ref_pkg;
 
   // Sync
 
-  // Low 48 bits of an interval, as the multiplier sees it
-  function automatic atw_fine_t atw_operand48(atw_ivl_t value);
-    return {{80{value[47]}}, value[47:0]};
-  endfunction
-
   // D' = D - floor(D x n / 2^41), the link delay in LocalClock time
   function automatic atw_ivl_t atw_link_local(atw_ivl_t mean_link_delay, int nrr_eps);
-    atw_fine_t product;
-    product = atw_operand48(mean_link_delay) * atw_fine_t'(nrr_eps);
-    return mean_link_delay - atw_ivl_t'(product >>> `ATW_RATE_SHIFT);
+    return mean_link_delay - atw_rate_term(mean_link_delay, nrr_eps);
   endfunction
 
   // D + floor(D x c / 2^41), the link delay in grandmaster time
   function automatic atw_ivl_t atw_link_gm(atw_ivl_t mean_link_delay, int csro);
-    atw_fine_t product;
-    product = atw_operand48(mean_link_delay) * atw_fine_t'(csro);
-    return mean_link_delay + atw_ivl_t'(product >>> `ATW_RATE_SHIFT);
+    return mean_link_delay + atw_rate_term(mean_link_delay, csro);
   endfunction
 
   function automatic atw_fine_t atw_upstream_tx_time(atw_fine_t t, atw_ivl_t mean_link_delay,
@@ -1377,9 +1386,12 @@ package atw_ref_pkg;
                                                     atw_ivl_t corr, atw_ivl_t mean_link_delay,
                                                     int csro);
     atw_ivl_t link;
+    atw_fine_t offset;
     link = atw_link_gm(mean_link_delay, csro);
-    return atw_fine_to_offset(dom_ingress -
-                              (origin + atw_ivl_to_fine(corr) + atw_ivl_to_fine(link)));
+    offset = dom_ingress - (origin + atw_ivl_to_fine(corr) + atw_ivl_to_fine(link));
+
+    // Clear the fraction below 2^-16 ns
+    return atw_fine_to_offset((offset >>> 16) <<< 16);
   endfunction
 
   // A pair makes no sample when the origin nanoseconds are out of range or
@@ -1394,7 +1406,7 @@ package atw_ref_pkg;
 
   function automatic atw_ivl_t atw_relay_corr(atw_ivl_t received_corr, int rr_eps,
                                               atw_fine_t egress, atw_fine_t upstream_tx_time);
-    return received_corr + atw_rate_apply(atw_fine_to_ivl(egress - upstream_tx_time), rr_eps);
+    return received_corr + atw_rate_apply(atw_ivl_between(egress, upstream_tx_time), rr_eps);
   endfunction
 
   // Relayed correctionField with R = egress - ingress + D'
@@ -1402,7 +1414,7 @@ package atw_ref_pkg;
                                                    int nrr_eps, atw_ivl_t mean_link_delay,
                                                    atw_fine_t egress, atw_fine_t ingress);
     atw_ivl_t residence;
-    residence = atw_fine_to_ivl(egress - ingress) + atw_link_local(mean_link_delay, nrr_eps);
+    residence = atw_ivl_between(egress, ingress) + atw_link_local(mean_link_delay, nrr_eps);
     return received_corr + atw_rate_apply(residence, rr_eps);
   endfunction
 

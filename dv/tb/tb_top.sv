@@ -269,11 +269,11 @@ module tb_top;
       int ratio_diff;
       diff = mld - inst[i].pd_hist[p][k].mld;
       ratio_diff = int'(ratio) - inst[i].pd_hist[p][k].nrr_eps;
-      if (diff >= -1 && diff <= 1 && ratio_diff >= -1 && ratio_diff <= 1) found = 1;
+      if (diff >= -TOLERANCE_LSB && diff <= TOLERANCE_LSB && ratio_diff >= -1 && ratio_diff <= 1) found = 1;
     end
     $display("pdelay: inst%0d port %0d meanLinkDelay %0.4f ns (model %0.4f), NRR %0d (model %0d, %0.3f ppm), status %h",
-             i, p, real'(mld) / 65536.0, real'(inst[i].pd_model[p].mld) / 65536.0, int'(ratio),
-             inst[i].pd_model[p].nrr_eps, real'(int'(ratio)) / 2.0 ** 41 * 1.0e6, status);
+             i, p, real'(mld) / 65536.0, real'(inst[i].pd_model[p].delay) / 65536.0, int'(ratio),
+             inst[i].pd_model[p].eps, real'(int'(ratio)) / 2.0 ** 41 * 1.0e6, status);
     if (!found) inst[i].error($sformatf("port %0d peer delay registers differ from the model", p));
     if (status[0] !== 1'b1) inst[i].error($sformatf("port %0d not asCapable", p));
   endtask

@@ -93,7 +93,7 @@ task automatic test_announce_trace();
     announce_trace_monitor();
   join_none
 
-  // Both ports asCapable
+  // Wait until both ports are asCapable
   wait_ns(2.0e6);
   for (int p = 0; p < 2; p++) begin
     apb_read(0, PD_STATUS(p), status);
@@ -107,7 +107,7 @@ task automatic test_announce_trace();
     atw_bytes_t bad;
     real depart;
 
-    // Good trace of 2 + round entries, bad traces of other lengths and contents
+    // Build a good trace of 2 + round entries and bad ones with other entries
     good.push_back(gm.clock_id);
     for (int k = 0; k < 1 + round; k++) good.push_back({32'h00_1B_19_FF, 16'h1000 + 16'(round), 16'(k)});
     frames[0] = announce_trace_frame(good);
@@ -134,7 +134,7 @@ task automatic test_announce_trace();
              round, good.size());
     wait_ns(2.0 * ANNOUNCE_NS);
 
-    // The bad frames land in their own error counters
+    // Check that the bad frames land in their own error counters
     for (int c = 0; c < ATW_RX_COUNTERS; c++) apb_read(0, PORT_RX(0, 4 * c), counts_after[c]);
     for (int c = 3; c < ATW_RX_COUNTERS; c++) begin
       if (counts_after[c] - counts_before[c] != expected[c]) begin

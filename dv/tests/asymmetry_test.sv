@@ -9,7 +9,7 @@ task automatic test_asymmetry();
   set_oscillator(gm.osc, 90.0, 0.0);
   set_oscillator(partner.osc, 90.0, 0.0);
 
-  // True link asymmetry and the matching register of each port
+  // Set the true link asymmetry and the matching register of each port
   for (int l = 0; l <= hops; l++) link[l].set_delay(100.0, asymmetry_ns[l]);
   for (int i = 0; i < hops; i++) begin
     set_oscillator(inst[i].osc, 90.0, 0.0);

@@ -61,7 +61,7 @@ task automatic test_neighbour_restart();
     if (accept_ns - restart_ns > limit_ns) inst[0].error("restarted neighbour accepted too late");
   end
 
-  // Samples and relayed Follow_Ups resume
+  // Check that samples and relayed Follow_Ups resume
   apb_read(0, SERVO_SAMPLES(0), samples_before);
   relayed_before = partner.follow_ups_seen;
   wait_ns(20.0 * SYNC_NS);

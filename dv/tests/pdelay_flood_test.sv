@@ -63,7 +63,7 @@ task automatic test_pdelay_flood();
   power_up(1);
   configure(0);
 
-  // Fair share for MAC frames and a least response spacing on port 1
+  // Give MAC frames a fair share and space the responses on port 1
   apb_write(0, PORT_REG(1, 'h208), 2);
   apb_write(0, PORT_REG(1, 'h20C), SPACING);
   apb_expect(0, PORT_REG(1, 'h208), 2, "MAC_FAIR");
@@ -114,7 +114,7 @@ task automatic test_pdelay_flood();
     inst[0].error($sformatf("RESP_DROP +%0d for %0d requests received", drop_after - drop_before, req_after - req_before));
   end
 
-  // Recover
+  // Let the port drain
   wait_mac_idle(0, 1, 1.0e6);
   wait_ns(20.0 * SYNC_NS);
   finish(1);

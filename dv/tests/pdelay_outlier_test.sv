@@ -15,7 +15,7 @@ task automatic test_pdelay_outlier();
   power_up(1);
   configure(0);
 
-  // Short interval with the default gate
+  // Shorten the interval and keep the default gate
   interval_ns = real'(PD_CYCLES) * 12.5;
   apb_write(0, PD_TIMEOUT, PD_CYCLES / 2);
   apb_write(0, PD_INTERVAL, PD_CYCLES);

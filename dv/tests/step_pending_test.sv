@@ -36,7 +36,7 @@ task automatic test_step_pending();
            inst[0].te_last, inst[0].steps_seen[0]);
   if (inst[0].te_last > 100.0 || inst[0].te_last < -100.0) inst[0].error("servo did not settle before the step");
 
-  // Operand of the step: +20 us
+  // Load the step operand of +20 us
   apb_write(0, SET_FRAC(0), 0);
   apb_write(0, SET_NS(0), 32'(int'(JUMP_NS)));
   apb_write(0, SET_SEC_LO(0), 0);
@@ -57,7 +57,7 @@ task automatic test_step_pending();
   apb_write(0, CMD(0), CMD_STEP);
   wait_ns(40.0 * SYNC_NS);
 
-  // Exactly one step, none by the servo, and still on time
+  // Check for exactly one step, none by the servo, and time still right
   apb_read(0, SERVO_STEPS(0), servo_steps_after);
   apb_read(0, STEP_STATUS(0), clock_after);
   apb_read(0, SERVO_STALE(0), stale_after);

@@ -323,7 +323,7 @@ task automatic test_two_domains();
              two_domains_sync_pairs, two_domains_pd_pairs, two_domains_mispaired);
   end
 
-  // Judge
+  // Check the counts
   if (two_domains_checked[0] < 30 || two_domains_checked[1] < 30) begin
     inst[0].error($sformatf("only %0d and %0d Follow_Ups checked in domains 0 and 1",
                             two_domains_checked[0], two_domains_checked[1]));

@@ -1,6 +1,6 @@
 // Two Pdelay responders on one port
 
-// One scripted response: when, who, what, and extra transit delay
+// Scripted response with its time, responder, kind and transit delay
 typedef struct {
   real at_ns;
   bit second;
@@ -39,9 +39,9 @@ task automatic review_answer(atw_msg_t req, atw_fine_t t2, real t_rx_ns, review_
   end
 endtask
 
-// Answer every Pdelay_Req of instance 0 port 0 with the plan in force
-// Requests that arrived before from_ns stay unanswered, because the model
-// cannot tell which of them the register writes abandoned
+// Answer every Pdelay_Req of instance 0 port 0 with the plan in force. Requests
+// that arrived before from_ns stay unanswered, because the model cannot tell
+// which of them the register writes abandoned.
 task automatic review_responder(real from_ns);
   atw_wire_frame f;
   review_requests = 0;
@@ -66,7 +66,7 @@ task automatic review_responder(real from_ns);
   end
 endtask
 
-// Plan of one responder with the given turnaround and transit delay
+// Plan one responder with the given turnaround and transit delay
 function automatic void review_single(real turnaround_ns, real extra_ns);
   review_plan.delete();
   review_plan.push_back('{turnaround_ns, 0, 0, extra_ns});
@@ -122,13 +122,13 @@ task automatic test_two_responders();
   power_up(1);
   configure(0);
 
-  // Short interval, gate off, no block on multiple responders
+  // Shorten the interval, turn the gate off and never block the port
   interval_ns = real'(PD_CYCLES) * 12.5;
   apb_write(0, PD_TIMEOUT, PD_CYCLES / 2);
   apb_write(0, PD_INTERVAL, PD_CYCLES);
   apb_write(0, PD_GATE, 0);
   apb_write(0, PDELAY('h018), 255);
-  inst[0].pd_model[0].gate_ns = 0;
+  inst[0].pd_model[0].gate = 0;
   fork
     review_responder(now_ns());
   join_none
@@ -139,7 +139,7 @@ task automatic test_two_responders();
   review_pd_truth(0, gm.osc, link[0].mean_ns, 2.0, "single responder");
   apb_read(0, PD_MULTI_RESP(0), multi_before);
 
-  // Three orders of two responders with different turnarounds, then single again
+  // Play three orders of two responders with different turnarounds, then one again
   multi_sent = 0;
   for (int round = 0; round < 2; round++) begin
     for (int order = 0; order < 3; order++) begin
@@ -177,7 +177,7 @@ task automatic test_two_responders();
     end
   end
 
-  // Every two-responder exchange counts once
+  // Check that every two-responder exchange counts once
   apb_read(0, PD_MULTI_RESP(0), multi_after);
   $display("two_responders: MULTI_RESP %0d -> %0d after %0d two-responder exchanges", multi_before,
            multi_after, multi_sent);

@@ -434,6 +434,15 @@ module tb_refmodel;
     check(atw_rate_apply(64'sd1000, 0) == 1000, "apply ratio 1");
     check(atw_rate_apply(64'sd1 <<< 41, 1) == (64'sd1 <<< 41) + 1, "apply one LSB");
     check(atw_rate_apply(-64'sd1000, 1) == -64'sd1001, "apply floors negative");
+
+    // Multiplier operand cut to 48 bits, worked by hand
+    check(atw_rate_term(64'sd1 <<< 47, 1) == -64'sd64, "operand bit 47 is the sign");
+    check(atw_rate_term((64'sd1 <<< 48) + (64'sd5 <<< 41), 1) == 5, "operand bits above 47 dropped");
+    check(atw_rate_apply(64'sd1 <<< 47, 1) == (64'sd1 <<< 47) - 64, "apply with a wrapped operand");
+
+    // Times floored to 2^-16 ns before they are subtracted
+    check(atw_ivl_between(128'sd5 <<< 14, 128'sd3 <<< 14) == 1, "1.25 - 0.75 LSB gives 1 LSB");
+    check(atw_ivl_between(128'sd3 <<< 14, 128'sd5 <<< 14) == -1, "0.75 - 1.25 LSB gives -1 LSB");
     for (int i = 0; i < 200; i++) begin
       a = $signed($urandom_range(0, 439804651)) - 219902325;
       b = $signed($urandom_range(0, 439804651)) - 219902325;
