@@ -49,7 +49,9 @@ def main():
         result = subprocess.run(["make", "-s", "test", f"TEST={test}", "BUILD=build"],
                                 cwd=copy, capture_output=True, text=True)
         output = result.stdout + result.stderr
-        if "build failed" in output or "build: " in output and "%Error" in output:
+        log_path = os.path.join(copy, "build", "logs", f"{test}.log")
+        log = open(log_path).read() if os.path.exists(log_path) else "build failed"
+        if log.startswith("build failed"):
             verdict = "does not build"
             survived += 1
         elif f"FAIL: {test}" in output:
