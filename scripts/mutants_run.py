@@ -61,7 +61,7 @@ def main():
             verdict = "SURVIVED"
             survived += 1
         print(f"mutant {ident}: {path}:{number} [{kind}] {test}: {verdict}")
-    print(f"{killed} passed, {survived} failed")
+    print(f"mutants: {killed} killed, {survived} not killed")
     return 0 if survived == 0 else 1
 
 
