@@ -178,7 +178,7 @@
 `define ATW_D_BODY          668:413
 
 // TX request from an engine to a port
-`define ATW_TXREQ_W         411
+`define ATW_TXREQ_W         538
 `define ATW_Q_HANDLE        11:0
 `define ATW_Q_TYPE          15:12
 `define ATW_Q_DOM           17:16
@@ -194,6 +194,11 @@
 `define ATW_Q_DOM_EPOCH     153:150
 `define ATW_Q_ONE_STEP      154
 `define ATW_Q_BODY          410:155
+// One-step edit: correctionField += (departure - REF) x (1 + RATE x 2^-41)
+`define ATW_Q_REF           504:411
+`define ATW_Q_RATE          536:505
+// One-step edit: originTimestamp from the domain clock at departure
+`define ATW_Q_ORIGIN_NOW    537
 
 // TX request lines per port, in priority order
 `define ATW_NUM_TXQ         7
