@@ -94,7 +94,7 @@ module atw_ptp #(
     localparam QW = `ATW_TXREQ_W;
     localparam RW = `ATW_REC_W;
     localparam TAGW = `ATW_ARITH_TAG_W;
-    localparam NUM_UNITS = 9 + NUM_PORTS;
+    localparam NUM_UNITS = 8 + NUM_PORTS;
 
     // Register bus
     wire                          reg_valid;
@@ -643,10 +643,6 @@ module atw_ptp #(
         .irq_event     (irq_io)
     );
 
-    // Unit 8 is reserved for a future global unit
-    assign unit_rdata[8*`ATW_REG_DATA_W +: `ATW_REG_DATA_W] = {`ATW_REG_DATA_W{1'b0}};
-    assign unit_hit[8] = 1'b0;
-
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_port
             // Steer each port's classes and lines to the engines
@@ -709,8 +705,8 @@ module atw_ptp #(
                 .reg_write           (reg_write),
                 .reg_addr            (reg_addr),
                 .reg_wdata           (reg_wdata),
-                .reg_rdata           (unit_rdata[(9+p)*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
-                .reg_hit             (unit_hit[9+p]),
+                .reg_rdata           (unit_rdata[(8+p)*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+                .reg_hit             (unit_hit[8+p]),
                 .port_speed          (port_speed[p]),
                 .s_phy_rx_valid      (s_phy_rx_valid[p]),
                 .s_phy_rx_data       (s_phy_rx_data[p*`ATW_BEAT_W +: `ATW_BEAT_W]),
