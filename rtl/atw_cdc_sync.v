@@ -10,9 +10,9 @@ module atw_cdc_sync #(
     output wire [WIDTH-1:0] q
 );
 
-    (* async_reg = "true" *) reg [WIDTH-1:0] stage_reg [0:STAGES-1];
+    (* async_reg = "true" *)reg     [WIDTH-1:0] stage_reg[0:STAGES-1];
 
-    integer i;
+    integer             i;
 
     always @(posedge clk) begin
         if (!rst_n) begin

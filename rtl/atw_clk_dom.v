@@ -3,25 +3,25 @@
 `include "atw_defs.vh"
 
 module atw_clk_dom (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Register access decoded for this domain
     input  wire                       reg_select,
     input  wire                       reg_write,
-    input  wire [5:0]                 reg_offset,
+    input  wire [                5:0] reg_offset,
     input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
     output reg  [`ATW_REG_DATA_W-1:0] reg_rdata,
     input  wire                       snapshot,
 
     // Servo command for this domain
-    input  wire                       cmd_valid,
-    input  wire [`ATW_CLKOP_W-1:0]    cmd_op,
-    input  wire [`ATW_TIME_W-1:0]     cmd_value,
+    input wire                    cmd_valid,
+    input wire [`ATW_CLKOP_W-1:0] cmd_op,
+    input wire [ `ATW_TIME_W-1:0] cmd_value,
 
-    output wire [`ATW_TIME_W-1:0]     time_value,
-    output wire [`ATW_EPOCH_W-1:0]    step_epoch,
-    output wire                       stepped
+    output wire [ `ATW_TIME_W-1:0] time_value,
+    output wire [`ATW_EPOCH_W-1:0] step_epoch,
+    output wire                    stepped
 );
 
     localparam TW = `ATW_TIME_W;
@@ -39,22 +39,22 @@ module atw_clk_dom (
     localparam [`ATW_INC_W-1:0] INC_NOMINAL = `ATW_INC_NOMINAL;
 
     // Register offsets inside the domain block
-    localparam [5:0] OFF_TIME_FRAC    = 6'h00;
-    localparam [5:0] OFF_TIME_NS      = 6'h04;
-    localparam [5:0] OFF_TIME_SEC_LO  = 6'h08;
-    localparam [5:0] OFF_TIME_SEC_HI  = 6'h0C;
-    localparam [5:0] OFF_INC_NS       = 6'h10;
-    localparam [5:0] OFF_INC_FRAC     = 6'h14;
-    localparam [5:0] OFF_ADJ          = 6'h18;
+    localparam [5:0] OFF_TIME_FRAC = 6'h00;
+    localparam [5:0] OFF_TIME_NS = 6'h04;
+    localparam [5:0] OFF_TIME_SEC_LO = 6'h08;
+    localparam [5:0] OFF_TIME_SEC_HI = 6'h0C;
+    localparam [5:0] OFF_INC_NS = 6'h10;
+    localparam [5:0] OFF_INC_FRAC = 6'h14;
+    localparam [5:0] OFF_ADJ = 6'h18;
     localparam [5:0] OFF_STEP_DROPPED = 6'h1C;
-    localparam [5:0] OFF_SET_FRAC     = 6'h20;
-    localparam [5:0] OFF_SET_NS       = 6'h24;
-    localparam [5:0] OFF_SET_SEC_LO   = 6'h28;
-    localparam [5:0] OFF_SET_SEC_HI   = 6'h2C;
-    localparam [5:0] OFF_CMD          = 6'h30;
-    localparam [5:0] OFF_SLEW_RATE    = 6'h34;
-    localparam [5:0] OFF_SLEW_AMOUNT  = 6'h38;
-    localparam [5:0] OFF_STEP_STATUS  = 6'h3C;
+    localparam [5:0] OFF_SET_FRAC = 6'h20;
+    localparam [5:0] OFF_SET_NS = 6'h24;
+    localparam [5:0] OFF_SET_SEC_LO = 6'h28;
+    localparam [5:0] OFF_SET_SEC_HI = 6'h2C;
+    localparam [5:0] OFF_CMD = 6'h30;
+    localparam [5:0] OFF_SLEW_RATE = 6'h34;
+    localparam [5:0] OFF_SLEW_AMOUNT = 6'h38;
+    localparam [5:0] OFF_STEP_STATUS = 6'h3C;
 
     localparam [1:0] CMD_LOAD = 2'd1;
     localparam [1:0] CMD_STEP = 2'd2;
@@ -62,16 +62,16 @@ module atw_clk_dom (
 
     // Advance a clock value by less than one second
     function [TW-1:0] clock_add;
-        input [TW-1:0]  value;
+        input [TW-1:0] value;
         input [AIW-1:0] increment;
-        reg   [FW:0]    frac_sum;
-        reg   [NW+1:0]  ns_base;
-        reg   [NW-1:0]  ns_plain;
-        reg   [NW-1:0]  ns_plain_carry;
-        reg   [NW+1:0]  ns_wrapped;
-        reg   [NW+1:0]  ns_wrapped_carry;
-        reg   [NW-1:0]  ns_stay;
-        reg   [NW+1:0]  ns_wrap;
+        reg [  FW:0] frac_sum;
+        reg [NW+1:0] ns_base;
+        reg [NW-1:0] ns_plain;
+        reg [NW-1:0] ns_plain_carry;
+        reg [NW+1:0] ns_wrapped;
+        reg [NW+1:0] ns_wrapped_carry;
+        reg [NW-1:0] ns_stay;
+        reg [NW+1:0] ns_wrap;
         begin
             // Form all four nanosecond sums beside the fraction add, so the
             // fraction carry and the wrap only select
@@ -92,65 +92,65 @@ module atw_clk_dom (
     endfunction
 
     // Running clock
-    reg  [TW-1:0]  time_reg;
-    reg  [TW-1:0]  time_next;
-    reg  [TW-1:0]  add_base;
-    reg  [AIW-1:0] add_increment;
-    reg  [EW-1:0]  epoch_reg;
-    reg            stepped_reg;
-    reg  [EIW-1:0] inc_reg;
-    reg  [EIW-1:0] inc_next;
+    reg [TW-1:0] time_reg;
+    reg [TW-1:0] time_next;
+    reg [TW-1:0] add_base;
+    reg [AIW-1:0] add_increment;
+    reg [EW-1:0] epoch_reg;
+    reg stepped_reg;
+    reg [EIW-1:0] inc_reg;
+    reg [EIW-1:0] inc_next;
 
     // Registers
-    reg  [4:0]     base_ns_reg;
-    reg  [FW-1:0]  base_frac_reg;
-    reg  [31:0]    adj_reg;
-    reg  [DW-1:0]  dropped_reg;
-    reg  [FW-1:0]  set_frac_reg;
-    reg  [NW-1:0]  set_ns_reg;
-    reg  [SW-1:0]  set_sec_reg;
-    reg  [31:0]    slew_rate_reg;
-    reg  [31:0]    slew_amount_reg;
-    reg  [15:0]    step_count_reg;
-    reg  [TW-1:0]  snap_reg;
+    reg [4:0] base_ns_reg;
+    reg [FW-1:0] base_frac_reg;
+    reg [31:0] adj_reg;
+    reg [DW-1:0] dropped_reg;
+    reg [FW-1:0] set_frac_reg;
+    reg [NW-1:0] set_ns_reg;
+    reg [SW-1:0] set_sec_reg;
+    reg [31:0] slew_rate_reg;
+    reg [31:0] slew_amount_reg;
+    reg [15:0] step_count_reg;
+    reg [TW-1:0] snap_reg;
 
     // Slew
-    reg  [63:0]    slew_left_reg;
-    reg  [63:0]    slew_left_next;
-    reg  [EIW:0]   slew_step;
-    reg  [63:0]    slew_limit_down_wide;
-    reg  [63:0]    slew_floor_reg;
-    reg  [EIW-1:0] slew_step_reg;
-    reg  [63:0]    slew_rate_wide;
+    reg [63:0] slew_left_reg;
+    reg [63:0] slew_left_next;
+    reg [EIW:0] slew_step;
+    reg [63:0] slew_limit_down_wide;
+    reg [63:0] slew_floor_reg;
+    reg [EIW-1:0] slew_step_reg;
+    reg [63:0] slew_rate_wide;
 
     // Step pipeline
-    reg            take;
-    reg            take_apb;
-    reg            apb_pending_reg;
-    reg            apb_pending_load_reg;
-    reg            take_load;
-    reg  [TW-1:0]  take_value;
-    reg            busy_reg;
-    reg            stage1_reg;
-    reg            stage2_reg;
-    reg            stage3_reg;
-    reg            load_reg;
-    reg  [SW-1:0]  operand_sec_reg;
-    reg  [NW-1:0]  operand_ns_reg;
-    reg  [FW-1:0]  operand_frac_reg;
-    reg  [SW-1:0]  sum_sec_reg;
-    reg  [NW:0]    sum_ns_reg;
-    reg  [FW:0]    sum_frac_reg;
-    reg  [TW-1:0]  target_reg;
-    reg  [AIW-1:0] spent_reg;
-    reg  [AIW-1:0] spent_next;
-    reg  [NW+1:0]  sum_ns_base;
-    reg  [NW+1:0]  sum_ns_once;
-    reg  [NW+1:0]  sum_ns_twice;
-    reg  [NW-1:0]  sum_ns_stay;
-    reg  [SW-1:0]  base_sec;
-    reg  [NW-1:0]  base_ns;
-    reg  [FW-1:0]  base_frac;
+    reg take;
+    reg take_apb;
+    reg apb_pending_reg;
+    reg apb_pending_load_reg;
+    reg take_load;
+    reg [TW-1:0] take_value;
+    reg busy_reg;
+    reg stage1_reg;
+    reg stage2_reg;
+    reg stage3_reg;
+    reg load_reg;
+    reg [SW-1:0] operand_sec_reg;
+    reg [NW-1:0] operand_ns_reg;
+    reg [FW-1:0] operand_frac_reg;
+    reg [SW-1:0] sum_sec_reg;
+    reg [NW:0] sum_ns_reg;
+    reg [FW:0] sum_frac_reg;
+    reg [TW-1:0] target_reg;
+    reg [AIW-1:0] spent_reg;
+    reg [AIW-1:0] spent_next;
+    reg [NW+1:0] sum_ns_base;
+    reg [NW+1:0] sum_ns_once;
+    reg [NW+1:0] sum_ns_twice;
+    reg [NW-1:0] sum_ns_stay;
+    reg [SW-1:0] base_sec;
+    reg [NW-1:0] base_ns;
+    reg [FW-1:0] base_frac;
 
     wire apb_write = reg_select && reg_write;
     wire apb_cmd = apb_write && (reg_offset == OFF_CMD);
@@ -164,23 +164,23 @@ module atw_clk_dom (
     // in progress waits in a one-entry slot, which is enough because APB
     // accesses are at least four cycles apart and a step takes three.
     always @(*) begin
-        take = 1'b0;
-        take_apb = 1'b0;
-        take_load = 1'b0;
+        take       = 1'b0;
+        take_apb   = 1'b0;
+        take_load  = 1'b0;
         take_value = cmd_value;
         if (!busy_reg) begin
             if (apb_pending_reg) begin
-                take = 1'b1;
-                take_apb = 1'b1;
-                take_load = apb_pending_load_reg;
+                take       = 1'b1;
+                take_apb   = 1'b1;
+                take_load  = apb_pending_load_reg;
                 take_value = {set_sec_reg, set_ns_reg, set_frac_reg};
             end else if (apb_load || apb_step) begin
-                take = 1'b1;
-                take_apb = 1'b1;
-                take_load = apb_load;
+                take       = 1'b1;
+                take_apb   = 1'b1;
+                take_load  = apb_load;
                 take_value = {set_sec_reg, set_ns_reg, set_frac_reg};
             end else if (servo_time) begin
-                take = 1'b1;
+                take      = 1'b1;
                 take_load = (cmd_op == `ATW_CLKOP_LOAD);
             end
         end
@@ -205,24 +205,24 @@ module atw_clk_dom (
 
     // Count the increments spent in the pipeline
     always @(*) begin
-        spent_next = spent_reg + {{(AIW-EIW){1'b0}}, inc_reg};
+        spent_next = spent_reg + {{(AIW - EIW) {1'b0}}, inc_reg};
     end
 
     // Advance the clock or load the step target, one adder for both
     always @(*) begin
         if (stage3_reg) begin
-            add_base = target_reg;
+            add_base      = target_reg;
             add_increment = spent_next;
         end else begin
-            add_base = time_reg;
-            add_increment = {{(AIW-EIW){1'b0}}, inc_reg};
+            add_base      = time_reg;
+            add_increment = {{(AIW - EIW) {1'b0}}, inc_reg};
         end
         time_next = clock_add(add_base, add_increment);
     end
 
     // Limit the slew of each cycle, the backward limit comes from a register
     always @(*) begin
-        slew_rate_wide = {32'd0, slew_rate_reg};
+        slew_rate_wide       = {32'd0, slew_rate_reg};
         slew_limit_down_wide = {28'd0, base_ns_reg, base_frac_reg[FW-1:1]};
         if (slew_limit_down_wide > slew_rate_wide) begin
             slew_limit_down_wide = slew_rate_wide;
@@ -234,7 +234,7 @@ module atw_clk_dom (
         end else begin
             slew_step = slew_left_reg[EIW:0];
         end
-        slew_left_next = slew_left_reg - {{(64-EIW-1){slew_step[EIW]}}, slew_step};
+        slew_left_next = slew_left_reg - {{(64 - EIW - 1) {slew_step[EIW]}}, slew_step};
     end
 
     // Form the increment of the next cycle from the registered slew
@@ -246,78 +246,82 @@ module atw_clk_dom (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            time_reg <= {TW{1'b0}};
-            epoch_reg <= {EW{1'b0}};
-            stepped_reg <= 1'b0;
-            inc_reg <= {1'b0, `ATW_INC_NOMINAL};
-            base_ns_reg <= INC_NOMINAL[`ATW_INC_W-1:FW];
-            base_frac_reg <= INC_NOMINAL[FW-1:0];
-            adj_reg <= 32'd0;
-            dropped_reg <= {DW{1'b0}};
-            set_frac_reg <= {FW{1'b0}};
-            set_ns_reg <= {NW{1'b0}};
-            set_sec_reg <= {SW{1'b0}};
-            slew_rate_reg <= 32'h0400_0000;
-            slew_left_reg <= 64'd0;
-            slew_floor_reg <= 64'd0;
-            slew_step_reg <= {EIW{1'b0}};
-            step_count_reg <= 16'd0;
-            snap_reg <= {TW{1'b0}};
-            busy_reg <= 1'b0;
-            apb_pending_reg <= 1'b0;
+            time_reg             <= {TW{1'b0}};
+            epoch_reg            <= {EW{1'b0}};
+            stepped_reg          <= 1'b0;
+            inc_reg              <= {1'b0, `ATW_INC_NOMINAL};
+            base_ns_reg          <= INC_NOMINAL[`ATW_INC_W-1:FW];
+            base_frac_reg        <= INC_NOMINAL[FW-1:0];
+            adj_reg              <= 32'd0;
+            dropped_reg          <= {DW{1'b0}};
+            set_frac_reg         <= {FW{1'b0}};
+            set_ns_reg           <= {NW{1'b0}};
+            set_sec_reg          <= {SW{1'b0}};
+            slew_rate_reg        <= 32'h0400_0000;
+            slew_left_reg        <= 64'd0;
+            slew_floor_reg       <= 64'd0;
+            slew_step_reg        <= {EIW{1'b0}};
+            step_count_reg       <= 16'd0;
+            snap_reg             <= {TW{1'b0}};
+            busy_reg             <= 1'b0;
+            apb_pending_reg      <= 1'b0;
             apb_pending_load_reg <= 1'b0;
-            stage1_reg <= 1'b0;
-            stage2_reg <= 1'b0;
-            stage3_reg <= 1'b0;
-            load_reg <= 1'b0;
-            operand_sec_reg <= {SW{1'b0}};
-            operand_ns_reg <= {NW{1'b0}};
-            operand_frac_reg <= {FW{1'b0}};
-            sum_sec_reg <= {SW{1'b0}};
-            sum_ns_reg <= {(NW+1){1'b0}};
-            sum_frac_reg <= {(FW+1){1'b0}};
-            target_reg <= {TW{1'b0}};
-            spent_reg <= {AIW{1'b0}};
+            stage1_reg           <= 1'b0;
+            stage2_reg           <= 1'b0;
+            stage3_reg           <= 1'b0;
+            load_reg             <= 1'b0;
+            operand_sec_reg      <= {SW{1'b0}};
+            operand_ns_reg       <= {NW{1'b0}};
+            operand_frac_reg     <= {FW{1'b0}};
+            sum_sec_reg          <= {SW{1'b0}};
+            sum_ns_reg           <= {(NW + 1) {1'b0}};
+            sum_frac_reg         <= {(FW + 1) {1'b0}};
+            target_reg           <= {TW{1'b0}};
+            spent_reg            <= {AIW{1'b0}};
         end else begin
-            time_reg <= time_next;
-            inc_reg <= inc_next;
-            slew_left_reg <= slew_left_next;
+            time_reg       <= time_next;
+            inc_reg        <= inc_next;
+            slew_left_reg  <= slew_left_next;
             slew_floor_reg <= ~slew_limit_down_wide + 64'd1;
-            slew_step_reg <= slew_step[EIW-1:0];
+            slew_step_reg  <= slew_step[EIW-1:0];
 
             // Hold an APB command that found the pipeline busy
             if (take_apb) begin
                 apb_pending_reg <= 1'b0;
             end
             if ((apb_load || apb_step) && (busy_reg || apb_pending_reg)) begin
-                apb_pending_reg <= 1'b1;
+                apb_pending_reg      <= 1'b1;
                 apb_pending_load_reg <= apb_load;
             end
 
             // Accept a time command
             stage1_reg <= take;
             if (take) begin
-                busy_reg <= 1'b1;
-                load_reg <= take_load;
+                busy_reg         <= 1'b1;
+                load_reg         <= take_load;
                 operand_frac_reg <= take_value[`ATW_TIME_FRAC];
-                operand_ns_reg <= take_value[`ATW_TIME_NS];
-                operand_sec_reg <= take_value[`ATW_TIME_SEC];
+                operand_ns_reg   <= take_value[`ATW_TIME_NS];
+                operand_sec_reg  <= take_value[`ATW_TIME_SEC];
             end
 
             // Add the operand limbs to the current clock
             stage2_reg <= stage1_reg;
             if (stage1_reg) begin
                 sum_frac_reg <= {1'b0, base_frac} + {1'b0, operand_frac_reg};
-                sum_ns_reg <= {1'b0, base_ns} + {1'b0, operand_ns_reg};
-                sum_sec_reg <= base_sec + operand_sec_reg;
-                spent_reg <= {{(AIW-EIW){1'b0}}, inc_reg};
+                sum_ns_reg   <= {1'b0, base_ns} + {1'b0, operand_ns_reg};
+                sum_sec_reg  <= base_sec + operand_sec_reg;
+                spent_reg    <= {{(AIW - EIW) {1'b0}}, inc_reg};
             end
 
             // Carry into nanoseconds and wrap the seconds
             stage3_reg <= stage2_reg;
             if (stage2_reg) begin
                 if (!sum_ns_twice[NW+1]) begin
-                    target_reg <= {sum_sec_reg + {{(SW-2){1'b0}}, 2'd2}, sum_ns_twice[NW-1:0], sum_frac_reg[FW-1:0]};
+                    target_reg <= {
+                        sum_sec_reg + {{(SW - 2) {1'b0}}, 2'd2},
+                        sum_ns_twice[NW-1:0],
+                        sum_frac_reg[FW-1:0]
+                    };
                 end else if (!sum_ns_once[NW+1]) begin
                     target_reg <= {sum_sec_reg + 1'b1, sum_ns_once[NW-1:0], sum_frac_reg[FW-1:0]};
                 end else begin
@@ -329,8 +333,8 @@ module atw_clk_dom (
             // Count the step, the clock takes the target this cycle
             stepped_reg <= stage3_reg;
             if (stage3_reg) begin
-                busy_reg <= 1'b0;
-                epoch_reg <= epoch_reg + 1'b1;
+                busy_reg      <= 1'b0;
+                epoch_reg     <= epoch_reg + 1'b1;
                 slew_left_reg <= 64'd0;
                 if (step_count_reg != 16'hFFFF) begin
                     step_count_reg <= step_count_reg + 1'b1;
@@ -405,7 +409,7 @@ module atw_clk_dom (
                 reg_rdata = snap_reg[`ATW_TIME_FRAC];
             end
             OFF_TIME_NS: begin
-                reg_rdata = {{(DW-NW){1'b0}}, snap_reg[`ATW_TIME_NS]};
+                reg_rdata = {{(DW - NW) {1'b0}}, snap_reg[`ATW_TIME_NS]};
             end
             OFF_TIME_SEC_LO: begin
                 reg_rdata = snap_reg[`ATW_NS_W+`ATW_FRAC_W+31:`ATW_NS_W+`ATW_FRAC_W];
@@ -429,7 +433,7 @@ module atw_clk_dom (
                 reg_rdata = set_frac_reg;
             end
             OFF_SET_NS: begin
-                reg_rdata = {{(DW-NW){1'b0}}, set_ns_reg};
+                reg_rdata = {{(DW - NW) {1'b0}}, set_ns_reg};
             end
             OFF_SET_SEC_LO: begin
                 reg_rdata = set_sec_reg[31:0];
@@ -454,6 +458,6 @@ module atw_clk_dom (
 
     assign time_value = time_reg;
     assign step_epoch = epoch_reg;
-    assign stepped = stepped_reg;
+    assign stepped    = stepped_reg;
 
 endmodule

@@ -7,183 +7,183 @@ module atw_io #(
     parameter NUM_DOMAINS = 4,
     parameter FIFO_DEPTH  = 16
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire                   clk,
+    input wire                   rst_n,
     // Timing I/O runs through a domain reset, because the domain clock does
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [NUM_DOMAINS-1:0]                dom_rst,
+    input wire [NUM_DOMAINS-1:0] dom_rst,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Register bus
-    input  wire                                  reg_valid,
-    input  wire                                  reg_write,
-    input  wire [`ATW_REG_ADDR_W-1:0]            reg_addr,
-    input  wire [`ATW_REG_DATA_W-1:0]            reg_wdata,
-    output wire [`ATW_REG_DATA_W-1:0]            reg_rdata,
-    output wire                                  reg_hit,
+    input  wire                       reg_valid,
+    input  wire                       reg_write,
+    input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
+    input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
+    output wire [`ATW_REG_DATA_W-1:0] reg_rdata,
+    output wire                       reg_hit,
 
     // Clocks
     // Event timestamps keep the top 16 fraction bits only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ATW_TIME_W-1:0]                local_time,
+    input wire [             `ATW_TIME_W-1:0] local_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [NUM_DOMAINS*`ATW_TIME_W-1:0]    dom_time,
-    input  wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_step_epoch,
+    input wire [ NUM_DOMAINS*`ATW_TIME_W-1:0] dom_time,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
 
     // Pins
-    input  wire [3:0]                            event_in,
-    output wire [3:0]                            periodic_out,
-    output wire [NUM_PORTS-1:0]                  gate_start,
-    output wire [NUM_PORTS*`ATW_PHASE_W-1:0]     gate_phase,
+    input  wire [                       3:0] event_in,
+    output wire [                       3:0] periodic_out,
+    output wire [             NUM_PORTS-1:0] gate_start,
+    output wire [NUM_PORTS*`ATW_PHASE_W-1:0] gate_phase,
 
     // Divider client
-    output wire                                  div_req_valid,
-    input  wire                                  div_req_ready,
-    output wire [`ATW_DIV_N_W-1:0]               div_req_num,
-    output wire [`ATW_DIV_D_W-1:0]               div_req_den,
-    output wire [`ATW_ARITH_TAG_W-1:0]           div_req_tag,
-    input  wire                                  div_rsp_valid,
+    output wire                        div_req_valid,
+    input  wire                        div_req_ready,
+    output wire [    `ATW_DIV_N_W-1:0] div_req_num,
+    output wire [    `ATW_DIV_D_W-1:0] div_req_den,
+    output wire [`ATW_ARITH_TAG_W-1:0] div_req_tag,
+    input  wire                        div_rsp_valid,
     // Alignment needs only the remainder, which is below the 34-bit period
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ATW_DIV_Q_W-1:0]               div_rsp_quot,
-    input  wire [`ATW_DIV_D_W-1:0]               div_rsp_rem,
-    input  wire                                  div_rsp_ovf,
+    input  wire [    `ATW_DIV_Q_W-1:0] div_rsp_quot,
+    input  wire [    `ATW_DIV_D_W-1:0] div_rsp_rem,
+    input  wire                        div_rsp_ovf,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`ATW_ARITH_TAG_W-1:0]           div_rsp_tag,
+    input  wire [`ATW_ARITH_TAG_W-1:0] div_rsp_tag,
 
-    output wire [`ATW_IRQ_W-1:0]                 irq_event
+    output wire [`ATW_IRQ_W-1:0] irq_event
 );
 
-    localparam ND    = NUM_DOMAINS;
-    localparam NP    = NUM_PORTS;
-    localparam NOUT  = 4;
-    localparam NGEN  = NOUT + NP;
-    localparam GW    = $clog2(NGEN);
-    localparam TW    = `ATW_TIME_W;
-    localparam EW    = `ATW_EPOCH_W;
-    localparam DW    = `ATW_REG_DATA_W;
-    localparam SECW  = `ATW_SEC_W;
-    localparam NSW   = `ATW_NS_W;
-    localparam TAGW  = `ATW_ARITH_TAG_W;
-    localparam NUMW  = `ATW_DIV_N_W;
-    localparam EVW   = 2 + 1 + 2 + EW + `ATW_TS_W;
-    localparam LVLW  = $clog2(FIFO_DEPTH + 1);
+    localparam ND = NUM_DOMAINS;
+    localparam NP = NUM_PORTS;
+    localparam NOUT = 4;
+    localparam NGEN = NOUT + NP;
+    localparam GW = $clog2(NGEN);
+    localparam TW = `ATW_TIME_W;
+    localparam EW = `ATW_EPOCH_W;
+    localparam DW = `ATW_REG_DATA_W;
+    localparam SECW = `ATW_SEC_W;
+    localparam NSW = `ATW_NS_W;
+    localparam TAGW = `ATW_ARITH_TAG_W;
+    localparam NUMW = `ATW_DIV_N_W;
+    localparam EVW = 2 + 1 + 2 + EW + `ATW_TS_W;
+    localparam LVLW = $clog2(FIFO_DEPTH + 1);
 
     localparam [31:0] ONE_SECOND_NS = 32'd1000000000;
-    localparam [35:0] MARGIN_NS     = 36'd8192;
+    localparam [35:0] MARGIN_NS = 36'd8192;
 
     // Register offsets
-    localparam [4:0] G_CFG       = 5'h00;
-    localparam [4:0] G_BASE_NS   = 5'h04;
-    localparam [4:0] G_BASE_LO   = 5'h08;
-    localparam [4:0] G_BASE_HI   = 5'h0C;
+    localparam [4:0] G_CFG = 5'h00;
+    localparam [4:0] G_BASE_NS = 5'h04;
+    localparam [4:0] G_BASE_LO = 5'h08;
+    localparam [4:0] G_BASE_HI = 5'h0C;
     localparam [4:0] G_PERIOD_LO = 5'h10;
     localparam [4:0] G_PERIOD_HI = 5'h14;
-    localparam [4:0] G_STARTS    = 5'h14;
-    localparam [4:0] G_WIDTH     = 5'h18;
-    localparam [4:0] G_STATUS    = 5'h1C;
-    localparam [9:0] R_EVENT_CFG    = 10'h080;
-    localparam [9:0] R_EVENT_INFO   = 10'h090;
-    localparam [9:0] R_EVENT_FRAC   = 10'h094;
-    localparam [9:0] R_EVENT_NS     = 10'h098;
+    localparam [4:0] G_STARTS = 5'h14;
+    localparam [4:0] G_WIDTH = 5'h18;
+    localparam [4:0] G_STATUS = 5'h1C;
+    localparam [9:0] R_EVENT_CFG = 10'h080;
+    localparam [9:0] R_EVENT_INFO = 10'h090;
+    localparam [9:0] R_EVENT_FRAC = 10'h094;
+    localparam [9:0] R_EVENT_NS = 10'h098;
     localparam [9:0] R_EVENT_SEC_LO = 10'h09C;
     localparam [9:0] R_EVENT_SEC_HI = 10'h0A0;
-    localparam [9:0] R_EVENT_LEVEL  = 10'h0A4;
-    localparam [9:0] R_EVENT_DROPS  = 10'h0A8;
-    localparam [9:0] R_REALIGNS     = 10'h0AC;
+    localparam [9:0] R_EVENT_LEVEL = 10'h0A4;
+    localparam [9:0] R_EVENT_DROPS = 10'h0A8;
+    localparam [9:0] R_REALIGNS = 10'h0AC;
 
     // Alignment engine steps
-    localparam [3:0] ENG_IDLE   = 4'd0;
-    localparam [3:0] ENG_SPLIT  = 4'd1;
-    localparam [3:0] ENG_DIFF   = 4'd2;
-    localparam [3:0] ENG_MUL    = 4'd3;
-    localparam [3:0] ENG_DIV    = 4'd4;
-    localparam [3:0] ENG_WAIT   = 4'd5;
+    localparam [3:0] ENG_IDLE = 4'd0;
+    localparam [3:0] ENG_SPLIT = 4'd1;
+    localparam [3:0] ENG_DIFF = 4'd2;
+    localparam [3:0] ENG_MUL = 4'd3;
+    localparam [3:0] ENG_DIV = 4'd4;
+    localparam [3:0] ENG_WAIT = 4'd5;
     localparam [3:0] ENG_MARGIN = 4'd6;
-    localparam [3:0] ENG_CARRY  = 4'd7;
-    localparam [3:0] ENG_ARM    = 4'd8;
+    localparam [3:0] ENG_CARRY = 4'd7;
+    localparam [3:0] ENG_ARM = 4'd8;
 
     // Register decode
-    wire       reg_in_window = ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_IO);
-    wire [9:0] reg_offset    = reg_addr[9:0];
-    wire       reg_aligned   = (reg_addr[1:0] == 2'd0);
-    wire       reg_is_out    = (reg_offset[9:7] == 3'b000);
-    wire       reg_is_gate   = (reg_offset[9:8] == 2'b01) && ({29'd0, reg_offset[7:5]} < NP);
+    wire reg_in_window = ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_IO);
+    wire [9:0] reg_offset = reg_addr[9:0];
+    wire reg_aligned = (reg_addr[1:0] == 2'd0);
+    wire reg_is_out = (reg_offset[9:7] == 3'b000);
+    wire reg_is_gate = (reg_offset[9:8] == 2'b01) && ({29'd0, reg_offset[7:5]} < NP);
     wire [GW-1:0] reg_gen    = reg_is_out ? {{(GW-2){1'b0}}, reg_offset[6:5]} :
                                             ({{(GW-3){1'b0}}, reg_offset[7:5]} + NOUT[GW-1:0]);
-    wire [4:0] reg_field     = reg_offset[4:0];
-    wire       reg_gen_known = reg_is_out || (reg_is_gate && (reg_field != G_WIDTH));
-    wire       reg_is_evcfg  = (reg_offset[9:4] == R_EVENT_CFG[9:4]);
+    wire [4:0] reg_field = reg_offset[4:0];
+    wire reg_gen_known = reg_is_out || (reg_is_gate && (reg_field != G_WIDTH));
+    wire reg_is_evcfg = (reg_offset[9:4] == R_EVENT_CFG[9:4]);
     wire       reg_other     = (reg_offset == R_EVENT_INFO) || (reg_offset == R_EVENT_FRAC) ||
                                (reg_offset == R_EVENT_NS) || (reg_offset == R_EVENT_SEC_LO) ||
                                (reg_offset == R_EVENT_SEC_HI) || (reg_offset == R_EVENT_LEVEL) ||
                                (reg_offset == R_EVENT_DROPS) || (reg_offset == R_REALIGNS);
     wire       reg_decoded   = reg_valid && reg_in_window && reg_aligned &&
                                (((reg_is_out || reg_is_gate) && reg_gen_known) || reg_is_evcfg || reg_other);
-    wire       reg_wr        = reg_decoded && reg_write;
-    wire       reg_rd        = reg_decoded && !reg_write;
+    wire reg_wr = reg_decoded && reg_write;
+    wire reg_rd = reg_decoded && !reg_write;
 
     // Generator buses
-    wire [NGEN-1:0]        gen_enable;
-    wire [NGEN*2-1:0]      gen_dom;
-    wire [NGEN*SECW-1:0]   gen_base_sec;
-    wire [NGEN*NSW-1:0]    gen_base_ns;
-    wire [NGEN*34-1:0]     gen_period;
-    wire [NGEN-1:0]        gen_armed;
-    wire [NGEN-1:0]        gen_disarm;
-    wire [NGEN-1:0]        gen_start;
+    wire [NGEN-1:0] gen_enable;
+    wire [NGEN*2-1:0] gen_dom;
+    wire [NGEN*SECW-1:0] gen_base_sec;
+    wire [NGEN*NSW-1:0] gen_base_ns;
+    wire [NGEN*34-1:0] gen_period;
+    wire [NGEN-1:0] gen_armed;
+    wire [NGEN-1:0] gen_disarm;
+    wire [NGEN-1:0] gen_start;
     // Periodic outputs have no phase output
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [NGEN*4-1:0]      gen_phase;
+    wire [NGEN*4-1:0] gen_phase;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [NGEN-1:0]        gen_level;
-    wire [NGEN*DW-1:0]     gen_rdata;
-    reg  [NGEN-1:0]        dirty_reg;
-    reg  [NGEN-1:0]        arm_valid;
+    wire [NGEN-1:0] gen_level;
+    wire [NGEN*DW-1:0] gen_rdata;
+    reg [NGEN-1:0] dirty_reg;
+    reg [NGEN-1:0] arm_valid;
 
     // Alignment engine registers
-    reg  [3:0]             eng_state_reg;
-    reg  [3:0]             eng_state_next;
-    reg  [GW-1:0]          eng_gen_reg;
-    reg  [GW-1:0]          eng_gen_next;
-    reg  [1:0]             eng_dom_reg;
-    reg  [1:0]             eng_dom_next;
-    reg  [EW-1:0]          eng_epoch_reg;
-    reg  [EW-1:0]          eng_epoch_next;
-    reg  [SECW-1:0]        eng_sec_reg;
-    reg  [SECW-1:0]        eng_sec_next;
-    reg  [35:0]            eng_ns_reg;
-    reg  [35:0]            eng_ns_next;
-    reg  [SECW-1:0]        eng_base_sec_reg;
-    reg  [SECW-1:0]        eng_base_sec_next;
-    reg  [NSW-1:0]         eng_base_ns_reg;
-    reg  [NSW-1:0]         eng_base_ns_next;
-    reg  [33:0]            eng_period_reg;
-    reg  [33:0]            eng_period_next;
-    reg  [4:0]             eng_period_sec_reg;
-    reg  [4:0]             eng_period_sec_next;
-    reg  [33:0]            eng_rest_reg;
-    reg  [33:0]            eng_rest_next;
-    reg  [SECW:0]          eng_dsec_reg;
-    reg  [SECW:0]          eng_dsec_next;
-    reg  [NSW:0]           eng_dns_reg;
-    reg  [NSW:0]           eng_dns_next;
-    reg  [NUMW-1:0]        eng_acc_reg;
-    reg  [NUMW-1:0]        eng_acc_next;
-    reg  [4:0]             eng_bit_reg;
-    reg  [4:0]             eng_bit_next;
-    reg  [35:0]            eng_gap_reg;
-    reg  [35:0]            eng_gap_next;
-    reg  [31:0]            realigns_reg;
-    reg                    eng_arm;
+    reg [3:0] eng_state_reg;
+    reg [3:0] eng_state_next;
+    reg [GW-1:0] eng_gen_reg;
+    reg [GW-1:0] eng_gen_next;
+    reg [1:0] eng_dom_reg;
+    reg [1:0] eng_dom_next;
+    reg [EW-1:0] eng_epoch_reg;
+    reg [EW-1:0] eng_epoch_next;
+    reg [SECW-1:0] eng_sec_reg;
+    reg [SECW-1:0] eng_sec_next;
+    reg [35:0] eng_ns_reg;
+    reg [35:0] eng_ns_next;
+    reg [SECW-1:0] eng_base_sec_reg;
+    reg [SECW-1:0] eng_base_sec_next;
+    reg [NSW-1:0] eng_base_ns_reg;
+    reg [NSW-1:0] eng_base_ns_next;
+    reg [33:0] eng_period_reg;
+    reg [33:0] eng_period_next;
+    reg [4:0] eng_period_sec_reg;
+    reg [4:0] eng_period_sec_next;
+    reg [33:0] eng_rest_reg;
+    reg [33:0] eng_rest_next;
+    reg [SECW:0] eng_dsec_reg;
+    reg [SECW:0] eng_dsec_next;
+    reg [NSW:0] eng_dns_reg;
+    reg [NSW:0] eng_dns_next;
+    reg [NUMW-1:0] eng_acc_reg;
+    reg [NUMW-1:0] eng_acc_next;
+    reg [4:0] eng_bit_reg;
+    reg [4:0] eng_bit_next;
+    reg [35:0] eng_gap_reg;
+    reg [35:0] eng_gap_next;
+    reg [31:0] realigns_reg;
+    reg eng_arm;
 
     genvar g;
-    integer pick_index;
-    integer grant_index;
+    integer          pick_index;
+    integer          grant_index;
 
     // Pick the lowest generator that waits for alignment
     reg              pick_valid;
-    reg  [GW-1:0]    pick_gen;
+    reg     [GW-1:0] pick_gen;
     always @(*) begin
         pick_valid = 1'b0;
         pick_gen   = {GW{1'b0}};
@@ -195,16 +195,16 @@ module atw_io #(
         end
     end
 
-    wire [1:0]      pick_dom     = gen_dom[pick_gen*2 +: 2];
-    wire [SECW-1:0] pick_sec     = dom_time[pick_dom*TW + `ATW_FRAC_W + NSW +: SECW];
-    wire [NSW-1:0]  pick_ns      = dom_time[pick_dom*TW + `ATW_FRAC_W +: NSW];
-    wire [EW-1:0]   eng_epoch_now = dom_step_epoch[eng_dom_reg*EW +: EW];
-    wire [SECW:0]   dsec_now     = {1'b0, eng_sec_reg} - {1'b0, eng_base_sec_reg};
-    wire [NSW:0]    dns_now      = {1'b0, eng_ns_reg[NSW-1:0]} - {1'b0, eng_base_ns_reg};
-    wire            base_ahead   = dsec_now[SECW] || ((dsec_now == {(SECW+1){1'b0}}) && dns_now[NSW]);
-    wire [NUMW-1:0] dsec_wide    = {{(NUMW-SECW-1){1'b0}}, eng_dsec_reg};
-    wire [NUMW-1:0] dns_wide     = {{(NUMW-NSW-1){eng_dns_reg[NSW]}}, eng_dns_reg};
-    wire [NUMW-1:0] acc_doubled  = {eng_acc_reg[NUMW-2:0], 1'b0};
+    wire [1:0] pick_dom = gen_dom[pick_gen*2+:2];
+    wire [SECW-1:0] pick_sec = dom_time[pick_dom*TW+`ATW_FRAC_W+NSW+:SECW];
+    wire [NSW-1:0] pick_ns = dom_time[pick_dom*TW+`ATW_FRAC_W+:NSW];
+    wire [EW-1:0] eng_epoch_now = dom_step_epoch[eng_dom_reg*EW+:EW];
+    wire [SECW:0] dsec_now = {1'b0, eng_sec_reg} - {1'b0, eng_base_sec_reg};
+    wire [NSW:0] dns_now = {1'b0, eng_ns_reg[NSW-1:0]} - {1'b0, eng_base_ns_reg};
+    wire base_ahead = dsec_now[SECW] || ((dsec_now == {(SECW + 1) {1'b0}}) && dns_now[NSW]);
+    wire [NUMW-1:0] dsec_wide = {{(NUMW - SECW - 1) {1'b0}}, eng_dsec_reg};
+    wire [NUMW-1:0] dns_wide = {{(NUMW - NSW - 1) {eng_dns_reg[NSW]}}, eng_dns_reg};
+    wire [NUMW-1:0] acc_doubled = {eng_acc_reg[NUMW-2:0], 1'b0};
 
     // Run one alignment at a time
     always @(*) begin
@@ -231,13 +231,13 @@ module atw_io #(
                 if (pick_valid) begin
                     eng_gen_next        = pick_gen;
                     eng_dom_next        = pick_dom;
-                    eng_epoch_next      = dom_step_epoch[pick_dom*EW +: EW];
+                    eng_epoch_next      = dom_step_epoch[pick_dom*EW+:EW];
                     eng_sec_next        = pick_sec;
                     eng_ns_next         = {6'd0, pick_ns};
-                    eng_base_sec_next   = gen_base_sec[pick_gen*SECW +: SECW];
-                    eng_base_ns_next    = gen_base_ns[pick_gen*NSW +: NSW];
-                    eng_period_next     = gen_period[pick_gen*34 +: 34];
-                    eng_rest_next       = gen_period[pick_gen*34 +: 34];
+                    eng_base_sec_next   = gen_base_sec[pick_gen*SECW+:SECW];
+                    eng_base_ns_next    = gen_base_ns[pick_gen*NSW+:NSW];
+                    eng_period_next     = gen_period[pick_gen*34+:34];
+                    eng_rest_next       = gen_period[pick_gen*34+:34];
                     eng_period_sec_next = 5'd0;
                     eng_state_next      = ENG_SPLIT;
                 end
@@ -284,7 +284,7 @@ module atw_io #(
             end
 
             ENG_WAIT: begin
-                if (div_rsp_valid && (div_rsp_tag == {{(TAGW-GW){1'b0}}, eng_gen_reg})) begin
+                if (div_rsp_valid && (div_rsp_tag == {{(TAGW - GW) {1'b0}}, eng_gen_reg})) begin
                     eng_gap_next   = (div_rsp_rem[33:0] == 34'd0) ? {2'b00, eng_period_reg} :
                                      ({2'b00, eng_period_reg} - {2'b00, div_rsp_rem[33:0]});
                     eng_state_next = ENG_MARGIN;
@@ -304,7 +304,7 @@ module atw_io #(
             ENG_CARRY: begin
                 if (eng_ns_reg >= {4'd0, ONE_SECOND_NS}) begin
                     eng_ns_next  = eng_ns_reg - {4'd0, ONE_SECOND_NS};
-                    eng_sec_next = eng_sec_reg + {{(SECW-1){1'b0}}, 1'b1};
+                    eng_sec_next = eng_sec_reg + {{(SECW - 1) {1'b0}}, 1'b1};
                 end else begin
                     eng_state_next = ENG_ARM;
                 end
@@ -328,19 +328,21 @@ module atw_io #(
 
     assign div_req_valid = (eng_state_reg == ENG_DIV);
     assign div_req_num   = div_numerator;
-    assign div_req_den   = {{(`ATW_DIV_D_W-34){1'b0}}, eng_period_reg};
-    assign div_req_tag   = {{(TAGW-GW){1'b0}}, eng_gen_reg};
+    assign div_req_den   = {{(`ATW_DIV_D_W - 34) {1'b0}}, eng_period_reg};
+    assign div_req_tag   = {{(TAGW - GW) {1'b0}}, eng_gen_reg};
 
     always @(*) begin
-        arm_valid = {NGEN{1'b0}};
+        arm_valid              = {NGEN{1'b0}};
         arm_valid[eng_gen_reg] = eng_arm;
     end
 
     // Track settings written while an alignment runs
-    wire [NGEN-1:0] pick_onehot = {{(NGEN-1){1'b0}}, 1'b1} << pick_gen;
-    wire            pick_take   = (eng_state_reg == ENG_IDLE) && pick_valid;
-    wire [NGEN-1:0] dirty_next  = gen_disarm | (dirty_reg & ~(pick_onehot & {NGEN{pick_take}}));
-    wire [31:0]     realigns_next = count_step(realigns_reg, reg_wr && (reg_offset == R_REALIGNS), eng_arm);
+    wire [NGEN-1:0] pick_onehot = {{(NGEN - 1) {1'b0}}, 1'b1} << pick_gen;
+    wire pick_take = (eng_state_reg == ENG_IDLE) && pick_valid;
+    wire [NGEN-1:0] dirty_next = gen_disarm | (dirty_reg & ~(pick_onehot &{NGEN{pick_take}}));
+    wire [31:0] realigns_next = count_step(
+        realigns_reg, reg_wr && (reg_offset == R_REALIGNS), eng_arm
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -380,19 +382,19 @@ module atw_io #(
         for (g = 0; g < NGEN; g = g + 1) begin : g_gen
             localparam IS_OUT = (g < NOUT) ? 1 : 0;
 
-            wire        reg_here = reg_decoded && (reg_is_out || reg_is_gate) && (reg_gen == g);
-            wire        wr_here  = reg_here && reg_write;
-            reg         enable_reg;
-            reg  [1:0]  dom_reg;
-            reg  [SECW-1:0] base_sec_reg;
-            reg  [NSW-1:0]  base_ns_reg;
-            reg  [33:0] period_reg;
-            reg  [NSW-1:0]  width_reg;
-            reg  [31:0] starts_reg;
-            reg  [DW-1:0] read_value;
-            wire [31:0] starts_next = count_step(starts_reg,
-                                                 wr_here && (reg_field == G_STARTS) && (IS_OUT == 0),
-                                                 gen_start[g]);
+            wire reg_here = reg_decoded && (reg_is_out || reg_is_gate) && (reg_gen == g);
+            wire wr_here = reg_here && reg_write;
+            reg enable_reg;
+            reg [1:0] dom_reg;
+            reg [SECW-1:0] base_sec_reg;
+            reg [NSW-1:0] base_ns_reg;
+            reg [33:0] period_reg;
+            reg [NSW-1:0] width_reg;
+            reg [31:0] starts_reg;
+            reg [DW-1:0] read_value;
+            wire [31:0] starts_next = count_step(
+                starts_reg, wr_here && (reg_field == G_STARTS) && (IS_OUT == 0), gen_start[g]
+            );
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -410,12 +412,13 @@ module atw_io #(
                                 enable_reg <= reg_wdata[0];
                                 dom_reg    <= reg_wdata[2:1];
                             end
-                            G_BASE_NS:   base_ns_reg          <= reg_wdata[NSW-1:0];
-                            G_BASE_LO:   base_sec_reg[31:0]   <= reg_wdata;
-                            G_BASE_HI:   base_sec_reg[47:32]  <= reg_wdata[15:0];
-                            G_PERIOD_LO: period_reg[31:0]     <= reg_wdata;
-                            G_PERIOD_HI: period_reg[33:32]    <= (IS_OUT != 0) ? reg_wdata[1:0] : 2'b00;
-                            G_WIDTH:     width_reg            <= reg_wdata[NSW-1:0];
+                            G_BASE_NS: base_ns_reg <= reg_wdata[NSW-1:0];
+                            G_BASE_LO: base_sec_reg[31:0] <= reg_wdata;
+                            G_BASE_HI: base_sec_reg[47:32] <= reg_wdata[15:0];
+                            G_PERIOD_LO: period_reg[31:0] <= reg_wdata;
+                            G_PERIOD_HI:
+                            period_reg[33:32] <= (IS_OUT != 0) ? reg_wdata[1:0] : 2'b00;
+                            G_WIDTH: width_reg <= reg_wdata[NSW-1:0];
                             default: begin
                             end
                         endcase
@@ -429,11 +432,11 @@ module atw_io #(
                                    !((IS_OUT == 0) && (reg_field == G_STARTS));
 
             wire dom_ok = ({30'd0, dom_reg} < ND);
-            assign gen_enable[g]                = enable_reg && dom_ok && (period_reg >= 34'd1000);
-            assign gen_dom[g*2 +: 2]            = dom_reg;
-            assign gen_base_sec[g*SECW +: SECW] = base_sec_reg;
-            assign gen_base_ns[g*NSW +: NSW]    = base_ns_reg;
-            assign gen_period[g*34 +: 34]       = period_reg;
+            assign gen_enable[g]              = enable_reg && dom_ok && (period_reg >= 34'd1000);
+            assign gen_dom[g*2+:2]            = dom_reg;
+            assign gen_base_sec[g*SECW+:SECW] = base_sec_reg;
+            assign gen_base_ns[g*NSW+:NSW]    = base_ns_reg;
+            assign gen_period[g*34+:34]       = period_reg;
 
             atw_io_gen #(
                 .PULSE(IS_OUT)
@@ -442,8 +445,8 @@ module atw_io #(
                 .rst_n         (rst_n),
                 .enable        (gen_enable[g]),
                 .disarm        (gen_disarm[g]),
-                .time_now      (dom_time[dom_reg*TW +: TW]),
-                .epoch_now     (dom_step_epoch[dom_reg*EW +: EW]),
+                .time_now      (dom_time[dom_reg*TW+:TW]),
+                .epoch_now     (dom_step_epoch[dom_reg*EW+:EW]),
                 .width_ns      (width_reg),
                 .arm_valid     (arm_valid[g]),
                 .arm_sec       (eng_sec_reg),
@@ -453,24 +456,25 @@ module atw_io #(
                 .arm_epoch     (eng_epoch_reg),
                 .armed         (gen_armed[g]),
                 .start         (gen_start[g]),
-                .phase         (gen_phase[g*4 +: 4]),
+                .phase         (gen_phase[g*4+:4]),
                 .level         (gen_level[g])
             );
 
             // Read mux, outputs show their period and width, gates their start count
             always @(*) begin
                 case (reg_field)
-                    G_CFG:       read_value = {29'd0, dom_reg, enable_reg};
-                    G_BASE_NS:   read_value = {2'd0, base_ns_reg};
-                    G_BASE_LO:   read_value = base_sec_reg[31:0];
-                    G_BASE_HI:   read_value = {16'd0, base_sec_reg[47:32]};
+                    G_CFG: read_value = {29'd0, dom_reg, enable_reg};
+                    G_BASE_NS: read_value = {2'd0, base_ns_reg};
+                    G_BASE_LO: read_value = base_sec_reg[31:0];
+                    G_BASE_HI: read_value = {16'd0, base_sec_reg[47:32]};
                     G_PERIOD_LO: read_value = period_reg[31:0];
-                    G_PERIOD_HI: read_value = (IS_OUT != 0) ? {30'd0, period_reg[33:32]} : starts_reg;
-                    G_WIDTH:     read_value = (IS_OUT != 0) ? {2'd0, width_reg} : 32'd0;
-                    default:     read_value = {30'd0, gen_level[g], gen_armed[g]};
+                    G_PERIOD_HI:
+                    read_value = (IS_OUT != 0) ? {30'd0, period_reg[33:32]} : starts_reg;
+                    G_WIDTH: read_value = (IS_OUT != 0) ? {2'd0, width_reg} : 32'd0;
+                    default: read_value = {30'd0, gen_level[g], gen_armed[g]};
                 endcase
             end
-            assign gen_rdata[g*DW +: DW] = read_value;
+            assign gen_rdata[g*DW+:DW] = read_value;
         end
     endgenerate
 
@@ -479,22 +483,22 @@ module atw_io #(
     assign gate_phase   = gen_phase[NGEN*4-1:NOUT*4];
 
     // Event inputs
-    wire [3:0]       event_sync;
-    reg  [3:0]       event_pending_reg;
-    wire [4*EVW-1:0] event_data_bus;
-    reg  [31:0]      event_drops_reg;
-    wire [EVW-1:0]   fifo_out;
-    wire             fifo_out_valid;
-    wire             fifo_in_ready;
-    wire [LVLW-1:0]  fifo_level;
-    reg              fifo_push;
-    reg  [EVW-1:0]   fifo_in;
-    reg  [3:0]       push_grant;
-    reg  [3:0]       event_commit;
-    reg  [3:0]       event_lost;
+    wire [          3:0] event_sync;
+    reg  [          3:0] event_pending_reg;
+    wire [    4*EVW-1:0] event_data_bus;
+    reg  [         31:0] event_drops_reg;
+    wire [      EVW-1:0] fifo_out;
+    wire                 fifo_out_valid;
+    wire                 fifo_in_ready;
+    wire [     LVLW-1:0] fifo_level;
+    reg                  fifo_push;
+    reg  [      EVW-1:0] fifo_in;
+    reg  [          3:0] push_grant;
+    reg  [          3:0] event_commit;
+    reg  [          3:0] event_lost;
     reg  [`ATW_TS_W-1:0] event_latch_reg;
-    reg              irq_event_in_reg;
-    wire [4*32-1:0]  event_cfg_bus;
+    reg                  irq_event_in_reg;
+    wire [     4*32-1:0] event_cfg_bus;
 
     atw_cdc_sync #(
         .WIDTH (4),
@@ -510,20 +514,20 @@ module atw_io #(
         for (g = 0; g < 4; g = g + 1) begin : g_event
             localparam [1:0] INDEX = g;
 
-            reg  [31:0]      cfg_reg;
-            reg  [15:0]      count_reg;
-            reg  [EVW-1:0]   held_reg;
-            reg              level_reg;
+            reg [31:0] cfg_reg;
+            reg [15:0] count_reg;
+            reg [EVW-1:0] held_reg;
+            reg level_reg;
 
-            wire [1:0]       dom      = cfg_reg[2:1];
-            wire             use_local = cfg_reg[3];
-            wire [15:0]      filter   = cfg_reg[31:16];
+            wire [1:0] dom = cfg_reg[2:1];
+            wire use_local = cfg_reg[3];
+            wire [15:0] filter = cfg_reg[31:16];
             wire [`ATW_TS_W-1:0] source_ts = use_local ? local_time[TW-1:TW-`ATW_TS_W] :
                                              dom_time[dom*TW + TW - `ATW_TS_W +: `ATW_TS_W];
-            wire [EW-1:0]    epoch    = use_local ? {EW{1'b0}} : dom_step_epoch[dom*EW +: EW];
-            wire [EVW-1:0]   stamp    = {INDEX, use_local, dom, epoch, source_ts};
-            wire             change   = (event_sync[g] != level_reg);
-            wire             settle   = change && (count_reg >= filter);
+            wire [EW-1:0] epoch = use_local ? {EW{1'b0}} : dom_step_epoch[dom*EW+:EW];
+            wire [EVW-1:0] stamp = {INDEX, use_local, dom, epoch, source_ts};
+            wire change = (event_sync[g] != level_reg);
+            wire settle = change && (count_reg >= filter);
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -567,31 +571,32 @@ module atw_io #(
                 end
             end
 
-            assign event_data_bus[g*EVW +: EVW] = data_reg;
+            assign event_data_bus[g*EVW+:EVW] = data_reg;
 
-            assign event_cfg_bus[g*32 +: 32] = cfg_reg;
+            assign event_cfg_bus[g*32+:32]    = cfg_reg;
         end
     endgenerate
 
     // Push one pending event per cycle, lowest input first
     always @(*) begin
         push_grant = 4'd0;
-        fifo_in    = event_data_bus[0 +: EVW];
+        fifo_in    = event_data_bus[0+:EVW];
         for (grant_index = 3; grant_index >= 0; grant_index = grant_index - 1) begin
             if (event_pending_reg[grant_index]) begin
                 push_grant = 4'd1 << grant_index;
-                fifo_in    = event_data_bus[grant_index*EVW +: EVW];
+                fifo_in    = event_data_bus[grant_index*EVW+:EVW];
             end
         end
-        fifo_push  = |push_grant && fifo_in_ready;
+        fifo_push = |push_grant && fifo_in_ready;
         event_lost = (push_grant & {4{!fifo_in_ready}}) | (event_commit & event_pending_reg & ~push_grant);
     end
 
     wire event_pop = reg_rd && (reg_offset == R_EVENT_INFO) && fifo_out_valid;
     wire [2:0]  lost_count = {2'b00, event_lost[0]} + {2'b00, event_lost[1]} +
                              {2'b00, event_lost[2]} + {2'b00, event_lost[3]};
-    wire [31:0] event_drops_next = count_add(event_drops_reg, reg_wr && (reg_offset == R_EVENT_DROPS),
-                                             lost_count);
+    wire [31:0] event_drops_next = count_add(
+        event_drops_reg, reg_wr && (reg_offset == R_EVENT_DROPS), lost_count
+    );
 
     atw_fifo #(
         .WIDTH(EVW),
@@ -611,9 +616,9 @@ module atw_io #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            event_pending_reg     <= 4'd0;
-            event_drops_reg       <= 32'd0;
-            irq_event_in_reg      <= 1'b0;
+            event_pending_reg <= 4'd0;
+            event_drops_reg   <= 32'd0;
+            irq_event_in_reg  <= 1'b0;
         end else begin
             event_pending_reg <= (event_pending_reg & ~push_grant) | event_commit;
             irq_event_in_reg  <= fifo_push;
@@ -631,8 +636,8 @@ module atw_io #(
     // Saturating counters with clear on write
     function [31:0] count_step;
         input [31:0] value;
-        input        clear;
-        input        increment;
+        input clear;
+        input increment;
         begin
             count_step = count_add(value, clear, {2'b00, increment});
         end
@@ -640,8 +645,8 @@ module atw_io #(
 
     function [31:0] count_add;
         input [31:0] value;
-        input        clear;
-        input [2:0]  amount;
+        input clear;
+        input [2:0] amount;
         begin
             if (clear) begin
                 count_add = {29'd0, amount};
@@ -654,29 +659,36 @@ module atw_io #(
     endfunction
 
     // Read mux
-    reg  [DW-1:0] rdata_reg;
-    reg  [DW-1:0] rdata_next;
-    reg           hit_reg;
+    reg [DW-1:0] rdata_reg;
+    reg [DW-1:0] rdata_next;
+    reg          hit_reg;
 
     always @(*) begin
         rdata_next = {DW{1'b0}};
         if (reg_rd) begin
             if (reg_is_out || reg_is_gate) begin
-                rdata_next = gen_rdata[reg_gen*DW +: DW];
+                rdata_next = gen_rdata[reg_gen*DW+:DW];
             end else if (reg_is_evcfg) begin
-                rdata_next = event_cfg_bus[reg_offset[3:2]*32 +: 32];
+                rdata_next = event_cfg_bus[reg_offset[3:2]*32+:32];
             end else begin
                 case (reg_offset)
-                    R_EVENT_INFO:   rdata_next = {19'd0, fifo_out[EVW-1 -: 2], fifo_out[EVW-3],
-                                                  fifo_out[EVW-4 -: 2], fifo_out[EVW-6 -: EW],
-                                                  3'd0, fifo_out_valid};
-                    R_EVENT_FRAC:   rdata_next = {16'd0, event_latch_reg[15:0]};
-                    R_EVENT_NS:     rdata_next = {2'd0, event_latch_reg[16 +: NSW]};
-                    R_EVENT_SEC_LO: rdata_next = event_latch_reg[16 + NSW +: 32];
-                    R_EVENT_SEC_HI: rdata_next = {16'd0, event_latch_reg[48 + NSW +: 16]};
-                    R_EVENT_LEVEL:  rdata_next = {{(DW-LVLW){1'b0}}, fifo_level};
-                    R_EVENT_DROPS:  rdata_next = event_drops_reg;
-                    default:        rdata_next = realigns_reg;
+                    R_EVENT_INFO:
+                    rdata_next = {
+                        19'd0,
+                        fifo_out[EVW-1-:2],
+                        fifo_out[EVW-3],
+                        fifo_out[EVW-4-:2],
+                        fifo_out[EVW-6-:EW],
+                        3'd0,
+                        fifo_out_valid
+                    };
+                    R_EVENT_FRAC: rdata_next = {16'd0, event_latch_reg[15:0]};
+                    R_EVENT_NS: rdata_next = {2'd0, event_latch_reg[16+:NSW]};
+                    R_EVENT_SEC_LO: rdata_next = event_latch_reg[16+NSW+:32];
+                    R_EVENT_SEC_HI: rdata_next = {16'd0, event_latch_reg[48+NSW+:16]};
+                    R_EVENT_LEVEL: rdata_next = {{(DW - LVLW) {1'b0}}, fifo_level};
+                    R_EVENT_DROPS: rdata_next = event_drops_reg;
+                    default: rdata_next = realigns_reg;
                 endcase
             end
         end
@@ -694,6 +706,6 @@ module atw_io #(
 
     assign reg_rdata = rdata_reg;
     assign reg_hit   = hit_reg;
-    assign irq_event = {{(`ATW_IRQ_W-1){1'b0}}, irq_event_in_reg} << `ATW_IRQ_EVENT_IN;
+    assign irq_event = {{(`ATW_IRQ_W - 1) {1'b0}}, irq_event_in_reg} << `ATW_IRQ_EVENT_IN;
 
 endmodule

@@ -6,68 +6,68 @@ module atw_port_rx #(
     parameter PORT_INDEX  = 0,
     parameter NUM_DOMAINS = 4
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire                                    port_rst,
-    input  wire [`ATW_EPOCH_W-1:0]                 port_epoch,
-    input  wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]     dom_epoch,
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                port_rst,
+    input wire [            `ATW_EPOCH_W-1:0] port_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
 
-    input  wire [`ATW_CLKID_W-1:0]                 cfg_clock_id,
-    input  wire [NUM_DOMAINS-1:0]                  cfg_dom_enable,
-    input  wire [NUM_DOMAINS*8-1:0]                cfg_dom_number,
-    input  wire [NUM_DOMAINS*4-1:0]                cfg_dom_major_sdo,
-    input  wire [NUM_DOMAINS*8-1:0]                cfg_dom_minor_sdo,
+    input wire [ `ATW_CLKID_W-1:0] cfg_clock_id,
+    input wire [  NUM_DOMAINS-1:0] cfg_dom_enable,
+    input wire [NUM_DOMAINS*8-1:0] cfg_dom_number,
+    input wire [NUM_DOMAINS*4-1:0] cfg_dom_major_sdo,
+    input wire [NUM_DOMAINS*8-1:0] cfg_dom_minor_sdo,
 
-    input  wire                                    reg_valid,
-    input  wire                                    reg_write,
-    input  wire [`ATW_REG_ADDR_W-1:0]              reg_addr,
+    input  wire                       reg_valid,
+    input  wire                       reg_write,
+    input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
     // verilator lint_off UNUSEDSIGNAL
     // Any write clears a counter, the data is not looked at
-    input  wire [`ATW_REG_DATA_W-1:0]              reg_wdata,
+    input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
     // verilator lint_on UNUSEDSIGNAL
-    output wire [`ATW_REG_DATA_W-1:0]              reg_rdata,
-    output wire                                    reg_hit,
+    output wire [`ATW_REG_DATA_W-1:0] reg_rdata,
+    output wire                       reg_hit,
 
-    input  wire                                    s_phy_rx_valid,
-    input  wire [`ATW_BEAT_W-1:0]                  s_phy_rx_data,
-    input  wire                                    s_phy_rx_sof,
-    input  wire                                    s_phy_rx_eof,
-    input  wire                                    s_phy_rx_odd,
-    input  wire                                    s_phy_rx_err,
+    input wire                   s_phy_rx_valid,
+    input wire [`ATW_BEAT_W-1:0] s_phy_rx_data,
+    input wire                   s_phy_rx_sof,
+    input wire                   s_phy_rx_eof,
+    input wire                   s_phy_rx_odd,
+    input wire                   s_phy_rx_err,
 
-    output wire                                    m_mac_rx_valid,
-    output wire [`ATW_BEAT_W-1:0]                  m_mac_rx_data,
-    output wire                                    m_mac_rx_sof,
-    output wire                                    m_mac_rx_eof,
-    output wire                                    m_mac_rx_odd,
-    output wire                                    m_mac_rx_err,
-    output wire [`ATW_TS_W-1:0]                    m_mac_rx_ts,
+    output wire                   m_mac_rx_valid,
+    output wire [`ATW_BEAT_W-1:0] m_mac_rx_data,
+    output wire                   m_mac_rx_sof,
+    output wire                   m_mac_rx_eof,
+    output wire                   m_mac_rx_odd,
+    output wire                   m_mac_rx_err,
+    output wire [  `ATW_TS_W-1:0] m_mac_rx_ts,
 
-    output wire                                    meta_valid,
-    output wire [3:0]                              meta_type,
-    output wire [`ATW_DOM_W-1:0]                   meta_dom,
-    input  wire                                    ts_valid,
-    input  wire [`ATW_TS_W-1:0]                    ts_local,
-    input  wire [`ATW_TS_W-1:0]                    ts_dom,
-    input  wire [`ATW_EPOCH_W-1:0]                 ts_step_epoch,
-    input  wire [`ATW_TS_W-1:0]                    sof_ts,
+    output wire                    meta_valid,
+    output wire [             3:0] meta_type,
+    output wire [  `ATW_DOM_W-1:0] meta_dom,
+    input  wire                    ts_valid,
+    input  wire [   `ATW_TS_W-1:0] ts_local,
+    input  wire [   `ATW_TS_W-1:0] ts_dom,
+    input  wire [`ATW_EPOCH_W-1:0] ts_step_epoch,
+    input  wire [   `ATW_TS_W-1:0] sof_ts,
 
-    output wire [`ATW_NUM_CLASSES-1:0]             desc_valid,
+    output wire [            `ATW_NUM_CLASSES-1:0] desc_valid,
     output wire [`ATW_NUM_CLASSES*`ATW_DESC_W-1:0] desc_data,
-    input  wire [`ATW_NUM_CLASSES-1:0]             desc_ready,
+    input  wire [            `ATW_NUM_CLASSES-1:0] desc_ready,
 
-    output wire                                    tr_alloc_req,
-    input  wire                                    tr_alloc_grant,
-    input  wire [2:0]                              tr_alloc_slot,
-    output wire                                    tr_wr_valid,
-    output wire [2:0]                              tr_wr_slot,
-    output wire [5:0]                              tr_wr_index,
-    output wire [63:0]                             tr_wr_data,
-    output wire                                    tr_done_valid,
-    output wire [2:0]                              tr_done_slot,
-    output wire                                    tr_done_keep,
+    output wire        tr_alloc_req,
+    input  wire        tr_alloc_grant,
+    input  wire [ 2:0] tr_alloc_slot,
+    output wire        tr_wr_valid,
+    output wire [ 2:0] tr_wr_slot,
+    output wire [ 5:0] tr_wr_index,
+    output wire [63:0] tr_wr_data,
+    output wire        tr_done_valid,
+    output wire [ 2:0] tr_done_slot,
+    output wire        tr_done_keep,
 
-    output wire [`ATW_IRQ_W-1:0]                   irq_event
+    output wire [`ATW_IRQ_W-1:0] irq_event
 );
 
     localparam DW = `ATW_DESC_W;
@@ -99,106 +99,112 @@ module atw_port_rx #(
     localparam CNT_TRACE_DROP = 14;
 
     // Delay line to MAC RX, stage 1 also feeds the parser
-    reg  [DELAY*STAGE_W-1:0]     stage_reg;
-    reg  [`ATW_TS_W-1:0]         mac_ts_reg;
-    wire [STAGE_W-1:0]           phy_beat = {s_phy_rx_valid, s_phy_rx_sof, s_phy_rx_eof, s_phy_rx_odd,
-                                             s_phy_rx_err, port_rst, s_phy_rx_data};
-    wire [STAGE_W-1:0]           first = stage_reg[0 +: STAGE_W];
-    wire [STAGE_W-1:0]           fifth = stage_reg[4*STAGE_W +: STAGE_W];
-    wire [STAGE_W-1:0]           last = stage_reg[5*STAGE_W +: STAGE_W];
-    wire                         first_valid = first[STAGE_W-1];
-    wire                         first_sof = first[STAGE_W-2];
-    wire                         first_eof = first[STAGE_W-3];
-    wire                         first_odd = first[STAGE_W-4];
-    wire                         first_err = first[STAGE_W-5];
-    wire                         first_rst = first[STAGE_W-6];
-    wire [`ATW_BEAT_W-1:0]       first_data = first[`ATW_BEAT_W-1:0];
+    reg [DELAY*STAGE_W-1:0] stage_reg;
+    reg [`ATW_TS_W-1:0] mac_ts_reg;
+    wire [STAGE_W-1:0] phy_beat = {
+        s_phy_rx_valid,
+        s_phy_rx_sof,
+        s_phy_rx_eof,
+        s_phy_rx_odd,
+        s_phy_rx_err,
+        port_rst,
+        s_phy_rx_data
+    };
+    wire [STAGE_W-1:0] first = stage_reg[0+:STAGE_W];
+    wire [STAGE_W-1:0] fifth = stage_reg[4*STAGE_W+:STAGE_W];
+    wire [STAGE_W-1:0] last = stage_reg[5*STAGE_W+:STAGE_W];
+    wire first_valid = first[STAGE_W-1];
+    wire first_sof = first[STAGE_W-2];
+    wire first_eof = first[STAGE_W-3];
+    wire first_odd = first[STAGE_W-4];
+    wire first_err = first[STAGE_W-5];
+    wire first_rst = first[STAGE_W-6];
+    wire [`ATW_BEAT_W-1:0] first_data = first[`ATW_BEAT_W-1:0];
 
     // Parser results
-    wire                         frame_open;
-    wire                         frame_ptp;
-    wire                         frame_udp;
-    wire                         frame_in_reset;
-    wire                         frame_fcs_ok;
-    wire [15:0]                  frame_ptp_bytes;
-    wire                         bad_version;
-    wire                         bad_type;
-    wire                         bad_domain;
-    wire                         bad_sdo;
-    wire                         bad_reserved;
-    wire [15:0]                  msg_length;
-    wire [15:0]                  msg_min_length;
-    wire [3:0]                   msg_type;
-    wire [3:0]                   msg_major_sdo;
-    wire [7:0]                   msg_domain_num;
-    wire [7:0]                   msg_minor_sdo;
-    wire [15:0]                  msg_flags;
-    wire [63:0]                  msg_corr;
-    wire [`ATW_PORTID_W-1:0]     msg_src_id;
-    wire [15:0]                  msg_seq;
-    wire [7:0]                   msg_log_int;
-    wire [335:0]                 msg_body;
-    wire [`ATW_DOM_W-1:0]        msg_dom;
-    wire                         trace_valid;
-    wire [2:0]                   trace_slot;
-    wire [6:0]                   trace_length;
-    wire                         trace_overflow;
-    wire                         trace_own_id;
-    wire                         trace_drop;
-    wire                         trace_release;
-    wire [2:0]                   trace_release_slot;
+    wire frame_open;
+    wire frame_ptp;
+    wire frame_udp;
+    wire frame_in_reset;
+    wire frame_fcs_ok;
+    wire [15:0] frame_ptp_bytes;
+    wire bad_version;
+    wire bad_type;
+    wire bad_domain;
+    wire bad_sdo;
+    wire bad_reserved;
+    wire [15:0] msg_length;
+    wire [15:0] msg_min_length;
+    wire [3:0] msg_type;
+    wire [3:0] msg_major_sdo;
+    wire [7:0] msg_domain_num;
+    wire [7:0] msg_minor_sdo;
+    wire [15:0] msg_flags;
+    wire [63:0] msg_corr;
+    wire [`ATW_PORTID_W-1:0] msg_src_id;
+    wire [15:0] msg_seq;
+    wire [7:0] msg_log_int;
+    wire [335:0] msg_body;
+    wire [`ATW_DOM_W-1:0] msg_dom;
+    wire trace_valid;
+    wire [2:0] trace_slot;
+    wire [6:0] trace_length;
+    wire trace_overflow;
+    wire trace_own_id;
+    wire trace_drop;
+    wire trace_release;
+    wire [2:0] trace_release_slot;
 
     // Frame end and verdict
-    reg                          done_reg;
-    reg  [`ATW_TS_W-1:0]         ts_local_reg;
-    reg  [`ATW_TS_W-1:0]         ts_dom_reg;
-    reg  [EW-1:0]                ts_epoch_reg;
-    reg  [NUM_DOMAINS*EW-1:0]    dom_epoch_reg;
-    reg  [EW-1:0]                msg_dom_epoch;
-    reg  [`ATW_BODY_W-1:0]       body;
-    reg  [DW-1:0]                desc;
-    reg  [1:0]                   class_index;
-    reg  [7:0]                   reason;
+    reg done_reg;
+    reg [`ATW_TS_W-1:0] ts_local_reg;
+    reg [`ATW_TS_W-1:0] ts_dom_reg;
+    reg [EW-1:0] ts_epoch_reg;
+    reg [NUM_DOMAINS*EW-1:0] dom_epoch_reg;
+    reg [EW-1:0] msg_dom_epoch;
+    reg [`ATW_BODY_W-1:0] body;
+    reg [DW-1:0] desc;
+    reg [1:0] class_index;
+    reg [7:0] reason;
 
     // A sof inside an open frame closes that frame as a bad one
-    wire                         abort = first_valid && first_sof && frame_open;
-    wire                         fire = done_reg || abort;
-    wire                         fcs_bad = abort || !frame_fcs_ok;
-    wire                         truncated = frame_ptp_bytes < (`ATW_LEN_HEADER + 16'd4);
-    wire                         length_bad = (msg_length > frame_ptp_bytes - 16'd4) ||
-                                              (msg_length < msg_min_length);
+    wire abort = first_valid && first_sof && frame_open;
+    wire fire = done_reg || abort;
+    wire fcs_bad = abort || !frame_fcs_ok;
+    wire truncated = frame_ptp_bytes < (`ATW_LEN_HEADER + 16'd4);
+    wire length_bad = (msg_length > frame_ptp_bytes - 16'd4) || (msg_length < msg_min_length);
 
     // The headers in front of the message must end before the FCS
-    wire                         is_ptp = frame_ptp && (frame_ptp_bytes >= 16'd4);
-    wire                         counted = fire && is_ptp && !frame_in_reset && !port_rst;
-    wire                         good = counted && (reason == 8'd0);
-    wire                         queue = good && !frame_udp;
-    wire [NC-1:0]                class_ready;
-    wire [NC-1:0]                class_push;
-    wire                         pushed = |class_push;
-    wire                         dropped = queue && !pushed;
+    wire is_ptp = frame_ptp && (frame_ptp_bytes >= 16'd4);
+    wire counted = fire && is_ptp && !frame_in_reset && !port_rst;
+    wire good = counted && (reason == 8'd0);
+    wire queue = good && !frame_udp;
+    wire [NC-1:0] class_ready;
+    wire [NC-1:0] class_push;
+    wire pushed = |class_push;
+    wire dropped = queue && !pushed;
 
-    reg  [NUM_COUNTERS-1:0]      event_reg;
-    reg  [NUM_COUNTERS-1:0]      event_next;
-    reg  [NUM_COUNTERS*32-1:0]   count_reg;
-    reg  [NUM_COUNTERS*32-1:0]   count_next;
-    reg  [31:0]                  count_value;
-    reg  [`ATW_REG_DATA_W-1:0]   rdata_reg;
-    reg                          hit_reg;
-    reg                          done_valid_reg;
-    reg  [2:0]                   done_slot_reg;
-    reg                          done_keep_reg;
-    reg                          drop_irq_reg;
-    integer                      i;
+    reg [NUM_COUNTERS-1:0] event_reg;
+    reg [NUM_COUNTERS-1:0] event_next;
+    reg [NUM_COUNTERS*32-1:0] count_reg;
+    reg [NUM_COUNTERS*32-1:0] count_next;
+    reg [31:0] count_value;
+    reg [`ATW_REG_DATA_W-1:0] rdata_reg;
+    reg hit_reg;
+    reg done_valid_reg;
+    reg [2:0] done_slot_reg;
+    reg done_keep_reg;
+    reg drop_irq_reg;
+    integer i;
 
-    wire                         sel = reg_valid && (reg_addr[15:8] == WINDOW[15:8]);
-    wire [5:0]                   word = reg_addr[7:2];
-    wire                         decoded = sel && (reg_addr[1:0] == 2'b00) && (word < NUM_COUNTERS);
+    wire sel = reg_valid && (reg_addr[15:8] == WINDOW[15:8]);
+    wire [5:0] word = reg_addr[7:2];
+    wire decoded = sel && (reg_addr[1:0] == 2'b00) && (word < NUM_COUNTERS);
 
     // Shift the delay line
     always @(posedge clk) begin
         if (!rst_n) begin
-            stage_reg <= {(DELAY*STAGE_W){1'b0}};
+            stage_reg  <= {(DELAY * STAGE_W) {1'b0}};
             mac_ts_reg <= {`ATW_TS_W{1'b0}};
         end else begin
             stage_reg <= {stage_reg[(DELAY-1)*STAGE_W-1:0], phy_beat};
@@ -209,12 +215,12 @@ module atw_port_rx #(
     end
 
     assign m_mac_rx_valid = last[STAGE_W-1];
-    assign m_mac_rx_sof = last[STAGE_W-2];
-    assign m_mac_rx_eof = last[STAGE_W-3];
-    assign m_mac_rx_odd = last[STAGE_W-4];
-    assign m_mac_rx_err = last[STAGE_W-5];
-    assign m_mac_rx_data = last[`ATW_BEAT_W-1:0];
-    assign m_mac_rx_ts = mac_ts_reg;
+    assign m_mac_rx_sof   = last[STAGE_W-2];
+    assign m_mac_rx_eof   = last[STAGE_W-3];
+    assign m_mac_rx_odd   = last[STAGE_W-4];
+    assign m_mac_rx_err   = last[STAGE_W-5];
+    assign m_mac_rx_data  = last[`ATW_BEAT_W-1:0];
+    assign m_mac_rx_ts    = mac_ts_reg;
 
     atw_rx_parse #(
         .NUM_DOMAINS(NUM_DOMAINS)
@@ -290,14 +296,14 @@ module atw_port_rx #(
     // Keep the TSU result and the domain epochs of the frame
     always @(posedge clk) begin
         if (!rst_n) begin
-            ts_local_reg <= {`ATW_TS_W{1'b0}};
-            ts_dom_reg <= {`ATW_TS_W{1'b0}};
-            ts_epoch_reg <= {EW{1'b0}};
-            dom_epoch_reg <= {(NUM_DOMAINS*EW){1'b0}};
+            ts_local_reg  <= {`ATW_TS_W{1'b0}};
+            ts_dom_reg    <= {`ATW_TS_W{1'b0}};
+            ts_epoch_reg  <= {EW{1'b0}};
+            dom_epoch_reg <= {(NUM_DOMAINS * EW) {1'b0}};
         end else begin
             if (ts_valid) begin
                 ts_local_reg <= ts_local;
-                ts_dom_reg <= ts_dom;
+                ts_dom_reg   <= ts_dom;
                 ts_epoch_reg <= ts_step_epoch;
             end
             if (first_valid && first_sof) begin
@@ -331,11 +337,9 @@ module atw_port_rx #(
     // Sort into a class
     always @(*) begin
         case (msg_type)
-            `ATW_MSG_SYNC,
-            `ATW_MSG_FOLLOW_UP:  class_index = `ATW_CLASS_SYNC;
-            `ATW_MSG_ANNOUNCE,
-            `ATW_MSG_SIGNALING:  class_index = `ATW_CLASS_ANNOUNCE;
-            default:             class_index = `ATW_CLASS_PDELAY;
+            `ATW_MSG_SYNC, `ATW_MSG_FOLLOW_UP:     class_index = `ATW_CLASS_SYNC;
+            `ATW_MSG_ANNOUNCE, `ATW_MSG_SIGNALING: class_index = `ATW_CLASS_ANNOUNCE;
+            default:                               class_index = `ATW_CLASS_PDELAY;
         endcase
     end
 
@@ -343,46 +347,43 @@ module atw_port_rx #(
     always @(*) begin
         body = {`ATW_BODY_W{1'b0}};
         case (msg_type)
-            `ATW_MSG_SYNC,
-            `ATW_MSG_FOLLOW_UP: begin
-                body[`ATW_B_ORIGIN] = msg_body[335:256];
-                body[`ATW_B_CSRO] = msg_body[175:144];
-                body[`ATW_B_GM_TBI] = msg_body[143:128];
+            `ATW_MSG_SYNC, `ATW_MSG_FOLLOW_UP: begin
+                body[`ATW_B_ORIGIN]   = msg_body[335:256];
+                body[`ATW_B_CSRO]     = msg_body[175:144];
+                body[`ATW_B_GM_TBI]   = msg_body[143:128];
                 body[`ATW_B_GM_PHASE] = msg_body[127:32];
-                body[`ATW_B_GM_FREQ] = msg_body[31:0];
+                body[`ATW_B_GM_FREQ]  = msg_body[31:0];
             end
-            `ATW_MSG_PDELAY_REQ,
-            `ATW_MSG_PDELAY_RESP,
-            `ATW_MSG_PDELAY_RFU: begin
-                body[`ATW_B_PD_TS] = msg_body[335:256];
+            `ATW_MSG_PDELAY_REQ, `ATW_MSG_PDELAY_RESP, `ATW_MSG_PDELAY_RFU: begin
+                body[`ATW_B_PD_TS]     = msg_body[335:256];
                 body[`ATW_B_PD_REQ_ID] = msg_body[255:176];
             end
             `ATW_MSG_ANNOUNCE: begin
-                body[`ATW_B_UTC_OFFSET] = msg_body[255:240];
-                body[`ATW_B_PRIO1] = msg_body[231:224];
-                body[`ATW_B_QUALITY] = msg_body[223:192];
-                body[`ATW_B_PRIO2] = msg_body[191:184];
-                body[`ATW_B_GM_ID] = msg_body[183:120];
-                body[`ATW_B_STEPS] = msg_body[119:104];
+                body[`ATW_B_UTC_OFFSET]  = msg_body[255:240];
+                body[`ATW_B_PRIO1]       = msg_body[231:224];
+                body[`ATW_B_QUALITY]     = msg_body[223:192];
+                body[`ATW_B_PRIO2]       = msg_body[191:184];
+                body[`ATW_B_GM_ID]       = msg_body[183:120];
+                body[`ATW_B_STEPS]       = msg_body[119:104];
                 body[`ATW_B_TIME_SOURCE] = msg_body[103:96];
-                body[`ATW_B_TR_SLOT] = trace_slot;
-                body[`ATW_B_TR_LEN] = trace_length;
+                body[`ATW_B_TR_SLOT]     = trace_slot;
+                body[`ATW_B_TR_LEN]      = trace_length;
                 body[`ATW_B_TR_OVERFLOW] = trace_overflow;
-                body[`ATW_B_TR_OWN_ID] = trace_own_id;
-                body[`ATW_B_TR_PORT] = PORT_INDEX[`ATW_PORT_W-1:0];
-                body[`ATW_B_TR_VALID] = trace_valid;
+                body[`ATW_B_TR_OWN_ID]   = trace_own_id;
+                body[`ATW_B_TR_PORT]     = PORT_INDEX[`ATW_PORT_W-1:0];
+                body[`ATW_B_TR_VALID]    = trace_valid;
             end
             `ATW_MSG_SIGNALING: begin
-                body[`ATW_B_TARGET_ID] = msg_body[335:256];
+                body[`ATW_B_TARGET_ID]   = msg_body[335:256];
                 body[`ATW_B_SIG_SUBTYPE] = msg_body[183:176];
-                body[`ATW_B_SIG_INT0] = msg_body[175:168];
+                body[`ATW_B_SIG_INT0]    = msg_body[175:168];
 
                 // The gPTP-capable TLV puts its flags right after the interval
                 if (msg_body[199:176] == `ATW_ORG_SUB_GPTP_CAP) begin
                     body[`ATW_B_SIG_FLAGS] = msg_body[167:160];
                 end else begin
-                    body[`ATW_B_SIG_INT1] = msg_body[167:160];
-                    body[`ATW_B_SIG_INT2] = msg_body[159:152];
+                    body[`ATW_B_SIG_INT1]  = msg_body[167:160];
+                    body[`ATW_B_SIG_INT2]  = msg_body[159:152];
                     body[`ATW_B_SIG_FLAGS] = msg_body[151:144];
                 end
             end
@@ -392,31 +393,31 @@ module atw_port_rx #(
 
     // Assemble the descriptor
     always @(*) begin
-        msg_dom_epoch = dom_epoch_reg[0 +: EW];
+        msg_dom_epoch = dom_epoch_reg[0+:EW];
         for (i = 1; i < NUM_DOMAINS; i = i + 1) begin
             if (msg_dom == i[`ATW_DOM_W-1:0]) begin
-                msg_dom_epoch = dom_epoch_reg[i*EW +: EW];
+                msg_dom_epoch = dom_epoch_reg[i*EW+:EW];
             end
         end
 
-        desc = {DW{1'b0}};
-        desc[`ATW_D_TYPE] = msg_type;
-        desc[`ATW_D_PORT] = PORT_INDEX[`ATW_PORT_W-1:0];
-        desc[`ATW_D_DOM] = msg_dom;
+        desc                    = {DW{1'b0}};
+        desc[`ATW_D_TYPE]       = msg_type;
+        desc[`ATW_D_PORT]       = PORT_INDEX[`ATW_PORT_W-1:0];
+        desc[`ATW_D_DOM]        = msg_dom;
         desc[`ATW_D_DOMAIN_NUM] = msg_domain_num;
-        desc[`ATW_D_MAJOR_SDO] = msg_major_sdo;
-        desc[`ATW_D_MINOR_SDO] = msg_minor_sdo;
-        desc[`ATW_D_SEQ] = msg_seq;
-        desc[`ATW_D_FLAGS] = msg_flags;
-        desc[`ATW_D_CORR] = msg_corr;
-        desc[`ATW_D_SRC_ID] = msg_src_id;
-        desc[`ATW_D_LOG_INT] = msg_log_int;
-        desc[`ATW_D_TS_LOCAL] = ts_local_reg;
-        desc[`ATW_D_TS_DOM] = ts_dom_reg;
+        desc[`ATW_D_MAJOR_SDO]  = msg_major_sdo;
+        desc[`ATW_D_MINOR_SDO]  = msg_minor_sdo;
+        desc[`ATW_D_SEQ]        = msg_seq;
+        desc[`ATW_D_FLAGS]      = msg_flags;
+        desc[`ATW_D_CORR]       = msg_corr;
+        desc[`ATW_D_SRC_ID]     = msg_src_id;
+        desc[`ATW_D_LOG_INT]    = msg_log_int;
+        desc[`ATW_D_TS_LOCAL]   = ts_local_reg;
+        desc[`ATW_D_TS_DOM]     = ts_dom_reg;
         desc[`ATW_D_STEP_EPOCH] = ts_epoch_reg;
         desc[`ATW_D_PORT_EPOCH] = port_epoch;
-        desc[`ATW_D_DOM_EPOCH] = msg_dom_epoch;
-        desc[`ATW_D_BODY] = body;
+        desc[`ATW_D_DOM_EPOCH]  = msg_dom_epoch;
+        desc[`ATW_D_BODY]       = body;
     end
 
     // Queue by class, a full FIFO drops the descriptor
@@ -437,7 +438,7 @@ module atw_port_rx #(
                 .s_data (desc),
                 .m_valid(desc_valid[g]),
                 .m_ready(desc_ready[g]),
-                .m_data (desc_data[g*DW +: DW]),
+                .m_data (desc_data[g*DW+:DW]),
                 // verilator lint_off PINCONNECTEMPTY
                 .level  ()
                 // verilator lint_on PINCONNECTEMPTY
@@ -449,61 +450,61 @@ module atw_port_rx #(
     always @(posedge clk) begin
         if (!rst_n) begin
             done_valid_reg <= 1'b0;
-            done_slot_reg <= 3'd0;
-            done_keep_reg <= 1'b0;
+            done_slot_reg  <= 3'd0;
+            done_keep_reg  <= 1'b0;
         end else begin
             done_valid_reg <= (fire && trace_valid) || trace_release;
-            done_slot_reg <= trace_release ? trace_release_slot : trace_slot;
-            done_keep_reg <= fire && trace_valid && pushed;
+            done_slot_reg  <= trace_release ? trace_release_slot : trace_slot;
+            done_keep_reg  <= fire && trace_valid && pushed;
         end
     end
 
     assign tr_done_valid = done_valid_reg;
-    assign tr_done_slot = done_slot_reg;
-    assign tr_done_keep = done_keep_reg;
+    assign tr_done_slot  = done_slot_reg;
+    assign tr_done_keep  = done_keep_reg;
 
     // Collect counter events
     always @(*) begin
-        event_next = {NUM_COUNTERS{1'b0}};
-        event_next[CNT_FRAMES] = fire;
-        event_next[CNT_PTP] = counted;
-        event_next[CNT_GOOD] = good;
-        event_next[CNT_FCS] = counted && reason[0];
-        event_next[CNT_TRUNCATED] = counted && reason[1];
-        event_next[CNT_VERSION] = counted && reason[2];
-        event_next[CNT_TYPE] = counted && reason[3];
-        event_next[CNT_LENGTH] = counted && reason[4];
-        event_next[CNT_DOMAIN] = counted && reason[5];
-        event_next[CNT_SDO] = counted && reason[6];
-        event_next[CNT_RESERVED] = counted && reason[7];
-        event_next[CNT_DROP_PDELAY] = dropped && (class_index == `ATW_CLASS_PDELAY);
-        event_next[CNT_DROP_SYNC] = dropped && (class_index == `ATW_CLASS_SYNC);
+        event_next                    = {NUM_COUNTERS{1'b0}};
+        event_next[CNT_FRAMES]        = fire;
+        event_next[CNT_PTP]           = counted;
+        event_next[CNT_GOOD]          = good;
+        event_next[CNT_FCS]           = counted && reason[0];
+        event_next[CNT_TRUNCATED]     = counted && reason[1];
+        event_next[CNT_VERSION]       = counted && reason[2];
+        event_next[CNT_TYPE]          = counted && reason[3];
+        event_next[CNT_LENGTH]        = counted && reason[4];
+        event_next[CNT_DOMAIN]        = counted && reason[5];
+        event_next[CNT_SDO]           = counted && reason[6];
+        event_next[CNT_RESERVED]      = counted && reason[7];
+        event_next[CNT_DROP_PDELAY]   = dropped && (class_index == `ATW_CLASS_PDELAY);
+        event_next[CNT_DROP_SYNC]     = dropped && (class_index == `ATW_CLASS_SYNC);
         event_next[CNT_DROP_ANNOUNCE] = dropped && (class_index == `ATW_CLASS_ANNOUNCE);
-        event_next[CNT_TRACE_DROP] = trace_drop;
+        event_next[CNT_TRACE_DROP]    = trace_drop;
     end
 
     // Saturate the counters, a clear in the same cycle keeps the new event
     always @(*) begin
         for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
-            count_value = count_reg[i*32 +: 32];
+            count_value = count_reg[i*32+:32];
             if (decoded && reg_write && word == i[5:0]) begin
                 count_value = 32'd0;
             end
             if (event_reg[i] && count_value != 32'hFFFF_FFFF) begin
                 count_value = count_value + 1'b1;
             end
-            count_next[i*32 +: 32] = count_value;
+            count_next[i*32+:32] = count_value;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            event_reg <= {NUM_COUNTERS{1'b0}};
-            count_reg <= {(NUM_COUNTERS*32){1'b0}};
+            event_reg    <= {NUM_COUNTERS{1'b0}};
+            count_reg    <= {(NUM_COUNTERS * 32) {1'b0}};
             drop_irq_reg <= 1'b0;
         end else begin
-            event_reg <= event_next;
-            count_reg <= count_next;
+            event_reg    <= event_next;
+            count_reg    <= count_next;
             drop_irq_reg <= dropped;
         end
     end
@@ -512,12 +513,12 @@ module atw_port_rx #(
     always @(posedge clk) begin
         if (!rst_n) begin
             rdata_reg <= 32'd0;
-            hit_reg <= 1'b0;
+            hit_reg   <= 1'b0;
         end else begin
-            hit_reg <= decoded;
+            hit_reg   <= decoded;
             rdata_reg <= 32'd0;
             if (decoded && !reg_write) begin
-                rdata_reg <= count_reg[word*32 +: 32];
+                rdata_reg <= count_reg[word*32+:32];
             end
         end
     end
@@ -525,7 +526,8 @@ module atw_port_rx #(
     assign reg_rdata = rdata_reg;
     assign reg_hit = hit_reg;
 
-    assign irq_event = {{(`ATW_IRQ_W-1-`ATW_IRQ_CLASS_DROP){1'b0}}, drop_irq_reg,
-                        {`ATW_IRQ_CLASS_DROP{1'b0}}};
+    assign irq_event = {
+        {(`ATW_IRQ_W - 1 - `ATW_IRQ_CLASS_DROP) {1'b0}}, drop_irq_reg, {`ATW_IRQ_CLASS_DROP{1'b0}}
+    };
 
 endmodule

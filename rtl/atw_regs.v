@@ -7,44 +7,44 @@ module atw_regs #(
     parameter NUM_DOMAINS = 4,
     parameter FIFO_DEPTH  = 16
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                                  s_apb_psel,
-    input  wire                                  s_apb_penable,
-    input  wire                                  s_apb_pwrite,
-    input  wire [`ATW_REG_ADDR_W-1:0]            s_apb_paddr,
-    input  wire [`ATW_REG_DATA_W-1:0]            s_apb_pwdata,
-    input  wire [3:0]                            s_apb_pstrb,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`ATW_REG_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`ATW_REG_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [2:0]                            s_apb_pprot,
+    input  wire [                2:0] s_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [`ATW_REG_DATA_W-1:0]            s_apb_prdata,
-    output wire                                  s_apb_pready,
-    output wire                                  s_apb_pslverr,
-    output wire                                  irq,
+    output wire [`ATW_REG_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+    output wire                       irq,
 
-    output wire                                  reg_valid,
-    output wire                                  reg_write,
-    output wire [`ATW_REG_ADDR_W-1:0]            reg_addr,
-    output wire [`ATW_REG_DATA_W-1:0]            reg_wdata,
-    input  wire [`ATW_REG_DATA_W-1:0]            reg_rdata,
-    input  wire                                  reg_hit,
-    output wire [`ATW_REG_DATA_W-1:0]            regs_rdata,
-    output wire                                  regs_hit,
+    output wire                       reg_valid,
+    output wire                       reg_write,
+    output wire [`ATW_REG_ADDR_W-1:0] reg_addr,
+    output wire [`ATW_REG_DATA_W-1:0] reg_wdata,
+    input  wire [`ATW_REG_DATA_W-1:0] reg_rdata,
+    input  wire                       reg_hit,
+    output wire [`ATW_REG_DATA_W-1:0] regs_rdata,
+    output wire                       regs_hit,
 
-    input  wire [NUM_PORTS-1:0]                  port_link_up,
-    input  wire [`ATW_IRQ_W-1:0]                 irq_event,
+    input wire [ NUM_PORTS-1:0] port_link_up,
+    input wire [`ATW_IRQ_W-1:0] irq_event,
 
-    output wire [`ATW_CLKID_W-1:0]               cfg_clock_id,
-    output wire [NUM_DOMAINS-1:0]                cfg_dom_enable,
-    output wire [NUM_DOMAINS*8-1:0]              cfg_dom_number,
-    output wire [NUM_DOMAINS*4-1:0]              cfg_dom_major_sdo,
-    output wire [NUM_DOMAINS*8-1:0]              cfg_dom_minor_sdo,
-    output wire [NUM_PORTS-1:0]                  port_rst,
-    output wire [NUM_DOMAINS-1:0]                dom_rst,
-    output wire [NUM_PORTS*`ATW_EPOCH_W-1:0]     port_epoch,
-    output wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_epoch
+    output wire [            `ATW_CLKID_W-1:0] cfg_clock_id,
+    output wire [             NUM_DOMAINS-1:0] cfg_dom_enable,
+    output wire [           NUM_DOMAINS*8-1:0] cfg_dom_number,
+    output wire [           NUM_DOMAINS*4-1:0] cfg_dom_major_sdo,
+    output wire [           NUM_DOMAINS*8-1:0] cfg_dom_minor_sdo,
+    output wire [               NUM_PORTS-1:0] port_rst,
+    output wire [             NUM_DOMAINS-1:0] dom_rst,
+    output wire [  NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch,
+    output wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch
 );
 
     localparam NP = NUM_PORTS;
@@ -54,64 +54,64 @@ module atw_regs #(
     localparam EW = `ATW_EPOCH_W;
 
     // Access phases after the setup cycle
-    localparam [1:0] PHASE_IDLE   = 2'd0;
-    localparam [1:0] PHASE_BUS    = 2'd1;
-    localparam [1:0] PHASE_MERGE  = 2'd2;
+    localparam [1:0] PHASE_IDLE = 2'd0;
+    localparam [1:0] PHASE_BUS = 2'd1;
+    localparam [1:0] PHASE_MERGE = 2'd2;
     localparam [1:0] PHASE_FINISH = 2'd3;
 
     localparam [AW-1:0] CFG_BASE = `ATW_R_DOM_CFG0;
     localparam [AW-5:0] CFG_ROW = CFG_BASE[AW-1:4];
     localparam [AW-1:0] DOM_EPOCHS_OFFSET = `ATW_R_EPOCHS + 16'h0004;
 
-    localparam integer PORTS_INT   = NUM_PORTS;
+    localparam integer PORTS_INT = NUM_PORTS;
     localparam integer DOMAINS_INT = NUM_DOMAINS;
-    localparam integer DEPTH_INT   = FIFO_DEPTH;
-    localparam [3:0] PARAM_PORTS   = PORTS_INT[3:0];
+    localparam integer DEPTH_INT = FIFO_DEPTH;
+    localparam [3:0] PARAM_PORTS = PORTS_INT[3:0];
     localparam [3:0] PARAM_DOMAINS = DOMAINS_INT[3:0];
-    localparam [7:0] PARAM_DEPTH   = DEPTH_INT[7:0];
+    localparam [7:0] PARAM_DEPTH = DEPTH_INT[7:0];
 
-    reg  [1:0]         phase_reg;
-    reg  [1:0]         phase_next;
-    reg                bus_valid_reg;
-    reg                bus_write_reg;
-    reg  [AW-1:0]      bus_addr_reg;
-    reg  [DW-1:0]      bus_wdata_reg;
-    reg                strobe_error_reg;
-    reg  [DW-1:0]      prdata_reg;
-    reg                pready_reg;
-    reg                pslverr_reg;
+    reg     [             1:0] phase_reg;
+    reg     [             1:0] phase_next;
+    reg                        bus_valid_reg;
+    reg                        bus_write_reg;
+    reg     [          AW-1:0] bus_addr_reg;
+    reg     [          DW-1:0] bus_wdata_reg;
+    reg                        strobe_error_reg;
+    reg     [          DW-1:0] prdata_reg;
+    reg                        pready_reg;
+    reg                        pslverr_reg;
 
     // Global register state
-    reg  [DW-1:0]      scratch_reg;
-    reg  [`ATW_IRQ_W-1:0] irq_status_reg;
-    reg  [`ATW_IRQ_W-1:0] irq_status_next;
-    reg  [`ATW_IRQ_W-1:0] irq_enable_reg;
-    reg                irq_reg;
-    reg  [`ATW_CLKID_W-1:0] clock_id_reg;
-    reg  [NP-1:0]      port_reset_reg;
-    reg  [ND-1:0]      dom_reset_reg;
-    reg  [ND-1:0]      dom_enable_reg;
-    reg  [ND*8-1:0]    dom_number_reg;
-    reg  [ND*4-1:0]    dom_major_reg;
-    reg  [ND*8-1:0]    dom_minor_reg;
-    reg  [NP-1:0]      port_rst_reg;
-    reg  [NP-1:0]      port_rst_next;
-    reg  [ND-1:0]      dom_rst_reg;
-    reg  [ND-1:0]      dom_rst_next;
-    reg  [NP*EW-1:0]   port_epoch_reg;
-    reg  [ND*EW-1:0]   dom_epoch_reg;
+    reg     [          DW-1:0] scratch_reg;
+    reg     [  `ATW_IRQ_W-1:0] irq_status_reg;
+    reg     [  `ATW_IRQ_W-1:0] irq_status_next;
+    reg     [  `ATW_IRQ_W-1:0] irq_enable_reg;
+    reg                        irq_reg;
+    reg     [`ATW_CLKID_W-1:0] clock_id_reg;
+    reg     [          NP-1:0] port_reset_reg;
+    reg     [          ND-1:0] dom_reset_reg;
+    reg     [          ND-1:0] dom_enable_reg;
+    reg     [        ND*8-1:0] dom_number_reg;
+    reg     [        ND*4-1:0] dom_major_reg;
+    reg     [        ND*8-1:0] dom_minor_reg;
+    reg     [          NP-1:0] port_rst_reg;
+    reg     [          NP-1:0] port_rst_next;
+    reg     [          ND-1:0] dom_rst_reg;
+    reg     [          ND-1:0] dom_rst_next;
+    reg     [       NP*EW-1:0] port_epoch_reg;
+    reg     [       ND*EW-1:0] dom_epoch_reg;
 
     // Register bus response of this block
-    reg  [DW-1:0]      local_rdata;
-    reg                local_hit;
-    reg  [DW-1:0]      regs_rdata_reg;
-    reg                regs_hit_reg;
+    reg     [          DW-1:0] local_rdata;
+    reg                        local_hit;
+    reg     [          DW-1:0] regs_rdata_reg;
+    reg                        regs_hit_reg;
 
-    wire setup = s_apb_psel && !s_apb_penable && (phase_reg == PHASE_IDLE);
-    wire strobe_error = s_apb_pwrite && (s_apb_pstrb != 4'hF);
+    wire                       setup = s_apb_psel && !s_apb_penable && (phase_reg == PHASE_IDLE);
+    wire                       strobe_error = s_apb_pwrite && (s_apb_pstrb != 4'hF);
 
-    integer p;
-    integer d;
+    integer                    p;
+    integer                    d;
 
     // Step through the three access cycles
     always @(*) begin
@@ -136,45 +136,45 @@ module atw_regs #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            phase_reg <= PHASE_IDLE;
-            bus_valid_reg <= 1'b0;
-            bus_write_reg <= 1'b0;
-            bus_addr_reg <= {AW{1'b0}};
-            bus_wdata_reg <= {DW{1'b0}};
+            phase_reg        <= PHASE_IDLE;
+            bus_valid_reg    <= 1'b0;
+            bus_write_reg    <= 1'b0;
+            bus_addr_reg     <= {AW{1'b0}};
+            bus_wdata_reg    <= {DW{1'b0}};
             strobe_error_reg <= 1'b0;
-            prdata_reg <= {DW{1'b0}};
-            pready_reg <= 1'b0;
-            pslverr_reg <= 1'b0;
+            prdata_reg       <= {DW{1'b0}};
+            pready_reg       <= 1'b0;
+            pslverr_reg      <= 1'b0;
         end else begin
-            phase_reg <= phase_next;
+            phase_reg     <= phase_next;
 
             // Issue the bus access, a write with partial strobes stays here
             bus_valid_reg <= setup && !strobe_error;
             if (setup) begin
-                bus_write_reg <= s_apb_pwrite;
-                bus_addr_reg <= s_apb_paddr;
-                bus_wdata_reg <= s_apb_pwdata;
+                bus_write_reg    <= s_apb_pwrite;
+                bus_addr_reg     <= s_apb_paddr;
+                bus_wdata_reg    <= s_apb_pwdata;
                 strobe_error_reg <= strobe_error;
             end
 
             // Collect the merged response
             pready_reg <= (phase_reg == PHASE_MERGE);
             if (phase_reg == PHASE_MERGE) begin
-                prdata_reg <= bus_write_reg ? {DW{1'b0}} : reg_rdata;
+                prdata_reg  <= bus_write_reg ? {DW{1'b0}} : reg_rdata;
                 pslverr_reg <= strobe_error_reg || !reg_hit;
             end else begin
-                prdata_reg <= {DW{1'b0}};
+                prdata_reg  <= {DW{1'b0}};
                 pslverr_reg <= 1'b0;
             end
         end
     end
 
-    assign reg_valid = bus_valid_reg;
-    assign reg_write = bus_write_reg;
-    assign reg_addr = bus_addr_reg;
-    assign reg_wdata = bus_wdata_reg;
-    assign s_apb_prdata = prdata_reg;
-    assign s_apb_pready = pready_reg;
+    assign reg_valid     = bus_valid_reg;
+    assign reg_write     = bus_write_reg;
+    assign reg_addr      = bus_addr_reg;
+    assign reg_wdata     = bus_wdata_reg;
+    assign s_apb_prdata  = prdata_reg;
+    assign s_apb_pready  = pready_reg;
     assign s_apb_pslverr = pslverr_reg;
 
     // Decode global reads
@@ -189,7 +189,7 @@ module atw_regs #(
 
     always @(*) begin
         local_rdata = {DW{1'b0}};
-        local_hit = 1'b1;
+        local_hit   = 1'b1;
         case (offset)
             `ATW_R_ID: begin
                 local_rdata = `ATW_ID_VALUE;
@@ -228,14 +228,20 @@ module atw_regs #(
                 local_hit = cfg_select;
                 for (d = 0; d < ND; d = d + 1) begin
                     if (cfg_select && cfg_index == d[1:0]) begin
-                        local_rdata = {4'd0, dom_minor_reg[d*8 +: 8], dom_major_reg[d*4 +: 4],
-                                       dom_number_reg[d*8 +: 8], 7'd0, dom_enable_reg[d]};
+                        local_rdata = {
+                            4'd0,
+                            dom_minor_reg[d*8+:8],
+                            dom_major_reg[d*4+:4],
+                            dom_number_reg[d*8+:8],
+                            7'd0,
+                            dom_enable_reg[d]
+                        };
                     end
                 end
             end
         endcase
         if (!global_window) begin
-            local_hit = 1'b0;
+            local_hit   = 1'b0;
             local_rdata = {DW{1'b0}};
         end
     end
@@ -244,7 +250,7 @@ module atw_regs #(
     always @(posedge clk) begin
         if (!rst_n) begin
             regs_rdata_reg <= {DW{1'b0}};
-            regs_hit_reg <= 1'b0;
+            regs_hit_reg   <= 1'b0;
         end else begin
             regs_hit_reg <= bus_valid_reg && local_hit;
             regs_rdata_reg <= (bus_valid_reg && local_hit && !bus_write_reg) ? local_rdata : {DW{1'b0}};
@@ -252,7 +258,7 @@ module atw_regs #(
     end
 
     assign regs_rdata = regs_rdata_reg;
-    assign regs_hit = regs_hit_reg;
+    assign regs_hit   = regs_hit_reg;
 
     // Keep an event that meets its own clear
     always @(*) begin
@@ -266,22 +272,22 @@ module atw_regs #(
     // Write global registers
     always @(posedge clk) begin
         if (!rst_n) begin
-            scratch_reg <= {DW{1'b0}};
+            scratch_reg    <= {DW{1'b0}};
             irq_status_reg <= {`ATW_IRQ_W{1'b0}};
             irq_enable_reg <= {`ATW_IRQ_W{1'b0}};
-            irq_reg <= 1'b0;
-            clock_id_reg <= {`ATW_CLKID_W{1'b0}};
+            irq_reg        <= 1'b0;
+            clock_id_reg   <= {`ATW_CLKID_W{1'b0}};
             port_reset_reg <= {NP{1'b0}};
-            dom_reset_reg <= {ND{1'b0}};
+            dom_reset_reg  <= {ND{1'b0}};
             dom_enable_reg <= {ND{1'b0}};
             for (d = 0; d < ND; d = d + 1) begin
-                dom_number_reg[d*8 +: 8] <= d[7:0];
-                dom_major_reg[d*4 +: 4] <= `ATW_SDO_GPTP;
-                dom_minor_reg[d*8 +: 8] <= 8'd0;
+                dom_number_reg[d*8+:8] <= d[7:0];
+                dom_major_reg[d*4+:4]  <= `ATW_SDO_GPTP;
+                dom_minor_reg[d*8+:8]  <= 8'd0;
             end
         end else begin
             irq_status_reg <= irq_status_next;
-            irq_reg <= |(irq_status_reg & irq_enable_reg);
+            irq_reg        <= |(irq_status_reg & irq_enable_reg);
             if (global_write) begin
                 case (offset)
                     `ATW_R_SCRATCH: begin
@@ -305,10 +311,10 @@ module atw_regs #(
                     default: begin
                         for (d = 0; d < ND; d = d + 1) begin
                             if (cfg_select && cfg_index == d[1:0]) begin
-                                dom_enable_reg[d] <= bus_wdata_reg[0];
-                                dom_number_reg[d*8 +: 8] <= bus_wdata_reg[15:8];
-                                dom_major_reg[d*4 +: 4] <= bus_wdata_reg[19:16];
-                                dom_minor_reg[d*8 +: 8] <= bus_wdata_reg[27:20];
+                                dom_enable_reg[d]      <= bus_wdata_reg[0];
+                                dom_number_reg[d*8+:8] <= bus_wdata_reg[15:8];
+                                dom_major_reg[d*4+:4]  <= bus_wdata_reg[19:16];
+                                dom_minor_reg[d*8+:8]  <= bus_wdata_reg[27:20];
                             end
                         end
                     end
@@ -320,40 +326,40 @@ module atw_regs #(
     // Derive port and domain resets
     always @(*) begin
         port_rst_next = port_reset_reg | ~port_link_up;
-        dom_rst_next = dom_reset_reg | ~dom_enable_reg;
+        dom_rst_next  = dom_reset_reg | ~dom_enable_reg;
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            port_rst_reg <= {NP{1'b1}};
-            dom_rst_reg <= {ND{1'b1}};
-            port_epoch_reg <= {(NP*EW){1'b0}};
-            dom_epoch_reg <= {(ND*EW){1'b0}};
+            port_rst_reg   <= {NP{1'b1}};
+            dom_rst_reg    <= {ND{1'b1}};
+            port_epoch_reg <= {(NP * EW) {1'b0}};
+            dom_epoch_reg  <= {(ND * EW) {1'b0}};
         end else begin
             port_rst_reg <= port_rst_next;
-            dom_rst_reg <= dom_rst_next;
+            dom_rst_reg  <= dom_rst_next;
             for (p = 0; p < NP; p = p + 1) begin
                 if (port_rst_next[p] && !port_rst_reg[p]) begin
-                    port_epoch_reg[p*EW +: EW] <= port_epoch_reg[p*EW +: EW] + 1'b1;
+                    port_epoch_reg[p*EW+:EW] <= port_epoch_reg[p*EW+:EW] + 1'b1;
                 end
             end
             for (d = 0; d < ND; d = d + 1) begin
                 if (dom_rst_next[d] && !dom_rst_reg[d]) begin
-                    dom_epoch_reg[d*EW +: EW] <= dom_epoch_reg[d*EW +: EW] + 1'b1;
+                    dom_epoch_reg[d*EW+:EW] <= dom_epoch_reg[d*EW+:EW] + 1'b1;
                 end
             end
         end
     end
 
-    assign irq = irq_reg;
-    assign cfg_clock_id = clock_id_reg;
-    assign cfg_dom_enable = dom_enable_reg;
-    assign cfg_dom_number = dom_number_reg;
+    assign irq               = irq_reg;
+    assign cfg_clock_id      = clock_id_reg;
+    assign cfg_dom_enable    = dom_enable_reg;
+    assign cfg_dom_number    = dom_number_reg;
     assign cfg_dom_major_sdo = dom_major_reg;
     assign cfg_dom_minor_sdo = dom_minor_reg;
-    assign port_rst = port_rst_reg;
-    assign dom_rst = dom_rst_reg;
-    assign port_epoch = port_epoch_reg;
-    assign dom_epoch = dom_epoch_reg;
+    assign port_rst          = port_rst_reg;
+    assign dom_rst           = dom_rst_reg;
+    assign port_epoch        = port_epoch_reg;
+    assign dom_epoch         = dom_epoch_reg;
 
 endmodule

@@ -1,14 +1,14 @@
 // Round-robin arbiter
 
 module atw_rr_arb #(
-    parameter N = 2,
+    parameter N       = 2,
     parameter INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  wire               clk,
     input  wire               rst_n,
-    input  wire [N-1:0]       req,
+    input  wire [      N-1:0] req,
     input  wire               advance,
-    output reg  [N-1:0]       grant,
+    output reg  [      N-1:0] grant,
     output reg  [INDEX_W-1:0] grant_index,
     output wire               grant_valid
 );
@@ -16,27 +16,27 @@ module atw_rr_arb #(
     localparam integer LAST = N - 1;
     localparam [INDEX_W-1:0] LAST_INDEX = LAST[INDEX_W-1:0];
 
-    reg [INDEX_W-1:0] pointer_reg;
-    reg [INDEX_W-1:0] pointer_next;
-    reg               found;
+    reg     [INDEX_W-1:0] pointer_reg;
+    reg     [INDEX_W-1:0] pointer_next;
+    reg                   found;
 
-    integer step;
-    integer candidate;
+    integer               step;
+    integer               candidate;
 
     // Search from the pointer upwards
     always @(*) begin
-        grant = {N{1'b0}};
+        grant       = {N{1'b0}};
         grant_index = {INDEX_W{1'b0}};
-        found = 1'b0;
+        found       = 1'b0;
         for (step = 0; step < N; step = step + 1) begin
-            candidate = {{(32-INDEX_W){1'b0}}, pointer_reg} + step;
+            candidate = {{(32 - INDEX_W) {1'b0}}, pointer_reg} + step;
             if (candidate >= N) begin
                 candidate = candidate - N;
             end
             if (!found && req[candidate]) begin
-                found = 1'b1;
+                found            = 1'b1;
                 grant[candidate] = 1'b1;
-                grant_index = candidate[INDEX_W-1:0];
+                grant_index      = candidate[INDEX_W-1:0];
             end
         end
     end

@@ -3,30 +3,30 @@
 `include "atw_defs.vh"
 
 module atw_sync_offset (
-    input  wire                      clk,
-    input  wire [`ATW_TS_W-1:0]      ingress,
-    input  wire [`ATW_WTS_W-1:0]     origin,
-    input  wire [`ATW_IVL_W-1:0]     correction,
-    output wire [`ATW_TIME_W-1:0]    offset,
-    output wire                      fit
+    input  wire                   clk,
+    input  wire [  `ATW_TS_W-1:0] ingress,
+    input  wire [ `ATW_WTS_W-1:0] origin,
+    input  wire [ `ATW_IVL_W-1:0] correction,
+    output wire [`ATW_TIME_W-1:0] offset,
+    output wire                   fit
 );
 
     localparam IW = `ATW_IVL_W;
 
-    reg  signed [`ATW_SEC_W-1:0] sec_reg;
-    reg  signed [49:0]           ns_reg;
-    reg  [15:0]                  frac_reg;
-    reg                          fit_reg;
-    reg  signed [`ATW_SEC_W-1:0] sec_out_reg;
-    reg  [29:0]                  ns_out_reg;
-    reg  [15:0]                  frac_out_reg;
-    reg                          fit_out_reg;
-    reg  signed [49:0]           ns_raw;
+    reg signed [`ATW_SEC_W-1:0] sec_reg;
+    reg signed [          49:0] ns_reg;
+    reg        [          15:0] frac_reg;
+    reg                         fit_reg;
+    reg signed [`ATW_SEC_W-1:0] sec_out_reg;
+    reg        [          29:0] ns_out_reg;
+    reg        [          15:0] frac_out_reg;
+    reg                         fit_out_reg;
+    reg signed [          49:0] ns_raw;
     // Only the low 30 bits survive the normalization
     /* verilator lint_off UNUSEDSIGNAL */
-    reg  signed [49:0]           ns_fixed;
+    reg signed [          49:0] ns_fixed;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  signed [`ATW_SEC_W-1:0] sec_fixed;
+    reg signed [`ATW_SEC_W-1:0] sec_fixed;
 
     // Subtract origin and corrections, borrowing through the fraction
     always @(*) begin
@@ -36,8 +36,8 @@ module atw_sync_offset (
     end
 
     always @(posedge clk) begin
-        sec_reg  <= ingress[`ATW_TS_SEC] - origin[`ATW_WTS_SEC];
-        ns_reg   <= ns_raw;
+        sec_reg <= ingress[`ATW_TS_SEC] - origin[`ATW_WTS_SEC];
+        ns_reg <= ns_raw;
         frac_reg <= ingress[`ATW_TS_FRAC] - correction[15:0];
 
         // Reject an origin past 10^9 ns or corrections of 2^29 ns and more

@@ -5,41 +5,41 @@
 module atw_trace #(
     parameter NUM_PORTS = 4
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire [NUM_PORTS-1:0]           port_rst,
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] port_rst,
 
     // Parser side, per port
-    input  wire [NUM_PORTS-1:0]           alloc_req,
-    output reg  [NUM_PORTS-1:0]           alloc_grant,
-    output reg  [NUM_PORTS*3-1:0]         alloc_slot,
-    input  wire [NUM_PORTS-1:0]           wr_valid,
-    input  wire [NUM_PORTS*3-1:0]         wr_slot,
-    input  wire [NUM_PORTS*6-1:0]         wr_index,
-    input  wire [NUM_PORTS*64-1:0]        wr_data,
-    input  wire [NUM_PORTS-1:0]           done_valid,
-    input  wire [NUM_PORTS*3-1:0]         done_slot,
-    input  wire [NUM_PORTS-1:0]           done_keep,
+    input  wire [   NUM_PORTS-1:0] alloc_req,
+    output reg  [   NUM_PORTS-1:0] alloc_grant,
+    output reg  [ NUM_PORTS*3-1:0] alloc_slot,
+    input  wire [   NUM_PORTS-1:0] wr_valid,
+    input  wire [ NUM_PORTS*3-1:0] wr_slot,
+    input  wire [ NUM_PORTS*6-1:0] wr_index,
+    input  wire [NUM_PORTS*64-1:0] wr_data,
+    input  wire [   NUM_PORTS-1:0] done_valid,
+    input  wire [ NUM_PORTS*3-1:0] done_slot,
+    input  wire [   NUM_PORTS-1:0] done_keep,
 
     // Builder side, per port
-    input  wire [NUM_PORTS-1:0]           rd_valid,
-    output reg  [NUM_PORTS-1:0]           rd_ready,
+    input  wire [            NUM_PORTS-1:0] rd_valid,
+    output reg  [            NUM_PORTS-1:0] rd_ready,
     input  wire [NUM_PORTS*`ATW_PORT_W-1:0] rd_port,
-    input  wire [NUM_PORTS*3-1:0]         rd_slot,
-    input  wire [NUM_PORTS*6-1:0]         rd_index,
-    output reg  [NUM_PORTS-1:0]           rsp_valid,
-    output reg  [NUM_PORTS*64-1:0]        rsp_data,
-    input  wire [NUM_PORTS-1:0]           hold_valid,
+    input  wire [          NUM_PORTS*3-1:0] rd_slot,
+    input  wire [          NUM_PORTS*6-1:0] rd_index,
+    output reg  [            NUM_PORTS-1:0] rsp_valid,
+    output reg  [         NUM_PORTS*64-1:0] rsp_data,
+    input  wire [            NUM_PORTS-1:0] hold_valid,
     input  wire [NUM_PORTS*`ATW_PORT_W-1:0] hold_port,
-    input  wire [NUM_PORTS*3-1:0]         hold_slot,
-    input  wire [NUM_PORTS-1:0]           hold_set,
+    input  wire [          NUM_PORTS*3-1:0] hold_slot,
+    input  wire [            NUM_PORTS-1:0] hold_set,
 
     // BMCA side
-    input  wire                           bm_valid,
-    input  wire [`ATW_PORT_W-1:0]         bm_port,
-    input  wire [2:0]                     bm_slot,
-    input  wire [`ATW_DOM_W-1:0]          bm_dom,
-    input  wire                           bm_commit
+    input wire                   bm_valid,
+    input wire [`ATW_PORT_W-1:0] bm_port,
+    input wire [            2:0] bm_slot,
+    input wire [ `ATW_DOM_W-1:0] bm_dom,
+    input wire                   bm_commit
 );
 
     localparam NP = NUM_PORTS;
@@ -56,88 +56,88 @@ module atw_trace #(
     localparam NM = `ATW_MAX_PORTS * SLOTS;
 
     genvar g;
-    integer p;
-    integer d;
-    integer b;
-    integer q;
-    integer step;
+    integer                 p;
+    integer                 d;
+    integer                 b;
+    integer                 q;
+    integer                 step;
 
     // Slot state
-    reg  [NM-1:0]        parse_reg;
-    reg  [NM-1:0]        parse_next;
-    reg  [NM-1:0]        desc_reg;
-    reg  [NM-1:0]        desc_next;
-    reg  [ND-1:0]        commit_valid_reg;
-    reg  [ND-1:0]        commit_valid_next;
-    reg  [ND*PW-1:0]     commit_port_reg;
-    reg  [ND*PW-1:0]     commit_port_next;
-    reg  [ND*SLOT_W-1:0] commit_slot_reg;
-    reg  [ND*SLOT_W-1:0] commit_slot_next;
-    reg  [NP-1:0]        hold_valid_reg;
-    reg  [NP-1:0]        hold_valid_next;
-    reg  [NP*PW-1:0]     hold_port_reg;
-    reg  [NP*PW-1:0]     hold_port_next;
-    reg  [NP*SLOT_W-1:0] hold_slot_reg;
-    reg  [NP*SLOT_W-1:0] hold_slot_next;
-    reg  [NP*SLOT_W-1:0] alloc_ptr_reg;
-    reg  [NP*SLOT_W-1:0] alloc_ptr_next;
+    reg     [       NM-1:0] parse_reg;
+    reg     [       NM-1:0] parse_next;
+    reg     [       NM-1:0] desc_reg;
+    reg     [       NM-1:0] desc_next;
+    reg     [       ND-1:0] commit_valid_reg;
+    reg     [       ND-1:0] commit_valid_next;
+    reg     [    ND*PW-1:0] commit_port_reg;
+    reg     [    ND*PW-1:0] commit_port_next;
+    reg     [ND*SLOT_W-1:0] commit_slot_reg;
+    reg     [ND*SLOT_W-1:0] commit_slot_next;
+    reg     [       NP-1:0] hold_valid_reg;
+    reg     [       NP-1:0] hold_valid_next;
+    reg     [    NP*PW-1:0] hold_port_reg;
+    reg     [    NP*PW-1:0] hold_port_next;
+    reg     [NP*SLOT_W-1:0] hold_slot_reg;
+    reg     [NP*SLOT_W-1:0] hold_slot_next;
+    reg     [NP*SLOT_W-1:0] alloc_ptr_reg;
+    reg     [NP*SLOT_W-1:0] alloc_ptr_next;
 
     // Store ownership and read pipeline
-    reg  [NP-1:0]        owner_valid_reg;
-    reg  [NP-1:0]        owner_valid_next;
-    reg  [NP*PW-1:0]     owner_reg;
-    reg  [NP*PW-1:0]     owner_next;
-    reg  [NP-1:0]        read_reg;
-    reg  [NP*PW-1:0]     reader_reg;
-    reg  [NP-1:0]        rsp_valid_next;
-    reg  [NP*64-1:0]     rsp_data_next;
+    reg     [       NP-1:0] owner_valid_reg;
+    reg     [       NP-1:0] owner_valid_next;
+    reg     [    NP*PW-1:0] owner_reg;
+    reg     [    NP*PW-1:0] owner_next;
+    reg     [       NP-1:0] read_reg;
+    reg     [    NP*PW-1:0] reader_reg;
+    reg     [       NP-1:0] rsp_valid_next;
+    reg     [    NP*64-1:0] rsp_data_next;
 
     // Derived slot masks
-    reg  [NM-1:0]        commit_mask;
-    reg  [NM-1:0]        hold_mask;
-    reg  [NM-1:0]        hold_in_mask;
-    wire [NM-1:0]        free_mask;
-    reg  [SLOT_W-1:0]    candidate;
-    reg  [SLOT_W-1:0]    probe;
-    reg                  found;
+    reg     [       NM-1:0] commit_mask;
+    reg     [       NM-1:0] hold_mask;
+    reg     [       NM-1:0] hold_in_mask;
+    wire    [       NM-1:0] free_mask;
+    reg     [   SLOT_W-1:0] candidate;
+    reg     [   SLOT_W-1:0] probe;
+    reg                     found;
 
     // Per-store access
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [NP-1:0]        wbuf_ready;
-    wire [NP*NP-1:0]     arb_grant;
-    wire [NP*2-1:0]      wbuf_level;
+    wire    [       NP-1:0] wbuf_ready;
+    wire    [    NP*NP-1:0] arb_grant;
+    wire    [     NP*2-1:0] wbuf_level;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [NP-1:0]        wbuf_valid;
-    wire [NP*WBUF_W-1:0] wbuf_data;
-    reg  [NP*NP-1:0]     store_req;
-    wire [NP*ARB_W-1:0]  arb_index;
-    wire [NP-1:0]        arb_valid;
-    reg  [NP*PW-1:0]     arb_port;
-    reg  [NP-1:0]        owner_req;
-    reg  [NP-1:0]        store_accept;
-    reg  [NP*PW-1:0]     store_reader;
-    reg  [NP-1:0]        store_take;
-    reg  [NP-1:0]        ram_en;
-    reg  [NP-1:0]        ram_we;
-    reg  [NP*ADDR_W-1:0] ram_addr;
-    wire [NP*64-1:0]     ram_rdata;
+    wire    [       NP-1:0] wbuf_valid;
+    wire    [NP*WBUF_W-1:0] wbuf_data;
+    reg     [    NP*NP-1:0] store_req;
+    wire    [ NP*ARB_W-1:0] arb_index;
+    wire    [       NP-1:0] arb_valid;
+    reg     [    NP*PW-1:0] arb_port;
+    reg     [       NP-1:0] owner_req;
+    reg     [       NP-1:0] store_accept;
+    reg     [    NP*PW-1:0] store_reader;
+    reg     [       NP-1:0] store_take;
+    reg     [       NP-1:0] ram_en;
+    reg     [       NP-1:0] ram_we;
+    reg     [NP*ADDR_W-1:0] ram_addr;
+    wire    [    NP*64-1:0] ram_rdata;
 
     // Mark committed and builder-held slots
     always @(*) begin
-        commit_mask = {NM{1'b0}};
-        hold_mask = {NM{1'b0}};
+        commit_mask  = {NM{1'b0}};
+        hold_mask    = {NM{1'b0}};
         hold_in_mask = {NM{1'b0}};
         for (d = 0; d < ND; d = d + 1) begin
-            if (commit_valid_reg[d] && ({1'b0, commit_port_reg[d*PW +: PW]} < NP_LIMIT)) begin
-                commit_mask[{commit_port_reg[d*PW +: PW], commit_slot_reg[d*SLOT_W +: SLOT_W]}] = 1'b1;
+            if (commit_valid_reg[d] && ({1'b0, commit_port_reg[d*PW+:PW]} < NP_LIMIT)) begin
+                commit_mask[{commit_port_reg[d*PW+:PW], commit_slot_reg[d*SLOT_W+:SLOT_W]}] = 1'b1;
             end
         end
         for (b = 0; b < NP; b = b + 1) begin
-            if (hold_valid_reg[b] && ({1'b0, hold_port_reg[b*PW +: PW]} < NP_LIMIT)) begin
-                hold_mask[{hold_port_reg[b*PW +: PW], hold_slot_reg[b*SLOT_W +: SLOT_W]}] = 1'b1;
+            if (hold_valid_reg[b] && ({1'b0, hold_port_reg[b*PW+:PW]} < NP_LIMIT)) begin
+                hold_mask[{hold_port_reg[b*PW+:PW], hold_slot_reg[b*SLOT_W+:SLOT_W]}] = 1'b1;
             end
-            if (hold_valid[b] && hold_set[b] && ({1'b0, hold_port[b*PW +: PW]} < NP_LIMIT)) begin
-                hold_in_mask[{hold_port[b*PW +: PW], hold_slot[b*SLOT_W +: SLOT_W]}] = 1'b1;
+            if (hold_valid[b] && hold_set[b] && ({1'b0, hold_port[b*PW+:PW]} < NP_LIMIT)) begin
+                hold_in_mask[{hold_port[b*PW+:PW], hold_slot[b*SLOT_W+:SLOT_W]}] = 1'b1;
             end
         end
     end
@@ -147,33 +147,33 @@ module atw_trace #(
 
     // Update slot state
     always @(*) begin
-        parse_next = parse_reg;
-        desc_next = desc_reg;
+        parse_next        = parse_reg;
+        desc_next         = desc_reg;
         commit_valid_next = commit_valid_reg;
-        commit_port_next = commit_port_reg;
-        commit_slot_next = commit_slot_reg;
-        hold_valid_next = hold_valid_reg;
-        hold_port_next = hold_port_reg;
-        hold_slot_next = hold_slot_reg;
-        alloc_ptr_next = alloc_ptr_reg;
-        alloc_grant = {NP{1'b0}};
-        alloc_slot = {NP*SLOT_W{1'b0}};
+        commit_port_next  = commit_port_reg;
+        commit_slot_next  = commit_slot_reg;
+        hold_valid_next   = hold_valid_reg;
+        hold_port_next    = hold_port_reg;
+        hold_slot_next    = hold_slot_reg;
+        alloc_ptr_next    = alloc_ptr_reg;
+        alloc_grant       = {NP{1'b0}};
+        alloc_slot        = {NP * SLOT_W{1'b0}};
 
         // Answer in the request cycle from the round-robin pointer
         for (p = 0; p < NP; p = p + 1) begin
-            found = 1'b0;
+            found     = 1'b0;
             candidate = {SLOT_W{1'b0}};
             for (step = 0; step < SLOTS; step = step + 1) begin
-                probe = alloc_ptr_reg[p*SLOT_W +: SLOT_W] + step[SLOT_W-1:0];
+                probe = alloc_ptr_reg[p*SLOT_W+:SLOT_W] + step[SLOT_W-1:0];
                 if (!found && free_mask[{p[PW-1:0], probe}]) begin
-                    found = 1'b1;
+                    found     = 1'b1;
                     candidate = probe;
                 end
             end
             if (alloc_req[p] && !port_rst[p] && found) begin
-                alloc_grant[p] = 1'b1;
-                alloc_slot[p*SLOT_W +: SLOT_W] = candidate;
-                alloc_ptr_next[p*SLOT_W +: SLOT_W] = candidate + 1'b1;
+                alloc_grant[p]                     = 1'b1;
+                alloc_slot[p*SLOT_W+:SLOT_W]       = candidate;
+                alloc_ptr_next[p*SLOT_W+:SLOT_W]   = candidate + 1'b1;
                 parse_next[{p[PW-1:0], candidate}] = 1'b1;
             end
         end
@@ -181,9 +181,9 @@ module atw_trace #(
         // End of frame
         for (p = 0; p < NP; p = p + 1) begin
             if (done_valid[p]) begin
-                parse_next[{p[PW-1:0], done_slot[p*SLOT_W +: SLOT_W]}] = 1'b0;
+                parse_next[{p[PW-1:0], done_slot[p*SLOT_W+:SLOT_W]}] = 1'b0;
                 if (done_keep[p]) begin
-                    desc_next[{p[PW-1:0], done_slot[p*SLOT_W +: SLOT_W]}] = 1'b1;
+                    desc_next[{p[PW-1:0], done_slot[p*SLOT_W+:SLOT_W]}] = 1'b1;
                 end
             end
         end
@@ -191,9 +191,9 @@ module atw_trace #(
         // Commit or release from the BMCA
         if (bm_valid && ({1'b0, bm_port} < NP_LIMIT)) begin
             if (bm_commit && desc_reg[{bm_port, bm_slot}]) begin
-                commit_valid_next[bm_dom] = 1'b1;
-                commit_port_next[bm_dom*PW +: PW] = bm_port;
-                commit_slot_next[bm_dom*SLOT_W +: SLOT_W] = bm_slot;
+                commit_valid_next[bm_dom]               = 1'b1;
+                commit_port_next[bm_dom*PW+:PW]         = bm_port;
+                commit_slot_next[bm_dom*SLOT_W+:SLOT_W] = bm_slot;
             end
             if (!bm_commit && !desc_reg[{bm_port, bm_slot}] && commit_valid_reg[bm_dom] &&
                 (commit_port_reg[bm_dom*PW +: PW] == bm_port) &&
@@ -206,20 +206,20 @@ module atw_trace #(
         // Builder holds
         for (b = 0; b < NP; b = b + 1) begin
             if (hold_valid[b]) begin
-                hold_valid_next[b] = hold_set[b] && ({1'b0, hold_port[b*PW +: PW]} < NP_LIMIT);
-                hold_port_next[b*PW +: PW] = hold_port[b*PW +: PW];
-                hold_slot_next[b*SLOT_W +: SLOT_W] = hold_slot[b*SLOT_W +: SLOT_W];
+                hold_valid_next[b] = hold_set[b] && ({1'b0, hold_port[b*PW+:PW]} < NP_LIMIT);
+                hold_port_next[b*PW+:PW] = hold_port[b*PW+:PW];
+                hold_slot_next[b*SLOT_W+:SLOT_W] = hold_slot[b*SLOT_W+:SLOT_W];
             end
         end
 
         // Port reset frees every slot not held by a builder
         for (p = 0; p < NP; p = p + 1) begin
             if (port_rst[p]) begin
-                parse_next[p*SLOTS +: SLOTS] = {SLOTS{1'b0}};
-                desc_next[p*SLOTS +: SLOTS] = {SLOTS{1'b0}};
-                hold_valid_next[p] = 1'b0;
+                parse_next[p*SLOTS+:SLOTS] = {SLOTS{1'b0}};
+                desc_next[p*SLOTS+:SLOTS]  = {SLOTS{1'b0}};
+                hold_valid_next[p]         = 1'b0;
                 for (d = 0; d < ND; d = d + 1) begin
-                    if (commit_port_next[d*PW +: PW] == p[PW-1:0]) begin
+                    if (commit_port_next[d*PW+:PW] == p[PW-1:0]) begin
                         commit_valid_next[d] = 1'b0;
                     end
                 end
@@ -229,10 +229,10 @@ module atw_trace #(
 
     // Arbitrate builders per store
     always @(*) begin
-        store_req = {NP*NP{1'b0}};
+        store_req = {NP * NP{1'b0}};
         for (b = 0; b < NP; b = b + 1) begin
             for (q = 0; q < NP; q = q + 1) begin
-                store_req[q*NP + b] = rd_valid[b] && !port_rst[b] && (rd_port[b*PW +: PW] == q[PW-1:0]);
+                store_req[q*NP+b] = rd_valid[b] && !port_rst[b] && (rd_port[b*PW+:PW] == q[PW-1:0]);
             end
         end
     end
@@ -244,10 +244,10 @@ module atw_trace #(
             ) u_arb (
                 .clk        (clk),
                 .rst_n      (rst_n),
-                .req        (store_req[g*NP +: NP]),
+                .req        (store_req[g*NP+:NP]),
                 .advance    (store_take[g]),
-                .grant      (arb_grant[g*NP +: NP]),
-                .grant_index(arb_index[g*ARB_W +: ARB_W]),
+                .grant      (arb_grant[g*NP+:NP]),
+                .grant_index(arb_index[g*ARB_W+:ARB_W]),
                 .grant_valid(arb_valid[g])
             );
 
@@ -256,16 +256,20 @@ module atw_trace #(
                 .WIDTH(WBUF_W),
                 .DEPTH(2)
             ) u_wbuf (
-                .clk    (clk),
-                .rst_n  (rst_n),
-                .clear  (port_rst[g]),
+                .clk(clk),
+                .rst_n(rst_n),
+                .clear(port_rst[g]),
                 .s_valid(wr_valid[g] && !port_rst[g]),
                 .s_ready(wbuf_ready[g]),
-                .s_data ({wr_slot[g*SLOT_W +: SLOT_W], wr_index[g*INDEX_W +: INDEX_W], wr_data[g*ENTRY_W +: ENTRY_W]}),
+                .s_data({
+                    wr_slot[g*SLOT_W+:SLOT_W],
+                    wr_index[g*INDEX_W+:INDEX_W],
+                    wr_data[g*ENTRY_W+:ENTRY_W]
+                }),
                 .m_valid(wbuf_valid[g]),
                 .m_ready(1'b1),
-                .m_data (wbuf_data[g*WBUF_W +: WBUF_W]),
-                .level  (wbuf_level[g*2 +: 2])
+                .m_data(wbuf_data[g*WBUF_W+:WBUF_W]),
+                .level(wbuf_level[g*2+:2])
             );
 
             atw_ram_1p #(
@@ -275,22 +279,22 @@ module atw_trace #(
                 .clk  (clk),
                 .en   (ram_en[g]),
                 .we   (ram_we[g]),
-                .addr (ram_addr[g*ADDR_W +: ADDR_W]),
-                .wdata(wbuf_data[g*WBUF_W +: ENTRY_W]),
-                .rdata(ram_rdata[g*ENTRY_W +: ENTRY_W])
+                .addr (ram_addr[g*ADDR_W+:ADDR_W]),
+                .wdata(wbuf_data[g*WBUF_W+:ENTRY_W]),
+                .rdata(ram_rdata[g*ENTRY_W+:ENTRY_W])
             );
         end
     endgenerate
 
     // Widen arbiter indices and pick the owner's request
     always @(*) begin
-        arb_port = {NP*PW{1'b0}};
+        arb_port  = {NP * PW{1'b0}};
         owner_req = {NP{1'b0}};
         for (q = 0; q < NP; q = q + 1) begin
-            arb_port[q*PW +: PW] = {{(PW-ARB_W){1'b0}}, arb_index[q*ARB_W +: ARB_W]};
+            arb_port[q*PW+:PW] = {{(PW - ARB_W) {1'b0}}, arb_index[q*ARB_W+:ARB_W]};
             for (b = 0; b < NP; b = b + 1) begin
-                if (owner_reg[q*PW +: PW] == b[PW-1:0]) begin
-                    owner_req[q] = store_req[q*NP + b];
+                if (owner_reg[q*PW+:PW] == b[PW-1:0]) begin
+                    owner_req[q] = store_req[q*NP+b];
                 end
             end
         end
@@ -299,27 +303,29 @@ module atw_trace #(
     // Serve the owner, or take a new owner from the arbiter
     always @(*) begin
         store_accept = {NP{1'b0}};
-        store_take = {NP{1'b0}};
+        store_take   = {NP{1'b0}};
         store_reader = owner_reg;
-        rd_ready = {NP{1'b0}};
-        ram_en = {NP{1'b0}};
-        ram_we = {NP{1'b0}};
-        ram_addr = {NP*ADDR_W{1'b0}};
+        rd_ready     = {NP{1'b0}};
+        ram_en       = {NP{1'b0}};
+        ram_we       = {NP{1'b0}};
+        ram_addr     = {NP * ADDR_W{1'b0}};
         for (q = 0; q < NP; q = q + 1) begin
             if (!owner_valid_reg[q]) begin
-                store_reader[q*PW +: PW] = arb_port[q*PW +: PW];
+                store_reader[q*PW+:PW] = arb_port[q*PW+:PW];
             end
             if (wbuf_valid[q]) begin
-                ram_en[q] = 1'b1;
-                ram_we[q] = 1'b1;
-                ram_addr[q*ADDR_W +: ADDR_W] = wbuf_data[q*WBUF_W + ENTRY_W +: ADDR_W];
+                ram_en[q]                  = 1'b1;
+                ram_we[q]                  = 1'b1;
+                ram_addr[q*ADDR_W+:ADDR_W] = wbuf_data[q*WBUF_W+ENTRY_W+:ADDR_W];
             end else if (owner_valid_reg[q] ? owner_req[q] : arb_valid[q]) begin
                 store_accept[q] = 1'b1;
-                store_take[q] = !owner_valid_reg[q];
-                ram_en[q] = 1'b1;
+                store_take[q]   = !owner_valid_reg[q];
+                ram_en[q]       = 1'b1;
                 for (b = 0; b < NP; b = b + 1) begin
-                    if (store_reader[q*PW +: PW] == b[PW-1:0]) begin
-                        ram_addr[q*ADDR_W +: ADDR_W] = {rd_slot[b*SLOT_W +: SLOT_W], rd_index[b*INDEX_W +: INDEX_W]};
+                    if (store_reader[q*PW+:PW] == b[PW-1:0]) begin
+                        ram_addr[q*ADDR_W+:ADDR_W] = {
+                            rd_slot[b*SLOT_W+:SLOT_W], rd_index[b*INDEX_W+:INDEX_W]
+                        };
                         rd_ready[b] = 1'b1;
                     end
                 end
@@ -330,16 +336,16 @@ module atw_trace #(
     // Release ownership on a new hold, a release or a builder reset
     always @(*) begin
         owner_valid_next = owner_valid_reg;
-        owner_next = owner_reg;
+        owner_next       = owner_reg;
         for (q = 0; q < NP; q = q + 1) begin
             for (b = 0; b < NP; b = b + 1) begin
-                if ((hold_valid[b] || port_rst[b]) && (owner_reg[q*PW +: PW] == b[PW-1:0])) begin
+                if ((hold_valid[b] || port_rst[b]) && (owner_reg[q*PW+:PW] == b[PW-1:0])) begin
                     owner_valid_next[q] = 1'b0;
                 end
             end
             if (store_take[q]) begin
-                owner_valid_next[q] = 1'b1;
-                owner_next[q*PW +: PW] = arb_port[q*PW +: PW];
+                owner_valid_next[q]  = 1'b1;
+                owner_next[q*PW+:PW] = arb_port[q*PW+:PW];
             end
         end
     end
@@ -347,12 +353,12 @@ module atw_trace #(
     // Steer read data to the builders
     always @(*) begin
         rsp_valid_next = {NP{1'b0}};
-        rsp_data_next = rsp_data;
+        rsp_data_next  = rsp_data;
         for (b = 0; b < NP; b = b + 1) begin
             for (q = 0; q < NP; q = q + 1) begin
-                if (read_reg[q] && (reader_reg[q*PW +: PW] == b[PW-1:0]) && !port_rst[b]) begin
-                    rsp_valid_next[b] = 1'b1;
-                    rsp_data_next[b*ENTRY_W +: ENTRY_W] = ram_rdata[q*ENTRY_W +: ENTRY_W];
+                if (read_reg[q] && (reader_reg[q*PW+:PW] == b[PW-1:0]) && !port_rst[b]) begin
+                    rsp_valid_next[b]                 = 1'b1;
+                    rsp_data_next[b*ENTRY_W+:ENTRY_W] = ram_rdata[q*ENTRY_W+:ENTRY_W];
                 end
             end
         end
@@ -360,37 +366,37 @@ module atw_trace #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            parse_reg <= {NM{1'b0}};
-            desc_reg <= {NM{1'b0}};
+            parse_reg        <= {NM{1'b0}};
+            desc_reg         <= {NM{1'b0}};
             commit_valid_reg <= {ND{1'b0}};
-            commit_port_reg <= {ND*PW{1'b0}};
-            commit_slot_reg <= {ND*SLOT_W{1'b0}};
-            hold_valid_reg <= {NP{1'b0}};
-            hold_port_reg <= {NP*PW{1'b0}};
-            hold_slot_reg <= {NP*SLOT_W{1'b0}};
-            alloc_ptr_reg <= {NP*SLOT_W{1'b0}};
-            owner_valid_reg <= {NP{1'b0}};
-            owner_reg <= {NP*PW{1'b0}};
-            read_reg <= {NP{1'b0}};
-            reader_reg <= {NP*PW{1'b0}};
-            rsp_valid <= {NP{1'b0}};
-            rsp_data <= {NP*64{1'b0}};
+            commit_port_reg  <= {ND * PW{1'b0}};
+            commit_slot_reg  <= {ND * SLOT_W{1'b0}};
+            hold_valid_reg   <= {NP{1'b0}};
+            hold_port_reg    <= {NP * PW{1'b0}};
+            hold_slot_reg    <= {NP * SLOT_W{1'b0}};
+            alloc_ptr_reg    <= {NP * SLOT_W{1'b0}};
+            owner_valid_reg  <= {NP{1'b0}};
+            owner_reg        <= {NP * PW{1'b0}};
+            read_reg         <= {NP{1'b0}};
+            reader_reg       <= {NP * PW{1'b0}};
+            rsp_valid        <= {NP{1'b0}};
+            rsp_data         <= {NP * 64{1'b0}};
         end else begin
-            parse_reg <= parse_next;
-            desc_reg <= desc_next;
+            parse_reg        <= parse_next;
+            desc_reg         <= desc_next;
             commit_valid_reg <= commit_valid_next;
-            commit_port_reg <= commit_port_next;
-            commit_slot_reg <= commit_slot_next;
-            hold_valid_reg <= hold_valid_next;
-            hold_port_reg <= hold_port_next;
-            hold_slot_reg <= hold_slot_next;
-            alloc_ptr_reg <= alloc_ptr_next;
-            owner_valid_reg <= owner_valid_next;
-            owner_reg <= owner_next;
-            read_reg <= store_accept;
-            reader_reg <= store_reader;
-            rsp_valid <= rsp_valid_next;
-            rsp_data <= rsp_data_next;
+            commit_port_reg  <= commit_port_next;
+            commit_slot_reg  <= commit_slot_next;
+            hold_valid_reg   <= hold_valid_next;
+            hold_port_reg    <= hold_port_next;
+            hold_slot_reg    <= hold_slot_next;
+            alloc_ptr_reg    <= alloc_ptr_next;
+            owner_valid_reg  <= owner_valid_next;
+            owner_reg        <= owner_next;
+            read_reg         <= store_accept;
+            reader_reg       <= store_reader;
+            rsp_valid        <= rsp_valid_next;
+            rsp_data         <= rsp_data_next;
         end
     end
 

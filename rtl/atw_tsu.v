@@ -7,53 +7,53 @@ module atw_tsu #(
     parameter NUM_DOMAINS = 4,
     parameter FIFO_DEPTH  = 16
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                port_rst,
-    input  wire [`ATW_EPOCH_W-1:0]             port_epoch,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    port_rst,
+    input wire [`ATW_EPOCH_W-1:0] port_epoch,
 
-    input  wire                                reg_valid,
-    input  wire                                reg_write,
-    input  wire [`ATW_REG_ADDR_W-1:0]          reg_addr,
-    input  wire [`ATW_REG_DATA_W-1:0]          reg_wdata,
-    output wire [`ATW_REG_DATA_W-1:0]          reg_rdata,
-    output wire                                reg_hit,
+    input  wire                       reg_valid,
+    input  wire                       reg_write,
+    input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
+    input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
+    output wire [`ATW_REG_DATA_W-1:0] reg_rdata,
+    output wire                       reg_hit,
 
-    input  wire                                port_speed,
-    input  wire [`ATW_TIME_W-1:0]              local_time,
-    input  wire [NUM_DOMAINS*`ATW_TIME_W-1:0]  dom_time,
-    input  wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
+    input wire                                port_speed,
+    input wire [             `ATW_TIME_W-1:0] local_time,
+    input wire [ NUM_DOMAINS*`ATW_TIME_W-1:0] dom_time,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
 
-    input  wire                                rx_sof,
-    input  wire [`ATW_PHASE_W-1:0]             rx_phase,
-    input  wire                                rx_meta_valid,
-    input  wire [3:0]                          rx_meta_type,
-    input  wire [`ATW_DOM_W-1:0]               rx_meta_dom,
-    output wire                                rx_ts_valid,
-    output wire [`ATW_TS_W-1:0]                rx_ts_local,
-    output wire [`ATW_TS_W-1:0]                rx_ts_dom,
-    output wire [`ATW_EPOCH_W-1:0]             rx_ts_step_epoch,
-    output wire [`ATW_TS_W-1:0]                rx_sof_ts,
+    input  wire                    rx_sof,
+    input  wire [`ATW_PHASE_W-1:0] rx_phase,
+    input  wire                    rx_meta_valid,
+    input  wire [             3:0] rx_meta_type,
+    input  wire [  `ATW_DOM_W-1:0] rx_meta_dom,
+    output wire                    rx_ts_valid,
+    output wire [   `ATW_TS_W-1:0] rx_ts_local,
+    output wire [   `ATW_TS_W-1:0] rx_ts_dom,
+    output wire [`ATW_EPOCH_W-1:0] rx_ts_step_epoch,
+    output wire [   `ATW_TS_W-1:0] rx_sof_ts,
 
-    input  wire                                tx_sof,
-    input  wire [`ATW_HANDLE_W-1:0]            tx_handle,
-    input  wire [15:0]                         tx_seq,
-    input  wire [`ATW_DOM_W-1:0]               tx_dom,
-    input  wire [`ATW_EPOCH_W-1:0]             tx_dom_epoch,
-    input  wire                                tx_rec_req,
-    input  wire                                tx_sw_req,
-    input  wire [15:0]                         tx_sw_tag,
-    input  wire                                tx_phase_valid,
-    input  wire [`ATW_PHASE_W-1:0]             tx_phase,
-    output wire                                tx_ts_valid,
-    output wire [`ATW_TS_W-1:0]                tx_ts_local,
-    output wire [`ATW_TS_W-1:0]                tx_ts_dom,
+    input  wire                     tx_sof,
+    input  wire [`ATW_HANDLE_W-1:0] tx_handle,
+    input  wire [             15:0] tx_seq,
+    input  wire [   `ATW_DOM_W-1:0] tx_dom,
+    input  wire [ `ATW_EPOCH_W-1:0] tx_dom_epoch,
+    input  wire                     tx_rec_req,
+    input  wire                     tx_sw_req,
+    input  wire [             15:0] tx_sw_tag,
+    input  wire                     tx_phase_valid,
+    input  wire [ `ATW_PHASE_W-1:0] tx_phase,
+    output wire                     tx_ts_valid,
+    output wire [    `ATW_TS_W-1:0] tx_ts_local,
+    output wire [    `ATW_TS_W-1:0] tx_ts_dom,
 
-    output wire [`ATW_NUM_ENGINES-1:0]         rec_valid,
-    output wire [`ATW_REC_W-1:0]               rec_data,
-    input  wire [`ATW_NUM_ENGINES-1:0]         rec_ready,
+    output wire [`ATW_NUM_ENGINES-1:0] rec_valid,
+    output wire [      `ATW_REC_W-1:0] rec_data,
+    input  wire [`ATW_NUM_ENGINES-1:0] rec_ready,
 
-    output wire [`ATW_IRQ_W-1:0]               irq_event
+    output wire [`ATW_IRQ_W-1:0] irq_event
 );
 
     localparam SW = `ATW_TS_W;
@@ -67,83 +67,83 @@ module atw_tsu #(
     localparam [15:0] WINDOW = PORT_BASE + `ATW_PWIN_TSU;
 
     // Register offsets
-    localparam [7:0] OFS_RX_LAT_1G    = 8'h00;
-    localparam [7:0] OFS_RX_LAT_100M  = 8'h04;
-    localparam [7:0] OFS_TX_LAT_1G    = 8'h08;
-    localparam [7:0] OFS_TX_LAT_100M  = 8'h0C;
-    localparam [7:0] OFS_ASYMMETRY    = 8'h10;
-    localparam [7:0] OFS_SW_TS_TAG    = 8'h20;
-    localparam [7:0] OFS_SW_TS_FRAC   = 8'h24;
-    localparam [7:0] OFS_SW_TS_NS     = 8'h28;
+    localparam [7:0] OFS_RX_LAT_1G = 8'h00;
+    localparam [7:0] OFS_RX_LAT_100M = 8'h04;
+    localparam [7:0] OFS_TX_LAT_1G = 8'h08;
+    localparam [7:0] OFS_TX_LAT_100M = 8'h0C;
+    localparam [7:0] OFS_ASYMMETRY = 8'h10;
+    localparam [7:0] OFS_SW_TS_TAG = 8'h20;
+    localparam [7:0] OFS_SW_TS_FRAC = 8'h24;
+    localparam [7:0] OFS_SW_TS_NS = 8'h28;
     localparam [7:0] OFS_SW_TS_SEC_LO = 8'h2C;
     localparam [7:0] OFS_SW_TS_SEC_HI = 8'h30;
-    localparam [7:0] OFS_SW_TS_LEVEL  = 8'h34;
-    localparam [7:0] OFS_PHASE_LATE   = 8'h40;
-    localparam [7:0] OFS_REC_DROP     = 8'h44;
-    localparam [7:0] OFS_SW_DROP      = 8'h48;
+    localparam [7:0] OFS_SW_TS_LEVEL = 8'h34;
+    localparam [7:0] OFS_PHASE_LATE = 8'h40;
+    localparam [7:0] OFS_REC_DROP = 8'h44;
+    localparam [7:0] OFS_SW_DROP = 8'h48;
 
     localparam NUM_COUNTERS = 3;
     localparam CNT_PHASE_LATE = 0;
     localparam CNT_REC_DROP = 1;
     localparam CNT_SW_DROP = 2;
 
-    reg  [31:0]                  rx_lat_1g_reg;
-    reg  [31:0]                  rx_lat_100m_reg;
-    reg  [31:0]                  tx_lat_1g_reg;
-    reg  [31:0]                  tx_lat_100m_reg;
-    reg  [31:0]                  asymmetry_reg;
-    reg  [SW-1:0]                sw_latch_reg;
-    reg  [`ATW_REG_DATA_W-1:0]   rdata_reg;
-    reg  [`ATW_REG_DATA_W-1:0]   rdata_next;
-    reg                          hit_reg;
-    reg                          hit_next;
-    reg  [NUM_COUNTERS*32-1:0]   count_reg;
-    reg  [NUM_COUNTERS-1:0]      count_event;
-    reg  [NUM_COUNTERS-1:0]      count_clear;
-    reg  [NUM_COUNTERS*32-1:0]   count_next;
-    reg  [31:0]                  count_value;
-    reg  [`ATW_IRQ_W-1:0]        irq_reg;
-    reg                          sw_pop;
-    integer                      c;
+    reg     [               31:0] rx_lat_1g_reg;
+    reg     [               31:0] rx_lat_100m_reg;
+    reg     [               31:0] tx_lat_1g_reg;
+    reg     [               31:0] tx_lat_100m_reg;
+    reg     [               31:0] asymmetry_reg;
+    reg     [             SW-1:0] sw_latch_reg;
+    reg     [`ATW_REG_DATA_W-1:0] rdata_reg;
+    reg     [`ATW_REG_DATA_W-1:0] rdata_next;
+    reg                           hit_reg;
+    reg                           hit_next;
+    reg     [NUM_COUNTERS*32-1:0] count_reg;
+    reg     [   NUM_COUNTERS-1:0] count_event;
+    reg     [   NUM_COUNTERS-1:0] count_clear;
+    reg     [NUM_COUNTERS*32-1:0] count_next;
+    reg     [               31:0] count_value;
+    reg     [     `ATW_IRQ_W-1:0] irq_reg;
+    reg                           sw_pop;
+    integer                       c;
 
     // Egress capture results
-    wire                         done_valid;
-    wire                         done_late;
-    wire                         done_rec_req;
-    wire                         done_sw_req;
-    wire [EW-1:0]                done_step_epoch;
-    wire [SW-1:0]                done_ts_local;
-    wire [SW-1:0]                done_ts_dom;
+    wire                          done_valid;
+    wire                          done_late;
+    wire                          done_rec_req;
+    wire                          done_sw_req;
+    wire    [             EW-1:0] done_step_epoch;
+    wire    [             SW-1:0] done_ts_local;
+    wire    [             SW-1:0] done_ts_dom;
 
     // Request fields held from sof
-    reg  [`ATW_HANDLE_W-1:0]     handle_reg;
-    reg  [15:0]                  seq_reg;
-    reg  [EW-1:0]                dom_epoch_reg;
-    reg  [15:0]                  sw_tag_reg;
+    reg     [  `ATW_HANDLE_W-1:0] handle_reg;
+    reg     [               15:0] seq_reg;
+    reg     [             EW-1:0] dom_epoch_reg;
+    reg     [               15:0] sw_tag_reg;
 
     // FIFOs
-    wire                         rec_s_ready;
-    wire                         rec_m_valid;
-    wire [RW-1:0]                rec_m_data;
-    wire                         rec_m_ready;
+    wire                          rec_s_ready;
+    wire                          rec_m_valid;
+    wire    [             RW-1:0] rec_m_data;
+    wire                          rec_m_ready;
     // verilator lint_off UNUSEDSIGNAL
-    wire [LEVEL_W-1:0]           rec_level;
+    wire    [        LEVEL_W-1:0] rec_level;
     // verilator lint_on UNUSEDSIGNAL
-    wire                         sw_s_ready;
-    wire                         sw_m_valid;
-    wire [SWTS_W-1:0]            sw_m_data;
-    wire [LEVEL_W-1:0]           sw_level;
-    reg  [RW-1:0]                record;
-    wire                         engine_ok;
-    wire                         rec_want;
-    wire                         sw_want;
-    wire                         rec_push;
-    wire                         sw_push;
+    wire                          sw_s_ready;
+    wire                          sw_m_valid;
+    wire    [         SWTS_W-1:0] sw_m_data;
+    wire    [        LEVEL_W-1:0] sw_level;
+    reg     [             RW-1:0] record;
+    wire                          engine_ok;
+    wire                          rec_want;
+    wire                          sw_want;
+    wire                          rec_push;
+    wire                          sw_push;
 
-    wire                         sel = reg_valid && (reg_addr[15:8] == WINDOW[15:8]);
-    wire [7:0]                   offset = reg_addr[7:0];
-    wire                         rd = sel && !reg_write;
-    wire                         wr = sel && reg_write;
+    wire                          sel = reg_valid && (reg_addr[15:8] == WINDOW[15:8]);
+    wire    [                7:0] offset = reg_addr[7:0];
+    wire                          rd = sel && !reg_write;
+    wire                          wr = sel && reg_write;
 
     atw_tsu_rx #(
         .NUM_DOMAINS(NUM_DOMAINS)
@@ -198,42 +198,42 @@ module atw_tsu #(
 
     assign tx_ts_valid = done_valid;
     assign tx_ts_local = done_ts_local;
-    assign tx_ts_dom = done_ts_dom;
+    assign tx_ts_dom   = done_ts_dom;
 
     // Hold the request fields of the frame in flight
     always @(posedge clk) begin
         if (!rst_n) begin
-            handle_reg <= {`ATW_HANDLE_W{1'b0}};
-            seq_reg <= 16'd0;
+            handle_reg    <= {`ATW_HANDLE_W{1'b0}};
+            seq_reg       <= 16'd0;
             dom_epoch_reg <= {EW{1'b0}};
-            sw_tag_reg <= 16'd0;
+            sw_tag_reg    <= 16'd0;
         end else if (tx_sof) begin
-            handle_reg <= tx_handle;
-            seq_reg <= tx_seq;
+            handle_reg    <= tx_handle;
+            seq_reg       <= tx_seq;
             dom_epoch_reg <= tx_dom_epoch;
-            sw_tag_reg <= tx_sw_tag;
+            sw_tag_reg    <= tx_sw_tag;
         end
     end
 
     // Build the two-step record
     always @(*) begin
-        record = {RW{1'b0}};
-        record[`ATW_R_HANDLE] = handle_reg;
-        record[`ATW_R_SEQ] = seq_reg;
-        record[`ATW_R_TS_LOCAL] = done_ts_local;
-        record[`ATW_R_TS_DOM] = done_ts_dom;
+        record                    = {RW{1'b0}};
+        record[`ATW_R_HANDLE]     = handle_reg;
+        record[`ATW_R_SEQ]        = seq_reg;
+        record[`ATW_R_TS_LOCAL]   = done_ts_local;
+        record[`ATW_R_TS_DOM]     = done_ts_dom;
         record[`ATW_R_STEP_EPOCH] = done_step_epoch;
         record[`ATW_R_PORT_EPOCH] = port_epoch;
-        record[`ATW_R_PORT] = PORT_INDEX[`ATW_PORT_W-1:0];
-        record[`ATW_R_DOM_EPOCH] = dom_epoch_reg;
+        record[`ATW_R_PORT]       = PORT_INDEX[`ATW_PORT_W-1:0];
+        record[`ATW_R_DOM_EPOCH]  = dom_epoch_reg;
     end
 
     // Push records and software timestamps, dropping on a full FIFO
     assign engine_ok = (handle_reg[`ATW_H_ENG] < `ATW_NUM_ENGINES);
-    assign rec_want = done_valid && done_rec_req && !done_late && !port_rst;
-    assign sw_want = done_valid && done_sw_req && !done_late && !port_rst;
-    assign rec_push = rec_want && engine_ok && rec_s_ready;
-    assign sw_push = sw_want && sw_s_ready;
+    assign rec_want  = done_valid && done_rec_req && !done_late && !port_rst;
+    assign sw_want   = done_valid && done_sw_req && !done_late && !port_rst;
+    assign rec_push  = rec_want && engine_ok && rec_s_ready;
+    assign sw_push   = sw_want && sw_s_ready;
 
     atw_fifo #(
         .WIDTH(RW),
@@ -260,7 +260,7 @@ module atw_tsu #(
     endgenerate
 
     assign rec_m_ready = |(rec_valid & rec_ready);
-    assign rec_data = rec_m_data;
+    assign rec_data    = rec_m_data;
 
     atw_fifo #(
         .WIDTH(SWTS_W),
@@ -280,32 +280,32 @@ module atw_tsu #(
 
     // Count drops
     always @(*) begin
-        count_event = {NUM_COUNTERS{1'b0}};
+        count_event                 = {NUM_COUNTERS{1'b0}};
         count_event[CNT_PHASE_LATE] = done_valid && done_late;
-        count_event[CNT_REC_DROP] = rec_want && !(engine_ok && rec_s_ready);
-        count_event[CNT_SW_DROP] = sw_want && !sw_s_ready;
-        count_clear = {NUM_COUNTERS{1'b0}};
+        count_event[CNT_REC_DROP]   = rec_want && !(engine_ok && rec_s_ready);
+        count_event[CNT_SW_DROP]    = sw_want && !sw_s_ready;
+        count_clear                 = {NUM_COUNTERS{1'b0}};
         if (wr) begin
             count_clear[CNT_PHASE_LATE] = (offset == OFS_PHASE_LATE);
-            count_clear[CNT_REC_DROP] = (offset == OFS_REC_DROP);
-            count_clear[CNT_SW_DROP] = (offset == OFS_SW_DROP);
+            count_clear[CNT_REC_DROP]   = (offset == OFS_REC_DROP);
+            count_clear[CNT_SW_DROP]    = (offset == OFS_SW_DROP);
         end
     end
 
     // Saturate the counters, a clear in the same cycle keeps the new event
     always @(*) begin
         for (c = 0; c < NUM_COUNTERS; c = c + 1) begin
-            count_value = count_clear[c] ? 32'd0 : count_reg[c*32 +: 32];
+            count_value = count_clear[c] ? 32'd0 : count_reg[c*32+:32];
             if (count_event[c] && count_value != 32'hFFFF_FFFF) begin
                 count_value = count_value + 1'b1;
             end
-            count_next[c*32 +: 32] = count_value;
+            count_next[c*32+:32] = count_value;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            count_reg <= {(NUM_COUNTERS*32){1'b0}};
+            count_reg <= {(NUM_COUNTERS * 32) {1'b0}};
         end else begin
             count_reg <= count_next;
         end
@@ -314,11 +314,11 @@ module atw_tsu #(
     // Configuration writes
     always @(posedge clk) begin
         if (!rst_n) begin
-            rx_lat_1g_reg <= 32'd0;
+            rx_lat_1g_reg   <= 32'd0;
             rx_lat_100m_reg <= 32'd0;
-            tx_lat_1g_reg <= 32'd0;
+            tx_lat_1g_reg   <= 32'd0;
             tx_lat_100m_reg <= 32'd0;
-            asymmetry_reg <= 32'd0;
+            asymmetry_reg   <= 32'd0;
         end else if (wr) begin
             case (offset)
                 OFS_RX_LAT_1G:   rx_lat_1g_reg <= reg_wdata;
@@ -326,16 +326,16 @@ module atw_tsu #(
                 OFS_TX_LAT_1G:   tx_lat_1g_reg <= reg_wdata;
                 OFS_TX_LAT_100M: tx_lat_100m_reg <= reg_wdata;
                 OFS_ASYMMETRY:   asymmetry_reg <= reg_wdata;
-                default: ;
+                default:         ;
             endcase
         end
     end
 
     // Decode reads, the tag word pops the software FIFO
     always @(*) begin
-        hit_next = 1'b0;
+        hit_next   = 1'b0;
         rdata_next = 32'd0;
-        sw_pop = 1'b0;
+        sw_pop     = 1'b0;
         if (sel) begin
             hit_next = 1'b1;
             case (offset)
@@ -346,18 +346,18 @@ module atw_tsu #(
                 OFS_ASYMMETRY:    rdata_next = asymmetry_reg;
                 OFS_SW_TS_TAG: begin
                     if (rd && sw_m_valid) begin
-                        rdata_next = {1'b1, 15'd0, sw_m_data[SWTS_W-1 -: 16]};
-                        sw_pop = 1'b1;
+                        rdata_next = {1'b1, 15'd0, sw_m_data[SWTS_W-1-:16]};
+                        sw_pop     = 1'b1;
                     end
                 end
                 OFS_SW_TS_FRAC:   rdata_next = {16'd0, sw_latch_reg[`ATW_TS_FRAC]};
                 OFS_SW_TS_NS:     rdata_next = {2'd0, sw_latch_reg[`ATW_TS_NS]};
                 OFS_SW_TS_SEC_LO: rdata_next = sw_latch_reg[77:46];
                 OFS_SW_TS_SEC_HI: rdata_next = {16'd0, sw_latch_reg[93:78]};
-                OFS_SW_TS_LEVEL:  rdata_next = {{(32-LEVEL_W){1'b0}}, sw_level};
-                OFS_PHASE_LATE:   rdata_next = count_reg[CNT_PHASE_LATE*32 +: 32];
-                OFS_REC_DROP:     rdata_next = count_reg[CNT_REC_DROP*32 +: 32];
-                OFS_SW_DROP:      rdata_next = count_reg[CNT_SW_DROP*32 +: 32];
+                OFS_SW_TS_LEVEL:  rdata_next = {{(32 - LEVEL_W) {1'b0}}, sw_level};
+                OFS_PHASE_LATE:   rdata_next = count_reg[CNT_PHASE_LATE*32+:32];
+                OFS_REC_DROP:     rdata_next = count_reg[CNT_REC_DROP*32+:32];
+                OFS_SW_DROP:      rdata_next = count_reg[CNT_SW_DROP*32+:32];
                 default:          hit_next = 1'b0;
             endcase
             if (!rd) begin
@@ -368,12 +368,12 @@ module atw_tsu #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            rdata_reg <= 32'd0;
-            hit_reg <= 1'b0;
+            rdata_reg    <= 32'd0;
+            hit_reg      <= 1'b0;
             sw_latch_reg <= {SW{1'b0}};
         end else begin
             rdata_reg <= rdata_next;
-            hit_reg <= hit_next;
+            hit_reg   <= hit_next;
             if (sw_pop) begin
                 sw_latch_reg <= sw_m_data[SW-1:0];
             end
@@ -381,15 +381,15 @@ module atw_tsu #(
     end
 
     assign reg_rdata = rdata_reg;
-    assign reg_hit = hit_reg;
+    assign reg_hit   = hit_reg;
 
     // Raise interrupt events
     always @(posedge clk) begin
         if (!rst_n) begin
             irq_reg <= {`ATW_IRQ_W{1'b0}};
         end else begin
-            irq_reg <= {`ATW_IRQ_W{1'b0}};
-            irq_reg[`ATW_IRQ_SW_TS] <= sw_push;
+            irq_reg                   <= {`ATW_IRQ_W{1'b0}};
+            irq_reg[`ATW_IRQ_SW_TS]   <= sw_push;
             irq_reg[`ATW_IRQ_TS_DROP] <= |count_event;
         end
     end
