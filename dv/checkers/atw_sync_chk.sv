@@ -31,7 +31,10 @@ module atw_sync_chk #(
     input logic [`ATW_ARITH_TAG_W-1:0]           mul_rsp_tag,
     input logic                                  smp_valid,
     input logic [`ATW_SMP_W-1:0]                 smp_data,
-    input logic                                  smp_ready
+    input logic                                  smp_ready,
+    input logic                                  item_valid,
+    input logic                                  item_ready,
+    input logic [2:0]                            work_req
 );
 
     localparam QW = `ATW_TXREQ_W;
@@ -48,20 +51,50 @@ module atw_sync_chk #(
         else $error("atw_sync: descriptor popped while not valid");
     assert property ((rec_ready & ~rec_valid) == '0)
         else $error("atw_sync: record popped while not valid");
-    // Records are popped within the longest job plus one cycle per other port
-    localparam REC_WAIT_MAX = 64 + NUM_PORTS;
+    // Longest job J, five front end classes, and the waits they give
+    localparam JOB_MAX = 3 * NUM_PORTS + 30;
+    localparam NUM_CLASSES = 5;
+    localparam WORK_WAIT_MAX = NUM_CLASSES * JOB_MAX;
+    localparam REC_WAIT_MAX = NUM_PORTS * NUM_CLASSES * JOB_MAX;
 
-    logic [7:0] rec_wait [NUM_PORTS];
+    logic [11:0] rec_wait [NUM_PORTS];
+    logic [11:0] work_wait [3];
+    logic [7:0]  job_length;
 
     always_ff @(posedge clk) begin
         for (int i = 0; i < NUM_PORTS; i++) begin
             if (!rst_n || !rec_valid[i] || rec_ready[i]) begin
                 rec_wait[i] <= '0;
-            end else if (rec_wait[i] != 8'hFF) begin
-                rec_wait[i] <= rec_wait[i] + 8'd1;
+            end else if (rec_wait[i] != 12'hFFF) begin
+                rec_wait[i] <= rec_wait[i] + 12'd1;
             end
         end
+        for (int k = 0; k < 3; k++) begin
+            if (!rst_n || !work_req[k]) begin
+                work_wait[k] <= '0;
+            end else if (work_wait[k] != 12'hFFF) begin
+                work_wait[k] <= work_wait[k] + 12'd1;
+            end
+        end
+        if (!rst_n || item_ready) begin
+            job_length <= '0;
+        end else if (job_length != 8'hFF) begin
+            job_length <= job_length + 8'd1;
+        end
     end
+
+    // A job ends within J cycles of the one in which its item was taken
+    assert property (job_length < JOB_MAX)
+        else $error("atw_sync: job ran longer than %0d cycles", JOB_MAX);
+
+    // A work source is served within C x J cycles; its request drops when it is served
+    genvar k;
+    generate
+        for (k = 0; k < 3; k = k + 1) begin : g_work_wait
+            assert property (work_wait[k] <= WORK_WAIT_MAX)
+                else $error("atw_sync: work source %0d waited more than %0d cycles", k, WORK_WAIT_MAX);
+        end
+    endgenerate
 
     genvar w;
     generate
@@ -84,6 +117,30 @@ module atw_sync_chk #(
             assert property ((fu_valid[p] && !fu_ready[p] && !port_rst[p])
                              |=> port_rst[p] || (fu_valid[p] && $stable(fu_data[p*QW +: QW])))
                 else $error("atw_sync: Follow_Up request on port %0d changed before ready", p);
+        end
+    endgenerate
+
+    // One-step Sync requests carry twoStepFlag clear, two-step ones set and no edit
+    logic [15:0] sync_flags [NUM_PORTS];
+
+    always_comb begin
+        logic [QW-1:0] word;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+            word = sync_data[i*QW+:QW];
+            sync_flags[i] = word[`ATW_Q_FLAGS];
+        end
+    end
+
+    generate
+        for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_one_step
+            assert property (sync_valid[p] |-> (sync_data[p*QW + `ATW_Q_ONE_STEP]
+                                                != sync_flags[p][`ATW_FLAG_TWO_STEP]))
+                else $error("atw_sync: Sync request on port %0d has one-step and twoStepFlag alike", p);
+            assert property (sync_valid[p] && sync_data[p*QW + `ATW_Q_ORIGIN_NOW]
+                             |-> sync_data[p*QW + `ATW_Q_ONE_STEP])
+                else $error("atw_sync: origin-now request on port %0d is not one-step", p);
+            assert property (fu_valid[p] |-> !fu_data[p*QW + `ATW_Q_ONE_STEP])
+                else $error("atw_sync: Follow_Up request on port %0d marked one-step", p);
         end
     endgenerate
 
@@ -159,5 +216,8 @@ bind atw_sync atw_sync_chk #(
     .mul_rsp_tag   (mul_rsp_tag),
     .smp_valid     (smp_valid),
     .smp_data      (smp_data),
-    .smp_ready     (smp_ready)
+    .smp_ready     (smp_ready),
+    .item_valid    (item_valid),
+    .item_ready    (item_ready),
+    .work_req      (work_req)
 );
