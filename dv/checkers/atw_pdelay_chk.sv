@@ -50,8 +50,8 @@ module atw_pdelay_chk #(
         else $error("atw_pdelay: descriptor popped while not valid");
     assert property ((rec_ready & ~rec_valid) == '0)
         else $error("atw_pdelay: record popped while not valid");
-    // Records are popped within the longest job plus one cycle per other port
-    localparam REC_WAIT_MAX = 32 + NUM_PORTS;
+    // Records get one turn in three, and one port turn in NUM_PORTS
+    localparam REC_WAIT_MAX = 3 * NUM_PORTS;
 
     logic [7:0] rec_wait [NUM_PORTS];
 
@@ -156,4 +156,109 @@ bind atw_pdelay atw_pdelay_chk #(
     .div_req_tag  (div_req_tag),
     .div_rsp_valid(div_rsp_valid),
     .div_rsp_tag  (div_rsp_tag)
+);
+
+// Peer delay sequencer checker
+
+module atw_pdelay_seq_chk #(
+    parameter NUM_PORTS    = 4,
+    parameter PORT_INDEX_W = 2
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [NUM_PORTS-1:0]              timer_due,
+    input logic                              timer_take,
+    input logic [PORT_INDEX_W-1:0]           timer_port,
+    input logic [NUM_PORTS-1:0]              done_pend,
+    input logic                              done_take,
+    input logic [PORT_INDEX_W-1:0]           done_take_port,
+    input logic [NUM_PORTS-1:0]              m_resp_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0] m_resp_data
+);
+
+    localparam QW = `ATW_TXREQ_W;
+    localparam TIMER_WAIT_MAX = 3 * NUM_PORTS;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // The calculator takes only a waiting exchange
+    assert property (done_take |-> done_pend[done_take_port])
+        else $error("atw_pdelay_seq: exchange taken on port %0d while none waits", done_take_port);
+
+    // Count the cycles a due timer waits for its turn
+    logic [7:0] timer_wait[NUM_PORTS];
+
+    always_ff @(posedge clk) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+            if (!rst_n || !timer_due[i] || (timer_take && timer_port == i)) begin
+                timer_wait[i] <= '0;
+            end else if (timer_wait[i] != 8'hFF) begin
+                timer_wait[i] <= timer_wait[i] + 8'd1;
+            end
+        end
+    end
+
+    genvar p;
+    generate
+        for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+            assert property (timer_wait[p] <= TIMER_WAIT_MAX)
+                else $error("atw_pdelay_seq: timer of port %0d waited more than %0d cycles", p,
+                            TIMER_WAIT_MAX);
+
+            // A one-step Pdelay_Resp is sent with twoStepFlag clear and no correction
+            assert property (m_resp_valid[p] && m_resp_data[p*QW+`ATW_Q_ONE_STEP]
+                             |-> !m_resp_data[p*QW+54+`ATW_FLAG_TWO_STEP]
+                                 && (m_resp_data[p*QW+70+:64] == 64'd0))
+                else $error("atw_pdelay_seq: one-step Pdelay_Resp on port %0d has twoStepFlag or correctionField set", p);
+        end
+    endgenerate
+
+endmodule
+
+bind atw_pdelay_seq atw_pdelay_seq_chk #(
+    .NUM_PORTS   (NUM_PORTS),
+    .PORT_INDEX_W(PORT_INDEX_W)
+) u_atw_pdelay_seq_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .timer_due     (timer_due),
+    .timer_take    (timer_take),
+    .timer_port    (timer_port),
+    .done_pend     (done_pend),
+    .done_take     (done_take),
+    .done_take_port(done_take_port),
+    .m_resp_valid  (m_resp_valid),
+    .m_resp_data   (m_resp_data)
+);
+
+// Peer delay window selector checker
+
+module atw_pdelay_select_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid,
+    input logic sel_valid
+);
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // The choice follows every push exactly two cycles later
+    assert property (push_valid |-> ##2 sel_valid)
+        else $error("atw_pdelay_select: no choice two cycles after a push");
+    assert property (sel_valid |-> $past(push_valid, 2))
+        else $error("atw_pdelay_select: choice without a push");
+
+endmodule
+
+bind atw_pdelay_select atw_pdelay_select_chk u_atw_pdelay_select_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .sel_valid (sel_valid)
 );

@@ -1,0 +1,731 @@
+// Atwater-PTP peer delay calculator
+
+`include "atw_defs.vh"
+
+module atw_pdelay_calc #(
+    parameter NUM_PORTS    = 4,
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire [             NUM_PORTS-1:0] port_rst,
+    input wire [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch,
+
+    input wire [ 7:0] cfg_nrr_window,
+    input wire [31:0] cfg_gate,
+    input wire [ 7:0] cfg_gate_limit,
+    input wire        cfg_select_min,
+    input wire [ 2:0] cfg_select_window,
+    input wire        select_write,
+
+    // Completed exchanges
+    input  wire [           NUM_PORTS-1:0] done_pend,
+    output wire                            done_take,
+    output wire [        PORT_INDEX_W-1:0] done_take_port,
+    input  wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t1,
+    input  wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t2,
+    input  wire [        NUM_PORTS*48-1:0] done_t2_corr,
+    input  wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t3,
+    input  wire [        NUM_PORTS*48-1:0] done_t3_corr,
+    input  wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t4,
+
+    // Shared multiplier and divider
+    output wire                        mul_req_valid,
+    input  wire                        mul_req_ready,
+    output wire [    `ATW_MUL_A_W-1:0] mul_req_a,
+    output wire [    `ATW_MUL_B_W-1:0] mul_req_b,
+    output wire [`ATW_ARITH_TAG_W-1:0] mul_req_tag,
+    input  wire                        mul_rsp_valid,
+    input  wire [    `ATW_MUL_P_W-1:0] mul_rsp_product,
+    input  wire [`ATW_ARITH_TAG_W-1:0] mul_rsp_tag,
+    output wire                        div_req_valid,
+    input  wire                        div_req_ready,
+    output wire [    `ATW_DIV_N_W-1:0] div_req_num,
+    output wire [    `ATW_DIV_D_W-1:0] div_req_den,
+    output wire [`ATW_ARITH_TAG_W-1:0] div_req_tag,
+    input  wire                        div_rsp_valid,
+    input  wire [    `ATW_DIV_Q_W-1:0] div_rsp_quot,
+    input  wire                        div_rsp_ovf,
+    input  wire [`ATW_ARITH_TAG_W-1:0] div_rsp_tag,
+
+    // Published results
+    output wire [            NUM_PORTS-1:0] delay_valid,
+    output wire [            NUM_PORTS-1:0] nrr_valid,
+    output wire [ NUM_PORTS*`ATW_IVL_W-1:0] delay_value,
+    output wire [NUM_PORTS*`ATW_RATE_W-1:0] nrr_value,
+    output wire [          NUM_PORTS*8-1:0] gate_count,
+    output wire [            NUM_PORTS-1:0] outlier_inc
+);
+
+    `include "atw_time_fn.vh"
+
+    localparam NP = NUM_PORTS;
+    localparam PW = `ATW_PORT_W;
+    localparam EW = `ATW_EPOCH_W;
+    localparam TW = `ATW_TS_W;
+    localparam WW = `ATW_WTS_W;
+    localparam IW = `ATW_IVL_W;
+    localparam RW = `ATW_RATE_W;
+    localparam CW = 48;
+    localparam XW = `ATW_PARTS_W;
+
+    // Calculator states
+    localparam [4:0] C_IDLE = 5'd0;
+    localparam [4:0] C_PARTS = 5'd1;
+    localparam [4:0] C_SECONDS = 5'd2;
+    localparam [4:0] C_IVL = 5'd3;
+    localparam [4:0] C_CORR = 5'd4;
+    localparam [4:0] C_MUL_REQ = 5'd5;
+    localparam [4:0] C_MUL_WAIT = 5'd6;
+    localparam [4:0] C_MEAN = 5'd7;
+    localparam [4:0] C_SEL_PUSH = 5'd8;
+    localparam [4:0] C_SEL_WAIT = 5'd9;
+    localparam [4:0] C_CHECK = 5'd10;
+    localparam [4:0] C_COMPARE = 5'd11;
+    localparam [4:0] C_GATE = 5'd12;
+    localparam [4:0] C_NRR_PARTS = 5'd13;
+    localparam [4:0] C_NRR_SECONDS = 5'd14;
+    localparam [4:0] C_NRR_IVL = 5'd15;
+    localparam [4:0] C_NRR_CORR = 5'd16;
+    localparam [4:0] C_NRR_FIT = 5'd17;
+    localparam [4:0] C_DIV_REQ = 5'd18;
+
+    reg         [                 4:0] state_reg;
+    reg         [                 4:0] state_next;
+    reg         [    PORT_INDEX_W-1:0] port_reg;
+    reg         [    PORT_INDEX_W-1:0] port_next;
+    reg         [              EW-1:0] epoch_reg;
+    reg         [              EW-1:0] epoch_next;
+
+    // Job datapath
+    reg         [              TW-1:0] t1_reg;
+    reg         [              TW-1:0] t1_next;
+    reg         [              WW-1:0] t2_reg;
+    reg         [              WW-1:0] t2_next;
+    reg         [              CW-1:0] t2_corr_reg;
+    reg         [              CW-1:0] t2_corr_next;
+    reg         [              WW-1:0] t3_reg;
+    reg         [              WW-1:0] t3_next;
+    reg         [              CW-1:0] t3_corr_reg;
+    reg         [              CW-1:0] t3_corr_next;
+    reg         [              TW-1:0] t4_reg;
+    reg         [              TW-1:0] t4_next;
+    reg         [              XW-1:0] parts_a_reg;
+    reg         [              XW-1:0] parts_a_next;
+    reg         [              XW-1:0] parts_b_reg;
+    reg         [              XW-1:0] parts_b_next;
+    reg signed  [                47:0] sec_ns_a_reg;
+    reg signed  [                47:0] sec_ns_a_next;
+    reg signed  [                47:0] sec_ns_b_reg;
+    reg signed  [                47:0] sec_ns_b_next;
+    reg signed  [              IW-1:0] corr_diff_reg;
+    reg signed  [              IW-1:0] corr_diff_next;
+    reg signed  [              IW-1:0] ivl_a_reg;
+    reg signed  [              IW-1:0] ivl_a_next;
+    reg signed  [              IW-1:0] ivl_b_reg;
+    reg signed  [              IW-1:0] ivl_b_next;
+    reg signed  [              IW-1:0] diff_reg;
+    reg signed  [              IW-1:0] diff_next;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg         [    `ATW_MUL_P_W-1:0] product_reg;
+    reg         [    `ATW_MUL_P_W-1:0] product_next;
+    reg signed  [              IW-1:0] mean_reg;
+    reg signed  [              IW-1:0] mean_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed  [              IW-1:0] chosen_reg;
+    reg signed  [              IW-1:0] chosen_next;
+    reg signed  [              IW-1:0] delta_reg;
+    reg signed  [              IW-1:0] delta_next;
+    reg signed  [              IW-1:0] spread_reg;
+    reg signed  [              IW-1:0] spread_next;
+    reg                                reject_reg;
+    reg                                reject_next;
+    reg                                spread_far_reg;
+    reg                                spread_far_next;
+
+    // Published results and rate reference per port
+    reg         [              NP-1:0] delay_valid_reg;
+    reg         [              NP-1:0] delay_valid_next;
+    reg         [              NP-1:0] nrr_valid_reg;
+    reg         [              NP-1:0] nrr_valid_next;
+    reg         [              IW-1:0] delay_reg        [0:NP-1];
+    reg         [              IW-1:0] delay_next       [0:NP-1];
+    reg         [              RW-1:0] nrr_reg          [0:NP-1];
+    reg         [              RW-1:0] nrr_next         [0:NP-1];
+    reg         [                 7:0] gate_count_reg   [0:NP-1];
+    reg         [                 7:0] gate_count_next  [0:NP-1];
+    reg         [              NP-1:0] ref_valid_reg;
+    reg         [              NP-1:0] ref_valid_next;
+    reg         [                 7:0] ref_count_reg    [0:NP-1];
+    reg         [                 7:0] ref_count_next   [0:NP-1];
+    reg         [              WW-1:0] ref_t3_reg       [0:NP-1];
+    reg         [              WW-1:0] ref_t3_next      [0:NP-1];
+    reg         [              CW-1:0] ref_t3_corr_reg  [0:NP-1];
+    reg         [              CW-1:0] ref_t3_corr_next [0:NP-1];
+    reg         [              TW-1:0] ref_t4_reg       [0:NP-1];
+    reg         [              TW-1:0] ref_t4_next      [0:NP-1];
+    reg         [              NP-1:0] outlier_reg;
+    reg         [              NP-1:0] outlier_next;
+
+    // Arithmetic requests and the divide queue
+    reg                                mul_valid_reg;
+    reg                                mul_valid_next;
+    reg         [    `ATW_MUL_A_W-1:0] mul_a_reg;
+    reg         [    `ATW_MUL_A_W-1:0] mul_a_next;
+    reg         [    `ATW_MUL_B_W-1:0] mul_b_reg;
+    reg         [    `ATW_MUL_B_W-1:0] mul_b_next;
+    reg         [`ATW_ARITH_TAG_W-1:0] mul_tag_reg;
+    reg         [`ATW_ARITH_TAG_W-1:0] mul_tag_next;
+    reg                                div_valid_reg;
+    reg                                div_valid_next;
+    reg                                div_busy_reg;
+    reg                                div_busy_next;
+    reg         [    `ATW_DIV_N_W-1:0] div_num_reg;
+    reg         [    `ATW_DIV_N_W-1:0] div_num_next;
+    reg         [    `ATW_DIV_D_W-1:0] div_den_reg;
+    reg         [    `ATW_DIV_D_W-1:0] div_den_next;
+    reg         [`ATW_ARITH_TAG_W-1:0] div_tag_reg;
+    reg         [`ATW_ARITH_TAG_W-1:0] div_tag_next;
+    reg         [              NP-1:0] div_pend_reg;
+    reg         [              NP-1:0] div_pend_next;
+    reg         [    `ATW_DIV_N_W-1:0] div_pend_num_reg [0:NP-1];
+    reg         [    `ATW_DIV_N_W-1:0] div_pend_num_next[0:NP-1];
+    reg         [    `ATW_DIV_D_W-1:0] div_pend_den_reg [0:NP-1];
+    reg         [    `ATW_DIV_D_W-1:0] div_pend_den_next[0:NP-1];
+
+    // Helpers
+    reg         [    PORT_INDEX_W-1:0] pend_pick;
+    reg                                pend_any;
+    reg         [    PORT_INDEX_W-1:0] div_pick;
+    reg                                div_any;
+    reg         [              PW-1:0] port_wide;
+    reg         [              PW-1:0] div_pick_wide;
+    wire        [    PORT_INDEX_W-1:0] div_port;
+    wire                               job_live;
+    wire signed [              IW-1:0] gate_limit;
+    wire                               push_valid;
+    wire                               sel_valid;
+    wire signed [              IW-1:0] sel_value;
+    wire        [              NP-1:0] select_clear;
+
+    function automatic [EW-1:0] epoch_of;
+        input [PORT_INDEX_W-1:0] index;
+        begin
+            epoch_of = port_epoch[index*EW+:EW];
+        end
+    endfunction
+
+    function automatic [7:0] count_up;
+        input [7:0] value;
+        begin
+            count_up = value + {7'd0, ~&value};
+        end
+    endfunction
+
+    // Seconds of an interval in nanoseconds
+    function automatic signed [47:0] seconds_ns;
+        /* verilator lint_off UNUSEDSIGNAL */
+        input [XW-1:0] parts;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg signed [47:0] seconds;
+        begin
+            seconds    = {{36{parts[61]}}, parts[61:50]};
+            seconds_ns = seconds * 48'sd1000000000;
+        end
+    endfunction
+
+    // Interval in 2^-16 ns from the seconds product and the other parts
+    function automatic signed [IW-1:0] join_parts;
+        input signed [47:0] sec_ns;
+        /* verilator lint_off UNUSEDSIGNAL */
+        input [XW-1:0] parts;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg signed [47:0] total_ns;
+        begin
+            total_ns   = sec_ns + {{15{parts[49]}}, parts[49:17]};
+            join_parts = ({{16{total_ns[47]}}, total_ns} <<< 16) + {{47{parts[16]}}, parts[16:0]};
+        end
+    endfunction
+
+    function automatic signed [IW-1:0] widen_corr;
+        input [CW-1:0] corr;
+        begin
+            widen_corr = {{(IW - CW) {corr[CW-1]}}, corr};
+        end
+    endfunction
+
+    // Pick the lowest waiting exchange and the lowest queued divide
+    always @(*) begin : pick
+        integer p;
+
+        pend_any  = 1'b0;
+        pend_pick = {PORT_INDEX_W{1'b0}};
+        div_any   = 1'b0;
+        div_pick  = {PORT_INDEX_W{1'b0}};
+        for (p = NP - 1; p >= 0; p = p - 1) begin
+            if (done_pend[p]) begin
+                pend_any  = 1'b1;
+                pend_pick = p[PORT_INDEX_W-1:0];
+            end
+            if (div_pend_reg[p]) begin
+                div_any  = 1'b1;
+                div_pick = p[PORT_INDEX_W-1:0];
+            end
+        end
+        port_wide                       = {PW{1'b0}};
+        port_wide[PORT_INDEX_W-1:0]     = port_reg;
+        div_pick_wide                   = {PW{1'b0}};
+        div_pick_wide[PORT_INDEX_W-1:0] = div_pick;
+    end
+
+    assign done_take      = (state_reg == C_IDLE) && pend_any;
+    assign done_take_port = pend_pick;
+    assign job_live       = (epoch_reg == epoch_of(port_reg)) && !port_rst[port_reg];
+    assign gate_limit     = {{(IW - 48) {1'b0}}, cfg_gate, 16'd0};
+    assign div_port       = div_tag_reg[PORT_INDEX_W-1:0];
+
+    // Window selector ahead of the gate
+    assign push_valid     = (state_reg == C_SEL_PUSH);
+    assign select_clear   = port_rst | {NP{select_write}};
+
+    atw_pdelay_select #(
+        .NUM_PORTS   (NP),
+        .PORT_INDEX_W(PORT_INDEX_W)
+    ) u_select (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .port_clear(select_clear),
+        .cfg_min   (cfg_select_min),
+        .cfg_window(cfg_select_window),
+        .push_valid(push_valid),
+        .push_port (port_reg),
+        .push_value(mean_reg),
+        .sel_valid (sel_valid),
+        .sel_value (sel_value)
+    );
+
+    // Sequence one exchange
+    always @(*) begin : job_next
+        state_next      = state_reg;
+        port_next       = port_reg;
+        epoch_next      = epoch_reg;
+        t1_next         = t1_reg;
+        t2_next         = t2_reg;
+        t2_corr_next    = t2_corr_reg;
+        t3_next         = t3_reg;
+        t3_corr_next    = t3_corr_reg;
+        t4_next         = t4_reg;
+        parts_a_next    = parts_a_reg;
+        parts_b_next    = parts_b_reg;
+        sec_ns_a_next   = sec_ns_a_reg;
+        sec_ns_b_next   = sec_ns_b_reg;
+        corr_diff_next  = corr_diff_reg;
+        ivl_a_next      = ivl_a_reg;
+        ivl_b_next      = ivl_b_reg;
+        diff_next       = diff_reg;
+        product_next    = product_reg;
+        mean_next       = mean_reg;
+        chosen_next     = chosen_reg;
+        delta_next      = delta_reg;
+        spread_next     = spread_reg;
+        reject_next     = reject_reg;
+        spread_far_next = spread_far_reg;
+        mul_valid_next  = mul_valid_reg;
+        mul_a_next      = mul_a_reg;
+        mul_b_next      = mul_b_reg;
+        mul_tag_next    = mul_tag_reg;
+
+        if (mul_valid_reg && mul_req_ready) begin
+            mul_valid_next = 1'b0;
+        end
+
+        case (state_reg)
+            C_IDLE: begin
+                if (pend_any) begin
+                    port_next    = pend_pick;
+                    epoch_next   = epoch_of(pend_pick);
+                    t1_next      = done_t1[pend_pick*TW+:TW];
+                    t2_next      = done_t2[pend_pick*WW+:WW];
+                    t2_corr_next = done_t2_corr[pend_pick*CW+:CW];
+                    t3_next      = done_t3[pend_pick*WW+:WW];
+                    t3_corr_next = done_t3_corr[pend_pick*CW+:CW];
+                    t4_next      = done_t4[pend_pick*TW+:TW];
+                    state_next   = C_PARTS;
+                end
+            end
+
+            // Split t4 - t1 and t3 - t2
+            C_PARTS: begin
+                parts_a_next = time_parts(
+                    t4_reg[`ATW_TS_SEC],
+                    {
+                        2'b00, t4_reg[`ATW_TS_NS]
+                    },
+                    t4_reg[`ATW_TS_FRAC],
+                    t1_reg[`ATW_TS_SEC],
+                    {
+                        2'b00, t1_reg[`ATW_TS_NS]
+                    },
+                    t1_reg[`ATW_TS_FRAC]
+                );
+                parts_b_next = time_parts(
+                    t3_reg[`ATW_WTS_SEC],
+                    t3_reg[`ATW_WTS_NS],
+                    16'd0,
+                    t2_reg[`ATW_WTS_SEC],
+                    t2_reg[`ATW_WTS_NS],
+                    16'd0
+                );
+                corr_diff_next = widen_corr(t3_corr_reg) - widen_corr(t2_corr_reg);
+                state_next = C_SECONDS;
+            end
+
+            C_SECONDS, C_NRR_SECONDS: begin
+                sec_ns_a_next = seconds_ns(parts_a_reg);
+                sec_ns_b_next = seconds_ns(parts_b_reg);
+                state_next    = (state_reg == C_SECONDS) ? C_IVL : C_NRR_IVL;
+            end
+
+            C_IVL: begin
+                ivl_a_next = join_parts(sec_ns_a_reg, parts_a_reg);
+                ivl_b_next = join_parts(sec_ns_b_reg, parts_b_reg);
+                state_next = C_CORR;
+            end
+
+            C_CORR: begin
+                ivl_b_next = ivl_b_reg + corr_diff_reg;
+                state_next = C_MUL_REQ;
+            end
+
+            // Scale the round trip by the neighbor rate ratio
+            C_MUL_REQ: begin
+                diff_next = ivl_a_reg - ivl_b_reg;
+                if (!mul_valid_reg) begin
+                    mul_valid_next = 1'b1;
+                    mul_a_next     = ivl_a_reg[`ATW_MUL_A_W-1:0];
+                    mul_b_next     = nrr_valid_reg[port_reg] ? nrr_reg[port_reg] : {RW{1'b0}};
+                    mul_tag_next   = {1'b0, epoch_reg, port_wide};
+                    state_next     = C_MUL_WAIT;
+                end
+            end
+
+            C_MUL_WAIT: begin
+                if (mul_rsp_valid && (mul_rsp_tag == mul_tag_reg)) begin
+                    product_next = mul_rsp_product;
+                    state_next   = C_MEAN;
+                end
+            end
+
+            C_MEAN: begin
+                mean_next = (diff_reg + {{(IW + `ATW_RATE_SHIFT - `ATW_MUL_P_W) {product_reg[`ATW_MUL_P_W-1]}},
+                                         product_reg[`ATW_MUL_P_W-1:`ATW_RATE_SHIFT]}) >>> 1;
+                state_next = C_SEL_PUSH;
+            end
+
+            C_SEL_PUSH: begin
+                state_next = C_SEL_WAIT;
+            end
+
+            C_SEL_WAIT: begin
+                if (sel_valid) begin
+                    chosen_next = sel_value;
+                    state_next  = C_CHECK;
+                end
+            end
+
+            C_CHECK: begin
+                delta_next  = chosen_reg - $signed(delay_reg[port_reg]);
+                spread_next = mean_reg - chosen_reg;
+                state_next  = C_COMPARE;
+            end
+
+            C_COMPARE: begin
+                reject_next = (cfg_gate != 32'd0) && delay_valid_reg[port_reg]
+                    && ((delta_reg > gate_limit) || (delta_reg < -gate_limit));
+                spread_far_next = (cfg_gate != 32'd0)
+                    && ((spread_reg > gate_limit) || (spread_reg < -gate_limit));
+                state_next = C_GATE;
+            end
+
+            C_GATE: begin
+                state_next = C_IDLE;
+                if (job_live && !(reject_reg && (count_up(
+                        gate_count_reg[port_reg]
+                    ) < cfg_gate_limit)) && !spread_far_reg && ref_valid_reg[port_reg]) begin
+                    state_next = C_NRR_PARTS;
+                end
+            end
+
+            // Split t3[n] - t3[0] and t4[n] - t4[0]
+            C_NRR_PARTS: begin
+                parts_a_next = time_parts(
+                    t3_reg[`ATW_WTS_SEC],
+                    t3_reg[`ATW_WTS_NS],
+                    16'd0,
+                    ref_t3_reg[port_reg][`ATW_WTS_SEC],
+                    ref_t3_reg[port_reg][`ATW_WTS_NS],
+                    16'd0
+                );
+                parts_b_next = time_parts(
+                    t4_reg[`ATW_TS_SEC],
+                    {
+                        2'b00, t4_reg[`ATW_TS_NS]
+                    },
+                    t4_reg[`ATW_TS_FRAC],
+                    ref_t4_reg[port_reg][`ATW_TS_SEC],
+                    {
+                        2'b00, ref_t4_reg[port_reg][`ATW_TS_NS]
+                    },
+                    ref_t4_reg[port_reg][`ATW_TS_FRAC]
+                );
+                corr_diff_next = widen_corr(t3_corr_reg) - widen_corr(ref_t3_corr_reg[port_reg]);
+                state_next = C_NRR_SECONDS;
+            end
+
+            C_NRR_IVL: begin
+                ivl_a_next = join_parts(sec_ns_a_reg, parts_a_reg);
+                ivl_b_next = join_parts(sec_ns_b_reg, parts_b_reg);
+                state_next = C_NRR_CORR;
+            end
+
+            C_NRR_CORR: begin
+                ivl_a_next = ivl_a_reg + corr_diff_reg;
+                state_next = C_NRR_FIT;
+            end
+
+            C_NRR_FIT: begin
+                diff_next  = ivl_a_reg - ivl_b_reg;
+                state_next = C_DIV_REQ;
+            end
+
+            C_DIV_REQ: begin
+                state_next = C_IDLE;
+            end
+
+            default: begin
+                state_next = C_IDLE;
+            end
+        endcase
+    end
+
+    // Publish, keep the rate reference and queue the divides
+    always @(*) begin : result_next
+        integer p;
+        reg     here;
+        reg     rate_fit;
+
+        delay_valid_next = delay_valid_reg;
+        nrr_valid_next   = nrr_valid_reg;
+        ref_valid_next   = ref_valid_reg;
+        outlier_next     = {NP{1'b0}};
+        div_pend_next    = div_pend_reg;
+        div_valid_next   = div_valid_reg;
+        div_busy_next    = div_busy_reg;
+        div_num_next     = div_num_reg;
+        div_den_next     = div_den_reg;
+        div_tag_next     = div_tag_reg;
+
+        // Issue one queued divide at a time
+        if (div_valid_reg && div_req_ready) begin
+            div_valid_next = 1'b0;
+        end
+        if (!div_busy_reg && div_any) begin
+            div_valid_next = 1'b1;
+            div_busy_next  = 1'b1;
+            div_num_next   = div_pend_num_reg[div_pick];
+            div_den_next   = div_pend_den_reg[div_pick];
+            div_tag_next   = {1'b1, epoch_of(div_pick), div_pick_wide};
+        end
+        if (div_busy_reg && div_rsp_valid && (div_rsp_tag == div_tag_reg)) begin
+            div_busy_next = 1'b0;
+        end
+
+        // Reject a ratio that does not fit or a reference interval out of range
+        rate_fit = !ivl_b_reg[IW-1] && (ivl_b_reg[IW-1:8] != 56'd0) && (ivl_b_reg[IW-1:56] == 8'd0)
+            && ((diff_reg[IW-1:46] == 18'd0) || (&diff_reg[IW-1:46]));
+
+        for (p = 0; p < NP; p = p + 1) begin
+            here                 = (port_reg == p[PORT_INDEX_W-1:0]);
+            delay_next[p]        = delay_reg[p];
+            nrr_next[p]          = nrr_reg[p];
+            gate_count_next[p]   = gate_count_reg[p];
+            ref_count_next[p]    = ref_count_reg[p];
+            ref_t3_next[p]       = ref_t3_reg[p];
+            ref_t3_corr_next[p]  = ref_t3_corr_reg[p];
+            ref_t4_next[p]       = ref_t4_reg[p];
+            div_pend_num_next[p] = div_pend_num_reg[p];
+            div_pend_den_next[p] = div_pend_den_reg[p];
+
+            if (!div_busy_reg && div_any && (div_pick == p[PORT_INDEX_W-1:0])) begin
+                div_pend_next[p] = 1'b0;
+            end
+
+            // Store a returned rate ratio
+            if (div_busy_reg && div_rsp_valid && (div_rsp_tag == div_tag_reg) && (div_port == p[PORT_INDEX_W-1:0])
+                && (div_tag_reg[PW+:EW] == epoch_of(
+                    p[PORT_INDEX_W-1:0]
+                )) && !port_rst[p] && !div_rsp_ovf &&
+                    ((div_rsp_quot[47:31] == 17'd0) || (&div_rsp_quot[47:31]))) begin
+                nrr_next[p]       = div_rsp_quot[RW-1:0];
+                nrr_valid_next[p] = 1'b1;
+            end
+
+            // Gate the chosen delay
+            if ((state_reg == C_GATE) && here && job_live) begin
+                if (reject_reg && (count_up(gate_count_reg[p]) < cfg_gate_limit)) begin
+                    gate_count_next[p] = count_up(gate_count_reg[p]);
+                    outlier_next[p]    = 1'b1;
+                end else begin
+                    // Publish, or re-seed after too many rejections in a row
+                    outlier_next[p]     = reject_reg || spread_far_reg;
+                    gate_count_next[p]  = 8'd0;
+                    delay_next[p]       = chosen_reg;
+                    delay_valid_next[p] = 1'b1;
+                    if (!spread_far_reg && !ref_valid_reg[p]) begin
+                        ref_valid_next[p]   = 1'b1;
+                        ref_count_next[p]   = 8'd0;
+                        ref_t3_next[p]      = t3_reg;
+                        ref_t3_corr_next[p] = t3_corr_reg;
+                        ref_t4_next[p]      = t4_reg;
+                    end
+                end
+            end
+
+            // Move the reference once the window is full
+            if ((state_reg == C_NRR_PARTS) && here) begin
+                ref_count_next[p] = ref_count_reg[p] + 8'd1;
+                if (ref_count_reg[p] + 8'd1 >= cfg_nrr_window) begin
+                    ref_count_next[p]   = 8'd0;
+                    ref_t3_next[p]      = t3_reg;
+                    ref_t3_corr_next[p] = t3_corr_reg;
+                    ref_t4_next[p]      = t4_reg;
+                end
+            end
+
+            // Queue epsilon = (dt3 - dt4) x 2^41 / dt4 with dt4 taken in 2^-8 ns
+            if ((state_reg == C_DIV_REQ) && here && job_live && rate_fit) begin
+                div_pend_next[p]     = 1'b1;
+                div_pend_num_next[p] = {diff_reg[46:0], 33'd0};
+                div_pend_den_next[p] = ivl_b_reg[55:8];
+            end
+
+            // Clear a port held in reset
+            if (port_rst[p]) begin
+                delay_valid_next[p] = 1'b0;
+                nrr_valid_next[p]   = 1'b0;
+                ref_valid_next[p]   = 1'b0;
+                div_pend_next[p]    = 1'b0;
+                delay_next[p]       = {IW{1'b0}};
+                nrr_next[p]         = {RW{1'b0}};
+                gate_count_next[p]  = 8'd0;
+                ref_count_next[p]   = 8'd0;
+            end
+        end
+    end
+
+    // Control registers
+    always @(posedge clk) begin : control_registers
+        integer p;
+
+        if (!rst_n) begin
+            state_reg       <= C_IDLE;
+            port_reg        <= {PORT_INDEX_W{1'b0}};
+            epoch_reg       <= {EW{1'b0}};
+            delay_valid_reg <= {NP{1'b0}};
+            nrr_valid_reg   <= {NP{1'b0}};
+            ref_valid_reg   <= {NP{1'b0}};
+            outlier_reg     <= {NP{1'b0}};
+            mul_valid_reg   <= 1'b0;
+            div_valid_reg   <= 1'b0;
+            div_busy_reg    <= 1'b0;
+            div_pend_reg    <= {NP{1'b0}};
+            for (p = 0; p < NP; p = p + 1) begin
+                delay_reg[p]      <= {IW{1'b0}};
+                nrr_reg[p]        <= {RW{1'b0}};
+                gate_count_reg[p] <= 8'd0;
+                ref_count_reg[p]  <= 8'd0;
+            end
+        end else begin
+            state_reg       <= state_next;
+            port_reg        <= port_next;
+            epoch_reg       <= epoch_next;
+            delay_valid_reg <= delay_valid_next;
+            nrr_valid_reg   <= nrr_valid_next;
+            ref_valid_reg   <= ref_valid_next;
+            outlier_reg     <= outlier_next;
+            mul_valid_reg   <= mul_valid_next;
+            div_valid_reg   <= div_valid_next;
+            div_busy_reg    <= div_busy_next;
+            div_pend_reg    <= div_pend_next;
+            for (p = 0; p < NP; p = p + 1) begin
+                delay_reg[p]      <= delay_next[p];
+                nrr_reg[p]        <= nrr_next[p];
+                gate_count_reg[p] <= gate_count_next[p];
+                ref_count_reg[p]  <= ref_count_next[p];
+            end
+        end
+    end
+
+    // Datapath without reset
+    always @(posedge clk) begin : datapath_registers
+        integer p;
+
+        t1_reg         <= t1_next;
+        t2_reg         <= t2_next;
+        t2_corr_reg    <= t2_corr_next;
+        t3_reg         <= t3_next;
+        t3_corr_reg    <= t3_corr_next;
+        t4_reg         <= t4_next;
+        parts_a_reg    <= parts_a_next;
+        parts_b_reg    <= parts_b_next;
+        sec_ns_a_reg   <= sec_ns_a_next;
+        sec_ns_b_reg   <= sec_ns_b_next;
+        corr_diff_reg  <= corr_diff_next;
+        ivl_a_reg      <= ivl_a_next;
+        ivl_b_reg      <= ivl_b_next;
+        diff_reg       <= diff_next;
+        product_reg    <= product_next;
+        mean_reg       <= mean_next;
+        chosen_reg     <= chosen_next;
+        delta_reg      <= delta_next;
+        spread_reg     <= spread_next;
+        reject_reg     <= reject_next;
+        spread_far_reg <= spread_far_next;
+        mul_a_reg      <= mul_a_next;
+        mul_b_reg      <= mul_b_next;
+        mul_tag_reg    <= mul_tag_next;
+        div_num_reg    <= div_num_next;
+        div_den_reg    <= div_den_next;
+        div_tag_reg    <= div_tag_next;
+        for (p = 0; p < NP; p = p + 1) begin
+            ref_t3_reg[p]       <= ref_t3_next[p];
+            ref_t3_corr_reg[p]  <= ref_t3_corr_next[p];
+            ref_t4_reg[p]       <= ref_t4_next[p];
+            div_pend_num_reg[p] <= div_pend_num_next[p];
+            div_pend_den_reg[p] <= div_pend_den_next[p];
+        end
+    end
+
+    // Drive the outputs
+    genvar g;
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_out
+            assign delay_value[g*IW+:IW] = delay_reg[g];
+            assign nrr_value[g*RW+:RW]   = nrr_valid_reg[g] ? nrr_reg[g] : {RW{1'b0}};
+            assign gate_count[g*8+:8]    = gate_count_reg[g];
+        end
+    endgenerate
+
+    assign delay_valid   = delay_valid_reg;
+    assign nrr_valid     = nrr_valid_reg;
+    assign outlier_inc   = outlier_reg;
+    assign mul_req_valid = mul_valid_reg;
+    assign mul_req_a     = mul_a_reg;
+    assign mul_req_b     = mul_b_reg;
+    assign mul_req_tag   = mul_tag_reg;
+    assign div_req_valid = div_valid_reg;
+    assign div_req_num   = div_num_reg;
+    assign div_req_den   = div_den_reg;
+    assign div_req_tag   = div_tag_reg;
+
+endmodule
