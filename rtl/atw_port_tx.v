@@ -8,62 +8,62 @@ module atw_port_tx #(
     parameter NUM_DOMAINS = 4
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 port_rst,
-    input  wire [`ATW_EPOCH_W-1:0]              port_epoch,
-    input  wire [`ATW_CLKID_W-1:0]              cfg_clock_id,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    port_rst,
+    input wire [`ATW_EPOCH_W-1:0] port_epoch,
+    input wire [`ATW_CLKID_W-1:0] cfg_clock_id,
 
-    input  wire                                 reg_valid,
-    input  wire                                 reg_write,
-    input  wire [`ATW_REG_ADDR_W-1:0]           reg_addr,
-    input  wire [`ATW_REG_DATA_W-1:0]           reg_wdata,
-    output wire [`ATW_REG_DATA_W-1:0]           reg_rdata,
-    output wire                                 reg_hit,
+    input  wire                       reg_valid,
+    input  wire                       reg_write,
+    input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
+    input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
+    output wire [`ATW_REG_DATA_W-1:0] reg_rdata,
+    output wire                       reg_hit,
 
-    input  wire [`ATW_NUM_TXQ-1:0]              txq_valid,
+    input  wire [             `ATW_NUM_TXQ-1:0] txq_valid,
     input  wire [`ATW_NUM_TXQ*`ATW_TXREQ_W-1:0] txq_data,
-    output reg  [`ATW_NUM_TXQ-1:0]              txq_ready,
+    output reg  [             `ATW_NUM_TXQ-1:0] txq_ready,
 
-    input  wire                                 s_mac_tx_valid,
-    input  wire [`ATW_BEAT_W-1:0]               s_mac_tx_data,
-    input  wire                                 s_mac_tx_sof,
-    input  wire                                 s_mac_tx_eof,
-    input  wire                                 s_mac_tx_odd,
-    input  wire                                 s_mac_tx_err,
-    output wire                                 s_mac_tx_ready,
-    input  wire                                 s_mac_tx_transit,
-    input  wire [`ATW_TS_W-1:0]                 s_mac_tx_ts,
-    input  wire [`ATW_PORT_W-1:0]               s_mac_tx_in_port,
-    input  wire                                 s_mac_tx_sw_req,
-    input  wire [15:0]                          s_mac_tx_sw_tag,
+    input  wire                   s_mac_tx_valid,
+    input  wire [`ATW_BEAT_W-1:0] s_mac_tx_data,
+    input  wire                   s_mac_tx_sof,
+    input  wire                   s_mac_tx_eof,
+    input  wire                   s_mac_tx_odd,
+    input  wire                   s_mac_tx_err,
+    output wire                   s_mac_tx_ready,
+    input  wire                   s_mac_tx_transit,
+    input  wire [  `ATW_TS_W-1:0] s_mac_tx_ts,
+    input  wire [`ATW_PORT_W-1:0] s_mac_tx_in_port,
+    input  wire                   s_mac_tx_sw_req,
+    input  wire [           15:0] s_mac_tx_sw_tag,
 
-    output wire                                 tr_rd_valid,
-    input  wire                                 tr_rd_ready,
-    output wire [`ATW_PORT_W-1:0]               tr_rd_port,
-    output wire [2:0]                           tr_rd_slot,
-    output wire [5:0]                           tr_rd_index,
-    input  wire                                 tr_rsp_valid,
-    input  wire [63:0]                          tr_rsp_data,
-    output wire                                 tr_hold_valid,
-    output wire [`ATW_PORT_W-1:0]               tr_hold_port,
-    output wire [2:0]                           tr_hold_slot,
-    output wire                                 tr_hold_set,
+    output wire                   tr_rd_valid,
+    input  wire                   tr_rd_ready,
+    output wire [`ATW_PORT_W-1:0] tr_rd_port,
+    output wire [            2:0] tr_rd_slot,
+    output wire [            5:0] tr_rd_index,
+    input  wire                   tr_rsp_valid,
+    input  wire [           63:0] tr_rsp_data,
+    output wire                   tr_hold_valid,
+    output wire [`ATW_PORT_W-1:0] tr_hold_port,
+    output wire [            2:0] tr_hold_slot,
+    output wire                   tr_hold_set,
 
-    output wire                                 m_valid,
-    output wire [`ATW_BEAT_W-1:0]               m_data,
-    output wire                                 m_sof,
-    output wire                                 m_eof,
-    output wire                                 m_odd,
-    output wire                                 m_err,
-    input  wire                                 m_ready,
-    output wire                                 m_local,
-    output wire [`ATW_TXREQ_W-1:0]              m_req,
-    output wire                                 m_transit,
-    output wire [`ATW_TS_W-1:0]                 m_ts,
-    output wire [`ATW_PORT_W-1:0]               m_in_port,
-    output wire                                 m_sw_req,
-    output wire [15:0]                          m_sw_tag
+    output wire                    m_valid,
+    output wire [ `ATW_BEAT_W-1:0] m_data,
+    output wire                    m_sof,
+    output wire                    m_eof,
+    output wire                    m_odd,
+    output wire                    m_err,
+    input  wire                    m_ready,
+    output wire                    m_local,
+    output wire [`ATW_TXREQ_W-1:0] m_req,
+    output wire                    m_transit,
+    output wire [   `ATW_TS_W-1:0] m_ts,
+    output wire [ `ATW_PORT_W-1:0] m_in_port,
+    output wire                    m_sw_req,
+    output wire [            15:0] m_sw_tag
 );
 
     localparam NQ = `ATW_NUM_TXQ;
@@ -91,94 +91,103 @@ module atw_port_tx #(
     integer i;
 
     // Configuration and counters
-    reg  [47:0]             src_mac_reg;
-    reg  [47:0]             src_mac_next;
-    reg  [7:0]              mac_fair_reg;
-    reg  [7:0]              mac_fair_next;
-    reg  [31:0]             spacing_reg;
-    reg  [31:0]             spacing_next;
-    reg  [NQ*32-1:0]        sent_reg;
-    reg  [NQ*32-1:0]        sent_next;
-    reg  [31:0]             resp_drop_reg;
-    reg  [31:0]             resp_drop_next;
-    reg  [31:0]             stale_drop_reg;
-    reg  [31:0]             stale_drop_next;
-    reg  [31:0]             headless_reg;
-    reg  [31:0]             headless_next;
-    reg  [31:0]             mac_frames_reg;
-    reg  [31:0]             mac_frames_next;
-    reg  [31:0]             underrun_reg;
-    reg  [31:0]             underrun_next;
-    reg  [31:0]             rdata_reg;
-    reg  [31:0]             rdata_next;
-    reg                     hit_reg;
-    reg                     hit_next;
+    reg [47:0] src_mac_reg;
+    reg [47:0] src_mac_next;
+    reg [7:0] mac_fair_reg;
+    reg [7:0] mac_fair_next;
+    reg [31:0] spacing_reg;
+    reg [31:0] spacing_next;
+    reg [NQ*32-1:0] sent_reg;
+    reg [NQ*32-1:0] sent_next;
+    reg [31:0] resp_drop_reg;
+    reg [31:0] resp_drop_next;
+    reg [31:0] stale_drop_reg;
+    reg [31:0] stale_drop_next;
+    reg [31:0] headless_reg;
+    reg [31:0] headless_next;
+    reg [31:0] mac_frames_reg;
+    reg [31:0] mac_frames_next;
+    reg [31:0] underrun_reg;
+    reg [31:0] underrun_next;
+    reg [31:0] rdata_reg;
+    reg [31:0] rdata_next;
+    reg hit_reg;
+    reg hit_next;
 
     // Arbiter and mux state
-    reg  [31:0]             since_resp_reg;
-    reg  [31:0]             since_resp_next;
-    reg  [1:0]              sel_reg;
-    reg  [1:0]              sel_next;
-    reg  [7:0]              local_run_reg;
-    reg  [7:0]              local_run_next;
-    reg  [1:0]              skid_count_reg;
-    reg  [1:0]              skid_count_next;
-    reg  [MAC_W-1:0]        skid_head_reg;
-    reg  [MAC_W-1:0]        skid_head_next;
-    reg  [MAC_W-1:0]        skid_tail_reg;
-    reg  [MAC_W-1:0]        skid_tail_next;
-    reg                     mac_ready_reg;
-    reg                     mac_ready_next;
+    reg [31:0] since_resp_reg;
+    reg [31:0] since_resp_next;
+    reg [1:0] sel_reg;
+    reg [1:0] sel_next;
+    reg [7:0] local_run_reg;
+    reg [7:0] local_run_next;
+    reg [1:0] skid_count_reg;
+    reg [1:0] skid_count_next;
+    reg [MAC_W-1:0] skid_head_reg;
+    reg [MAC_W-1:0] skid_head_next;
+    reg [MAC_W-1:0] skid_tail_reg;
+    reg [MAC_W-1:0] skid_tail_next;
+    reg mac_ready_reg;
+    reg mac_ready_next;
 
-    reg  [NQ-1:0]           stale;
-    reg  [NQ-1:0]           drop;
-    reg  [NQ-1:0]           want;
-    reg  [2:0]              pick;
-    reg                     pick_valid;
-    reg  [QW-1:0]           pick_req;
+    reg [NQ-1:0] stale;
+    reg [NQ-1:0] drop;
+    reg [NQ-1:0] want;
+    reg [2:0] pick;
+    reg pick_valid;
+    reg [QW-1:0] pick_req;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg  [QW-1:0]           line_req;
+    reg [QW-1:0] line_req;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg                     too_soon;
-    reg                     mac_wait;
-    reg                     local_wait;
-    reg                     reg_window;
-    reg  [7:0]              reg_offset;
+    reg too_soon;
+    reg mac_wait;
+    reg local_wait;
+    reg reg_window;
+    reg [7:0] reg_offset;
 
-    wire [1:0]              follow_grant;
-    wire                    follow_index;
-    wire                    follow_valid;
-    wire                    build_ready;
-    wire                    build_valid;
-    wire [`ATW_BEAT_W-1:0]  build_data;
-    wire                    build_sof;
-    wire                    build_eof;
-    wire                    build_err;
-    wire [QW-1:0]           build_req;
-    wire                    build_underrun;
-    wire                    build_take = pick_valid && build_ready;
-    wire                    build_fire = build_valid && (sel_reg == SEL_LOCAL) && m_ready;
-    wire                    mac_valid = (skid_count_reg != 2'd0);
-    wire [`ATW_BEAT_W-1:0]  mac_data = skid_head_reg[MAC_W-1 -: `ATW_BEAT_W];
-    wire                    mac_sof = skid_head_reg[MAC_W-17];
-    wire                    mac_eof = skid_head_reg[MAC_W-18];
-    wire                    mac_odd = skid_head_reg[MAC_W-19];
-    wire                    mac_err = skid_head_reg[MAC_W-20];
-    wire                    mac_transit = skid_head_reg[MAC_W-21];
-    wire [`ATW_TS_W-1:0]    mac_ts = skid_head_reg[MAC_W-22 -: `ATW_TS_W];
-    wire [`ATW_PORT_W-1:0]  mac_in_port = skid_head_reg[MAC_W-22-`ATW_TS_W -: `ATW_PORT_W];
-    wire                    mac_sw_req = skid_head_reg[16];
-    wire [15:0]             mac_sw_tag = skid_head_reg[15:0];
-    wire                    headless = (sel_reg != SEL_MAC) && mac_valid && !mac_sof;
-    wire                    mac_pop = !port_rst && ((sel_reg == SEL_MAC) ? m_ready && mac_valid : headless);
-    wire                    mac_fire = mac_valid && mac_pop;
-    wire                    mac_push = s_mac_tx_valid && s_mac_tx_ready;
-    wire [MAC_W-1:0]        mac_beat = {s_mac_tx_data, s_mac_tx_sof, s_mac_tx_eof, s_mac_tx_odd, s_mac_tx_err,
-                                        s_mac_tx_transit, s_mac_tx_ts, s_mac_tx_in_port, s_mac_tx_sw_req,
-                                        s_mac_tx_sw_tag};
+    wire [1:0] follow_grant;
+    wire follow_index;
+    wire follow_valid;
+    wire build_ready;
+    wire build_valid;
+    wire [`ATW_BEAT_W-1:0] build_data;
+    wire build_sof;
+    wire build_eof;
+    wire build_err;
+    wire [QW-1:0] build_req;
+    wire build_underrun;
+    wire build_take = pick_valid && build_ready;
+    wire build_fire = build_valid && (sel_reg == SEL_LOCAL) && m_ready;
+    wire mac_valid = (skid_count_reg != 2'd0);
+    wire [`ATW_BEAT_W-1:0] mac_data = skid_head_reg[MAC_W-1-:`ATW_BEAT_W];
+    wire mac_sof = skid_head_reg[MAC_W-17];
+    wire mac_eof = skid_head_reg[MAC_W-18];
+    wire mac_odd = skid_head_reg[MAC_W-19];
+    wire mac_err = skid_head_reg[MAC_W-20];
+    wire mac_transit = skid_head_reg[MAC_W-21];
+    wire [`ATW_TS_W-1:0] mac_ts = skid_head_reg[MAC_W-22-:`ATW_TS_W];
+    wire [`ATW_PORT_W-1:0] mac_in_port = skid_head_reg[MAC_W-22-`ATW_TS_W-:`ATW_PORT_W];
+    wire mac_sw_req = skid_head_reg[16];
+    wire [15:0] mac_sw_tag = skid_head_reg[15:0];
+    wire headless = (sel_reg != SEL_MAC) && mac_valid && !mac_sof;
+    wire mac_pop = !port_rst && ((sel_reg == SEL_MAC) ? m_ready && mac_valid : headless);
+    wire mac_fire = mac_valid && mac_pop;
+    wire mac_push = s_mac_tx_valid && s_mac_tx_ready;
+    wire [MAC_W-1:0] mac_beat = {
+        s_mac_tx_data,
+        s_mac_tx_sof,
+        s_mac_tx_eof,
+        s_mac_tx_odd,
+        s_mac_tx_err,
+        s_mac_tx_transit,
+        s_mac_tx_ts,
+        s_mac_tx_in_port,
+        s_mac_tx_sw_req,
+        s_mac_tx_sw_tag
+    };
 
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [1:0]              unused_grant = follow_grant;
+    wire [1:0] unused_grant = follow_grant;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Follow_Up and Pdelay_Resp_Follow_Up share one level
@@ -231,11 +240,11 @@ module atw_port_tx #(
     always @(*) begin
         too_soon = (spacing_reg != 32'd0) && (since_resp_reg < spacing_reg);
         for (i = 0; i < NQ; i = i + 1) begin
-            line_req = txq_data[i*QW +: QW];
+            line_req = txq_data[i*QW+:QW];
             stale[i] = line_req[`ATW_Q_PORT_EPOCH] != port_epoch;
         end
-        drop = txq_valid & (stale | ({{(NQ-1){1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
-        want = txq_valid & ~drop;
+        drop       = txq_valid & (stale | ({{(NQ - 1) {1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
+        want       = txq_valid & ~drop;
 
         pick_valid = 1'b1;
         if (want[`ATW_TXQ_PD_RESP]) begin
@@ -249,11 +258,11 @@ module atw_port_tx #(
         end else if (want[`ATW_TXQ_ANNOUNCE]) begin
             pick = `ATW_TXQ_ANNOUNCE;
         end else begin
-            pick = `ATW_TXQ_SIGNALING;
+            pick       = `ATW_TXQ_SIGNALING;
             pick_valid = want[`ATW_TXQ_SIGNALING];
         end
         pick_valid = pick_valid && !port_rst;
-        pick_req = txq_data[pick*QW +: QW];
+        pick_req   = txq_data[pick*QW+:QW];
 
         for (i = 0; i < NQ; i = i + 1) begin
             txq_ready[i] = !port_rst && (drop[i] || (build_take && {29'd0, pick} == i));
@@ -272,12 +281,12 @@ module atw_port_tx #(
 
     // Switch between builder and MAC only at frame boundaries
     always @(*) begin
-        sel_next = sel_reg;
+        sel_next       = sel_reg;
         local_run_next = local_run_reg;
-        mac_wait = mac_valid && mac_sof;
+        mac_wait       = mac_valid && mac_sof;
 
         // A request being taken or built counts as a waiting local frame
-        local_wait = build_valid || !build_ready || pick_valid;
+        local_wait     = build_valid || !build_ready || pick_valid;
         case (sel_reg)
             SEL_NONE: begin
                 if (local_wait && !(mac_wait && local_run_reg >= mac_fair_reg)) begin
@@ -288,7 +297,7 @@ module atw_port_tx #(
                         end
                     end
                 end else if (mac_wait) begin
-                    sel_next = SEL_MAC;
+                    sel_next       = SEL_MAC;
                     local_run_next = 8'd0;
                 end
             end
@@ -310,9 +319,11 @@ module atw_port_tx #(
 
     always @(*) begin
         skid_count_next = skid_count_reg;
-        skid_head_next = skid_head_reg;
-        skid_tail_next = skid_tail_reg;
-        case ({mac_push, mac_pop && mac_valid})
+        skid_head_next  = skid_head_reg;
+        skid_tail_next  = skid_tail_reg;
+        case ({
+            mac_push, mac_pop && mac_valid
+        })
             2'b10: begin
                 if (skid_count_reg == 2'd0) begin
                     skid_head_next = mac_beat;
@@ -322,7 +333,7 @@ module atw_port_tx #(
                 skid_count_next = skid_count_reg + 1'b1;
             end
             2'b01: begin
-                skid_head_next = skid_tail_reg;
+                skid_head_next  = skid_tail_reg;
                 skid_count_next = skid_count_reg - 1'b1;
             end
             2'b11: begin
@@ -341,26 +352,26 @@ module atw_port_tx #(
     end
 
     // Beats without a sof are taken and dropped
-    assign m_valid = (sel_reg == SEL_LOCAL) ? build_valid : (sel_reg == SEL_MAC) && mac_valid;
-    assign m_data = (sel_reg == SEL_LOCAL) ? build_data : mac_data;
-    assign m_sof = (sel_reg == SEL_LOCAL) ? build_sof : mac_sof;
-    assign m_eof = (sel_reg == SEL_LOCAL) ? build_eof : mac_eof;
-    assign m_odd = (sel_reg == SEL_LOCAL) ? 1'b0 : mac_odd;
-    assign m_err = (sel_reg == SEL_LOCAL) ? build_err : mac_err;
-    assign m_local = (sel_reg == SEL_LOCAL);
-    assign m_req = build_req;
+    assign m_valid   = (sel_reg == SEL_LOCAL) ? build_valid : (sel_reg == SEL_MAC) && mac_valid;
+    assign m_data    = (sel_reg == SEL_LOCAL) ? build_data : mac_data;
+    assign m_sof     = (sel_reg == SEL_LOCAL) ? build_sof : mac_sof;
+    assign m_eof     = (sel_reg == SEL_LOCAL) ? build_eof : mac_eof;
+    assign m_odd     = (sel_reg == SEL_LOCAL) ? 1'b0 : mac_odd;
+    assign m_err     = (sel_reg == SEL_LOCAL) ? build_err : mac_err;
+    assign m_local   = (sel_reg == SEL_LOCAL);
+    assign m_req     = build_req;
     assign m_transit = (sel_reg == SEL_MAC) && mac_transit;
-    assign m_ts = mac_ts;
+    assign m_ts      = mac_ts;
     assign m_in_port = mac_in_port;
-    assign m_sw_req = (sel_reg == SEL_MAC) && mac_sw_req;
-    assign m_sw_tag = mac_sw_tag;
+    assign m_sw_req  = (sel_reg == SEL_MAC) && mac_sw_req;
+    assign m_sw_tag  = mac_sw_tag;
 
     assign reg_rdata = rdata_reg;
-    assign reg_hit = hit_reg;
+    assign reg_hit   = hit_reg;
 
     function [31:0] count_up;
         input [31:0] value;
-        input        inc;
+        input inc;
         begin
             count_up = (inc && value != 32'hFFFF_FFFF) ? value + 1'b1 : value;
         end
@@ -368,19 +379,19 @@ module atw_port_tx #(
 
     // Registers and counters
     always @(*) begin
-        reg_window = (reg_addr & 16'hFF00) == WIN_BASE;
-        reg_offset = reg_addr[7:0];
-        src_mac_next = src_mac_reg;
-        mac_fair_next = mac_fair_reg;
-        spacing_next = spacing_reg;
-        sent_next = sent_reg;
-        resp_drop_next = resp_drop_reg;
+        reg_window      = (reg_addr & 16'hFF00) == WIN_BASE;
+        reg_offset      = reg_addr[7:0];
+        src_mac_next    = src_mac_reg;
+        mac_fair_next   = mac_fair_reg;
+        spacing_next    = spacing_reg;
+        sent_next       = sent_reg;
+        resp_drop_next  = resp_drop_reg;
         stale_drop_next = stale_drop_reg;
-        headless_next = headless_reg;
+        headless_next   = headless_reg;
         mac_frames_next = mac_frames_reg;
-        underrun_next = underrun_reg;
-        hit_next = 1'b0;
-        rdata_next = 32'd0;
+        underrun_next   = underrun_reg;
+        hit_next        = 1'b0;
+        rdata_next      = 32'd0;
 
         // Clear a counter on any write, keeping an increment of the same cycle
         if (reg_valid && reg_window) begin
@@ -397,7 +408,7 @@ module atw_port_tx #(
                 OFF_UNDERRUN:   rdata_next = underrun_reg;
                 default: begin
                     if (reg_offset >= OFF_SENT && reg_offset < OFF_SENT + 4 * NQ && reg_offset[1:0] == 2'd0) begin
-                        rdata_next = sent_reg[(reg_offset[4:2])*32 +: 32];
+                        rdata_next = sent_reg[(reg_offset[4:2])*32+:32];
                     end else begin
                         hit_next = 1'b0;
                     end
@@ -417,7 +428,7 @@ module atw_port_tx #(
                     OFF_UNDERRUN:   underrun_next = 32'd0;
                     default: begin
                         if (hit_next) begin
-                            sent_next[(reg_offset[4:2])*32 +: 32] = 32'd0;
+                            sent_next[(reg_offset[4:2])*32+:32] = 32'd0;
                         end
                     end
                 endcase
@@ -425,9 +436,10 @@ module atw_port_tx #(
         end
 
         for (i = 0; i < NQ; i = i + 1) begin
-            sent_next[i*32 +: 32] = count_up(sent_next[i*32 +: 32], build_take && {29'd0, pick} == i);
+            sent_next[i*32+:32] = count_up(sent_next[i*32+:32], build_take && {29'd0, pick} == i);
         end
-        resp_drop_next = count_up(resp_drop_next, !port_rst && drop[`ATW_TXQ_PD_RESP] && !stale[`ATW_TXQ_PD_RESP]);
+        resp_drop_next = count_up(resp_drop_next,
+                                  !port_rst && drop[`ATW_TXQ_PD_RESP] && !stale[`ATW_TXQ_PD_RESP]);
         stale_drop_next = count_up(stale_drop_next, !port_rst && |(drop & stale));
         headless_next = count_up(headless_next, headless && mac_pop);
         mac_frames_next = count_up(mac_frames_next, mac_fire && mac_sof && sel_reg == SEL_MAC);
@@ -436,49 +448,49 @@ module atw_port_tx #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            src_mac_reg <= 48'd0;
-            mac_fair_reg <= 8'd4;
-            spacing_reg <= 32'd0;
-            sent_reg <= {NQ*32{1'b0}};
-            resp_drop_reg <= 32'd0;
+            src_mac_reg    <= 48'd0;
+            mac_fair_reg   <= 8'd4;
+            spacing_reg    <= 32'd0;
+            sent_reg       <= {NQ * 32{1'b0}};
+            resp_drop_reg  <= 32'd0;
             stale_drop_reg <= 32'd0;
-            headless_reg <= 32'd0;
+            headless_reg   <= 32'd0;
             mac_frames_reg <= 32'd0;
-            underrun_reg <= 32'd0;
-            rdata_reg <= 32'd0;
-            hit_reg <= 1'b0;
+            underrun_reg   <= 32'd0;
+            rdata_reg      <= 32'd0;
+            hit_reg        <= 1'b0;
         end else begin
-            src_mac_reg <= src_mac_next;
-            mac_fair_reg <= mac_fair_next;
-            spacing_reg <= spacing_next;
-            sent_reg <= sent_next;
-            resp_drop_reg <= resp_drop_next;
+            src_mac_reg    <= src_mac_next;
+            mac_fair_reg   <= mac_fair_next;
+            spacing_reg    <= spacing_next;
+            sent_reg       <= sent_next;
+            resp_drop_reg  <= resp_drop_next;
             stale_drop_reg <= stale_drop_next;
-            headless_reg <= headless_next;
+            headless_reg   <= headless_next;
             mac_frames_reg <= mac_frames_next;
-            underrun_reg <= underrun_next;
-            rdata_reg <= rdata_next;
-            hit_reg <= hit_next;
+            underrun_reg   <= underrun_next;
+            rdata_reg      <= rdata_next;
+            hit_reg        <= hit_next;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n || port_rst) begin
             since_resp_reg <= 32'hFFFF_FFFF;
-            sel_reg <= SEL_NONE;
-            local_run_reg <= 8'd0;
+            sel_reg        <= SEL_NONE;
+            local_run_reg  <= 8'd0;
             skid_count_reg <= 2'd0;
-            skid_head_reg <= {MAC_W{1'b0}};
-            skid_tail_reg <= {MAC_W{1'b0}};
-            mac_ready_reg <= 1'b1;
+            skid_head_reg  <= {MAC_W{1'b0}};
+            skid_tail_reg  <= {MAC_W{1'b0}};
+            mac_ready_reg  <= 1'b1;
         end else begin
             since_resp_reg <= since_resp_next;
-            sel_reg <= sel_next;
-            local_run_reg <= local_run_next;
+            sel_reg        <= sel_next;
+            local_run_reg  <= local_run_next;
             skid_count_reg <= skid_count_next;
-            skid_head_reg <= skid_head_next;
-            skid_tail_reg <= skid_tail_next;
-            mac_ready_reg <= mac_ready_next;
+            skid_head_reg  <= skid_head_next;
+            skid_tail_reg  <= skid_tail_next;
+            mac_ready_reg  <= mac_ready_next;
         end
     end
 

@@ -6,38 +6,38 @@ module atw_tx_build #(
     parameter PORT_INDEX  = 0,
     parameter TRACE_DEPTH = 4
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     port_rst,
-    input  wire [`ATW_CLKID_W-1:0]  cfg_clock_id,
-    input  wire [47:0]              src_mac,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    port_rst,
+    input wire [`ATW_CLKID_W-1:0] cfg_clock_id,
+    input wire [            47:0] src_mac,
 
-    input  wire                     s_valid,
-    output wire                     s_ready,
-    input  wire [2:0]               s_line,
-    input  wire [`ATW_TXREQ_W-1:0]  s_req,
+    input  wire                    s_valid,
+    output wire                    s_ready,
+    input  wire [             2:0] s_line,
+    input  wire [`ATW_TXREQ_W-1:0] s_req,
 
-    output wire                     tr_rd_valid,
-    input  wire                     tr_rd_ready,
-    output wire [`ATW_PORT_W-1:0]   tr_rd_port,
-    output wire [2:0]               tr_rd_slot,
-    output wire [5:0]               tr_rd_index,
-    input  wire                     tr_rsp_valid,
-    input  wire [63:0]              tr_rsp_data,
-    output wire                     tr_hold_valid,
-    output wire [`ATW_PORT_W-1:0]   tr_hold_port,
-    output wire [2:0]               tr_hold_slot,
-    output wire                     tr_hold_set,
+    output wire                   tr_rd_valid,
+    input  wire                   tr_rd_ready,
+    output wire [`ATW_PORT_W-1:0] tr_rd_port,
+    output wire [            2:0] tr_rd_slot,
+    output wire [            5:0] tr_rd_index,
+    input  wire                   tr_rsp_valid,
+    input  wire [           63:0] tr_rsp_data,
+    output wire                   tr_hold_valid,
+    output wire [`ATW_PORT_W-1:0] tr_hold_port,
+    output wire [            2:0] tr_hold_slot,
+    output wire                   tr_hold_set,
 
-    output wire                     m_valid,
-    output wire [`ATW_BEAT_W-1:0]   m_data,
-    output wire                     m_sof,
-    output wire                     m_eof,
-    output wire                     m_err,
-    input  wire                     m_ready,
-    output wire [`ATW_TXREQ_W-1:0]  m_req,
+    output wire                    m_valid,
+    output wire [ `ATW_BEAT_W-1:0] m_data,
+    output wire                    m_sof,
+    output wire                    m_eof,
+    output wire                    m_err,
+    input  wire                    m_ready,
+    output wire [`ATW_TXREQ_W-1:0] m_req,
 
-    output wire                     underrun
+    output wire underrun
 );
 
     localparam BW = `ATW_BEAT_W;
@@ -60,83 +60,86 @@ module atw_tx_build #(
     localparam [23:0] FU_INFO = `ATW_ORG_SUB_FU_INFO;
     localparam [23:0] GPTP_CAP = `ATW_ORG_SUB_GPTP_CAP;
 
-    reg  [1:0]               state_reg;
-    reg  [1:0]               state_next;
-    reg  [2:0]               line_reg;
-    reg  [2:0]               line_next;
-    reg  [`ATW_TXREQ_W-1:0]  req_reg;
-    reg  [`ATW_TXREQ_W-1:0]  req_next;
-    reg                      tlv_reg;
-    reg                      tlv_next;
-    reg  [`ATW_PORT_W-1:0]   tr_port_reg;
-    reg  [`ATW_PORT_W-1:0]   tr_port_next;
-    reg  [2:0]               tr_slot_reg;
-    reg  [2:0]               tr_slot_next;
-    reg  [6:0]               tr_len_reg;
-    reg  [6:0]               tr_len_next;
-    reg  [6:0]               rd_count_reg;
-    reg  [6:0]               rd_count_next;
-    reg  [LEVEL_W-1:0]       inflight_reg;
-    reg  [LEVEL_W-1:0]       inflight_next;
-    reg                      hold_valid_reg;
-    reg                      hold_valid_next;
-    reg                      hold_set_reg;
-    reg                      hold_set_next;
-    reg  [15:0]              msg_len_reg;
-    reg  [15:0]              msg_len_next;
-    reg  [9:0]               last_beat_reg;
-    reg  [9:0]               last_beat_next;
-    reg  [9:0]               beat_reg;
-    reg  [9:0]               beat_next;
-    reg                      out_valid_reg;
-    reg                      out_valid_next;
-    reg  [BW-1:0]            out_data_reg;
-    reg  [BW-1:0]            out_data_next;
-    reg                      out_sof_reg;
-    reg                      out_sof_next;
-    reg                      out_eof_reg;
-    reg                      out_eof_next;
-    reg                      bad_reg;
-    reg                      bad_next;
-    reg                      underrun_reg;
-    reg                      underrun_next;
+    reg [1:0] state_reg;
+    reg [1:0] state_next;
+    reg [2:0] line_reg;
+    reg [2:0] line_next;
+    reg [`ATW_TXREQ_W-1:0] req_reg;
+    reg [`ATW_TXREQ_W-1:0] req_next;
+    reg tlv_reg;
+    reg tlv_next;
+    reg [`ATW_PORT_W-1:0] tr_port_reg;
+    reg [`ATW_PORT_W-1:0] tr_port_next;
+    reg [2:0] tr_slot_reg;
+    reg [2:0] tr_slot_next;
+    reg [6:0] tr_len_reg;
+    reg [6:0] tr_len_next;
+    reg [6:0] rd_count_reg;
+    reg [6:0] rd_count_next;
+    reg [LEVEL_W-1:0] inflight_reg;
+    reg [LEVEL_W-1:0] inflight_next;
+    reg hold_valid_reg;
+    reg hold_valid_next;
+    reg hold_set_reg;
+    reg hold_set_next;
+    reg [15:0] msg_len_reg;
+    reg [15:0] msg_len_next;
+    reg [9:0] last_beat_reg;
+    reg [9:0] last_beat_next;
+    reg [9:0] beat_reg;
+    reg [9:0] beat_next;
+    reg out_valid_reg;
+    reg out_valid_next;
+    reg [BW-1:0] out_data_reg;
+    reg [BW-1:0] out_data_next;
+    reg out_sof_reg;
+    reg out_sof_next;
+    reg out_eof_reg;
+    reg out_eof_next;
+    reg bad_reg;
+    reg bad_next;
+    reg underrun_reg;
+    reg underrun_next;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [`ATW_BODY_W-1:0]   s_body = s_req[`ATW_Q_BODY];
+    wire [`ATW_BODY_W-1:0] s_body = s_req[`ATW_Q_BODY];
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [`ATW_BODY_W-1:0]   body = req_reg[`ATW_Q_BODY];
-    wire [63:0]              corr = req_reg[`ATW_Q_CORR];
-    wire                     fifo_valid;
-    wire                     fifo_ready;
-    wire [63:0]              fifo_data;
-    wire [LEVEL_W-1:0]       fifo_level;
-    wire                     rd_fire = tr_rd_valid && tr_rd_ready;
-    wire                     rsp_take = tr_rsp_valid && (inflight_reg != {LEVEL_W{1'b0}}) && !port_rst;
-    wire                     take = s_valid && s_ready;
-    wire                     out_fire = out_valid_reg && m_ready;
+    wire [`ATW_BODY_W-1:0] body = req_reg[`ATW_Q_BODY];
+    wire [63:0] corr = req_reg[`ATW_Q_CORR];
+    wire one_step = req_reg[`ATW_Q_ONE_STEP];
+    wire fifo_valid;
+    wire fifo_ready;
+    wire [63:0] fifo_data;
+    wire [LEVEL_W-1:0] fifo_level;
+    wire rd_fire = tr_rd_valid && tr_rd_ready;
+    wire rsp_take = tr_rsp_valid && (inflight_reg != {LEVEL_W{1'b0}}) && !port_rst;
+    wire take = s_valid && s_ready;
+    wire out_fire = out_valid_reg && m_ready;
 
-    reg                      start;
-    reg                      load;
-    reg  [9:0]               gen_beat;
-    reg  [8:0]               gen_word;
-    reg  [BW-1:0]            word;
-    reg                      trace_word;
-    reg                      trace_pop;
-    reg  [8:0]               trace_offset;
+    reg start;
+    reg load;
+    reg [9:0] gen_beat;
+    reg [8:0] gen_word;
+    reg [BW-1:0] word;
+    reg trace_word;
+    reg trace_pop;
+    reg [8:0] trace_offset;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg  [8:0]               body_index;
-    reg  [15:0]              frame_bytes;
+    reg [8:0] body_index;
+    reg [15:0] frame_bytes;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [6:0]               trace_entry;
-    reg  [1:0]               trace_part;
-    reg  [63:0]              entry;
-    reg  [3:0]               msg_type;
-    reg  [7:0]               control;
-    reg  [15:0]              flags;
-    reg                      announce_tlv;
-    reg  [15:0]              announce_len;
-    reg  [LEVEL_W:0]         room;
-    reg  [LEVEL_W-1:0]       need;
+    reg [6:0] trace_entry;
+    reg [1:0] trace_part;
+    reg [63:0] entry;
+    reg [3:0] msg_type;
+    reg [2:0] body_line;
+    reg [`ATW_BODY_W-1:0] body_fields;
+    reg [7:0] control;
+    reg [15:0] flags;
+    reg announce_tlv;
+    reg [15:0] announce_len;
+    reg [LEVEL_W:0] room;
+    reg [LEVEL_W-1:0] need;
 
     assign s_ready = (state_reg == ST_IDLE) && (inflight_reg == {LEVEL_W{1'b0}}) && !port_rst;
 
@@ -197,7 +200,17 @@ module atw_tx_build #(
         endcase
         flags = req_reg[`ATW_Q_FLAGS];
         if (line_reg == `ATW_TXQ_SYNC) begin
-            flags[`ATW_FLAG_TWO_STEP] = 1'b1;
+            flags[`ATW_FLAG_TWO_STEP] = !one_step;
+        end
+        if (line_reg == `ATW_TXQ_PD_RESP && one_step) begin
+            flags[`ATW_FLAG_TWO_STEP] = 1'b0;
+        end
+
+        // A one-step Sync carries the Follow_Up body, its origin zero when the editor fills it
+        body_line   = (line_reg == `ATW_TXQ_SYNC && one_step) ? `ATW_TXQ_FOLLOW_UP : line_reg;
+        body_fields = body;
+        if (req_reg[`ATW_Q_ORIGIN_NOW]) begin
+            body_fields[`ATW_B_ORIGIN] = {`ATW_WTS_W{1'b0}};
         end
     end
 
@@ -207,16 +220,17 @@ module atw_tx_build #(
                        ({1'b0, s_body[`ATW_B_TR_LEN]} <= TRACE_MAX[7:0]);
         announce_len = `ATW_LEN_ANNOUNCE + (announce_tlv ? 16'd12 + {6'd0, s_body[`ATW_B_TR_LEN], 3'd0} : 16'd0);
         case (s_line)
-            `ATW_TXQ_SYNC:      msg_len_next = `ATW_LEN_SYNC_2STEP;
+            `ATW_TXQ_SYNC:
+            msg_len_next = s_req[`ATW_Q_ONE_STEP] ? `ATW_LEN_SYNC_1STEP : `ATW_LEN_SYNC_2STEP;
             `ATW_TXQ_FOLLOW_UP: msg_len_next = `ATW_LEN_FOLLOW_UP;
-            `ATW_TXQ_ANNOUNCE:  msg_len_next = announce_len;
+            `ATW_TXQ_ANNOUNCE: msg_len_next = announce_len;
             `ATW_TXQ_SIGNALING: msg_len_next = `ATW_LEN_SIGNALING;
-            default:            msg_len_next = `ATW_LEN_PDELAY;
+            default: msg_len_next = `ATW_LEN_PDELAY;
         endcase
-        frame_bytes = (msg_len_next < 16'd46) ? 16'd60 : msg_len_next + 16'd14;
+        frame_bytes    = (msg_len_next < 16'd46) ? 16'd60 : msg_len_next + 16'd14;
         last_beat_next = frame_bytes[10:1] + 10'd1;
         if (!take) begin
-            msg_len_next = msg_len_reg;
+            msg_len_next   = msg_len_reg;
             last_beat_next = last_beat_reg;
         end
     end
@@ -249,26 +263,27 @@ module atw_tx_build #(
         word = {BW{1'b0}};
         if (gen_beat < 10'd7) begin
             case (gen_beat[2:0])
-                3'd0: word = PTP_DA[47:32];
-                3'd1: word = PTP_DA[31:16];
-                3'd2: word = PTP_DA[15:0];
-                3'd3: word = src_mac[47:32];
-                3'd4: word = src_mac[31:16];
-                3'd5: word = src_mac[15:0];
+                3'd0:    word = PTP_DA[47:32];
+                3'd1:    word = PTP_DA[31:16];
+                3'd2:    word = PTP_DA[15:0];
+                3'd3:    word = src_mac[47:32];
+                3'd4:    word = src_mac[31:16];
+                3'd5:    word = src_mac[15:0];
                 default: word = `ATW_ETHERTYPE_PTP;
             endcase
         end else if ({gen_word, 1'b0} >= msg_len_reg[9:0]) begin
             word = {BW{1'b0}};
         end else if (gen_word < {1'b0, W_BODY}) begin
             case (gen_word[4:0])
-                5'd0:  word = {req_reg[`ATW_Q_MAJOR_SDO], msg_type, `ATW_MINOR_VERSION, `ATW_VERSION_PTP};
-                5'd1:  word = msg_len_reg;
-                5'd2:  word = {req_reg[`ATW_Q_DOMAIN_NUM], req_reg[`ATW_Q_MINOR_SDO]};
-                5'd3:  word = flags;
-                5'd4:  word = corr[63:48];
-                5'd5:  word = corr[47:32];
-                5'd6:  word = corr[31:16];
-                5'd7:  word = corr[15:0];
+                5'd0:
+                word = {req_reg[`ATW_Q_MAJOR_SDO], msg_type, `ATW_MINOR_VERSION, `ATW_VERSION_PTP};
+                5'd1: word = msg_len_reg;
+                5'd2: word = {req_reg[`ATW_Q_DOMAIN_NUM], req_reg[`ATW_Q_MINOR_SDO]};
+                5'd3: word = flags;
+                5'd4: word = corr[63:48];
+                5'd5: word = corr[47:32];
+                5'd6: word = corr[31:16];
+                5'd7: word = corr[15:0];
                 5'd10: word = cfg_clock_id[63:48];
                 5'd11: word = cfg_clock_id[47:32];
                 5'd12: word = cfg_clock_id[31:16];
@@ -279,97 +294,99 @@ module atw_tx_build #(
                 default: word = 16'd0;
             endcase
         end else if (trace_word) begin
-            word = entry[{~trace_part, 4'd0} +: BW];
+            word = entry[{~trace_part, 4'd0}+:BW];
         end else begin
-            word = body_word(line_reg, body_index[4:0], body, tr_len_reg);
+            word = body_word(body_line, body_index[4:0], body_fields, tr_len_reg);
         end
     end
 
     // Body words after the common header
     function [BW-1:0] body_word;
-        input [2:0]              line;
-        input [4:0]              index;
-        input [`ATW_BODY_W-1:0]  fields;
-        input [6:0]              trace_len;
-        reg   [7:0]              subtype;
+        input [2:0] line;
+        input [4:0] index;
+        input [`ATW_BODY_W-1:0] fields;
+        input [6:0] trace_len;
+        reg [7:0] subtype;
         begin
             body_word = 16'd0;
-            subtype = fields[`ATW_B_SIG_SUBTYPE];
+            subtype   = fields[`ATW_B_SIG_SUBTYPE];
             case (line)
                 `ATW_TXQ_FOLLOW_UP: begin
                     case (index)
-                        5'd0:  body_word = fields[79:64];
-                        5'd1:  body_word = fields[63:48];
-                        5'd2:  body_word = fields[47:32];
-                        5'd3:  body_word = fields[31:16];
-                        5'd4:  body_word = fields[15:0];
-                        5'd5:  body_word = `ATW_TLV_ORG_EXT;
-                        5'd6:  body_word = 16'd28;
-                        5'd7:  body_word = ORG_ID[23:8];
-                        5'd8:  body_word = {ORG_ID[7:0], FU_INFO[23:16]};
-                        5'd9:  body_word = FU_INFO[15:0];
-                        5'd10: body_word = fields[111:96];
-                        5'd11: body_word = fields[95:80];
-                        5'd12: body_word = fields[127:112];
-                        5'd13: body_word = fields[223:208];
-                        5'd14: body_word = fields[207:192];
-                        5'd15: body_word = fields[191:176];
-                        5'd16: body_word = fields[175:160];
-                        5'd17: body_word = fields[159:144];
-                        5'd18: body_word = fields[143:128];
-                        5'd19: body_word = fields[255:240];
-                        5'd20: body_word = fields[239:224];
+                        5'd0:    body_word = fields[79:64];
+                        5'd1:    body_word = fields[63:48];
+                        5'd2:    body_word = fields[47:32];
+                        5'd3:    body_word = fields[31:16];
+                        5'd4:    body_word = fields[15:0];
+                        5'd5:    body_word = `ATW_TLV_ORG_EXT;
+                        5'd6:    body_word = 16'd28;
+                        5'd7:    body_word = ORG_ID[23:8];
+                        5'd8:    body_word = {ORG_ID[7:0], FU_INFO[23:16]};
+                        5'd9:    body_word = FU_INFO[15:0];
+                        5'd10:   body_word = fields[111:96];
+                        5'd11:   body_word = fields[95:80];
+                        5'd12:   body_word = fields[127:112];
+                        5'd13:   body_word = fields[223:208];
+                        5'd14:   body_word = fields[207:192];
+                        5'd15:   body_word = fields[191:176];
+                        5'd16:   body_word = fields[175:160];
+                        5'd17:   body_word = fields[159:144];
+                        5'd18:   body_word = fields[143:128];
+                        5'd19:   body_word = fields[255:240];
+                        5'd20:   body_word = fields[239:224];
                         default: body_word = 16'd0;
                     endcase
                 end
                 `ATW_TXQ_PD_RESP, `ATW_TXQ_PD_RFU: begin
+                    case (index)
+                        5'd0:    body_word = fields[79:64];
+                        5'd1:    body_word = fields[63:48];
+                        5'd2:    body_word = fields[47:32];
+                        5'd3:    body_word = fields[31:16];
+                        5'd4:    body_word = fields[15:0];
+                        5'd5:    body_word = fields[159:144];
+                        5'd6:    body_word = fields[143:128];
+                        5'd7:    body_word = fields[127:112];
+                        5'd8:    body_word = fields[111:96];
+                        5'd9:    body_word = fields[95:80];
+                        default: body_word = 16'd0;
+                    endcase
+                end
+                `ATW_TXQ_ANNOUNCE: begin
+                    case (index)
+                        5'd5:    body_word = fields[`ATW_B_UTC_OFFSET];
+                        5'd6:    body_word = {8'h00, fields[`ATW_B_PRIO1]};
+                        5'd7:    body_word = fields[55:40];
+                        5'd8:    body_word = fields[39:24];
+                        5'd9:    body_word = {fields[`ATW_B_PRIO2], fields[127:120]};
+                        5'd10:   body_word = fields[119:104];
+                        5'd11:   body_word = fields[103:88];
+                        5'd12:   body_word = fields[87:72];
+                        5'd13:   body_word = {fields[71:64], fields[143:136]};
+                        5'd14:   body_word = {fields[135:128], fields[`ATW_B_TIME_SOURCE]};
+                        5'd15:   body_word = `ATW_TLV_PATH_TRACE;
+                        5'd16:   body_word = {6'd0, trace_len + 7'd1, 3'd0};
+                        default: body_word = 16'd0;
+                    endcase
+                end
+                `ATW_TXQ_SIGNALING: begin
                     case (index)
                         5'd0: body_word = fields[79:64];
                         5'd1: body_word = fields[63:48];
                         5'd2: body_word = fields[47:32];
                         5'd3: body_word = fields[31:16];
                         5'd4: body_word = fields[15:0];
-                        5'd5: body_word = fields[159:144];
-                        5'd6: body_word = fields[143:128];
-                        5'd7: body_word = fields[127:112];
-                        5'd8: body_word = fields[111:96];
-                        5'd9: body_word = fields[95:80];
-                        default: body_word = 16'd0;
-                    endcase
-                end
-                `ATW_TXQ_ANNOUNCE: begin
-                    case (index)
-                        5'd5:  body_word = fields[`ATW_B_UTC_OFFSET];
-                        5'd6:  body_word = {8'h00, fields[`ATW_B_PRIO1]};
-                        5'd7:  body_word = fields[55:40];
-                        5'd8:  body_word = fields[39:24];
-                        5'd9:  body_word = {fields[`ATW_B_PRIO2], fields[127:120]};
-                        5'd10: body_word = fields[119:104];
-                        5'd11: body_word = fields[103:88];
-                        5'd12: body_word = fields[87:72];
-                        5'd13: body_word = {fields[71:64], fields[143:136]};
-                        5'd14: body_word = {fields[135:128], fields[`ATW_B_TIME_SOURCE]};
-                        5'd15: body_word = `ATW_TLV_PATH_TRACE;
-                        5'd16: body_word = {6'd0, trace_len + 7'd1, 3'd0};
-                        default: body_word = 16'd0;
-                    endcase
-                end
-                `ATW_TXQ_SIGNALING: begin
-                    case (index)
-                        5'd0:  body_word = fields[79:64];
-                        5'd1:  body_word = fields[63:48];
-                        5'd2:  body_word = fields[47:32];
-                        5'd3:  body_word = fields[31:16];
-                        5'd4:  body_word = fields[15:0];
-                        5'd5:  body_word = `ATW_TLV_ORG_EXT;
-                        5'd6:  body_word = 16'd12;
-                        5'd7:  body_word = ORG_ID[23:8];
-                        5'd8:  body_word = {ORG_ID[7:0], 8'h00};
-                        5'd9:  body_word = {8'h00, subtype};
-                        5'd10: body_word = ({16'd0, subtype} == GPTP_CAP) ?
+                        5'd5: body_word = `ATW_TLV_ORG_EXT;
+                        5'd6: body_word = 16'd12;
+                        5'd7: body_word = ORG_ID[23:8];
+                        5'd8: body_word = {ORG_ID[7:0], 8'h00};
+                        5'd9: body_word = {8'h00, subtype};
+                        5'd10:
+                        body_word = ({16'd0, subtype} == GPTP_CAP) ?
                                            {fields[`ATW_B_SIG_INT0], fields[`ATW_B_SIG_FLAGS]} :
                                            {fields[`ATW_B_SIG_INT0], fields[`ATW_B_SIG_INT1]};
-                        5'd11: body_word = ({16'd0, subtype} == GPTP_CAP) ?
+                        5'd11:
+                        body_word = ({16'd0, subtype} == GPTP_CAP) ?
                                            16'd0 : {fields[`ATW_B_SIG_INT2], fields[`ATW_B_SIG_FLAGS]};
                         default: body_word = 16'd0;
                     endcase
@@ -381,23 +398,23 @@ module atw_tx_build #(
 
     // Request, trace reads and output beats
     always @(*) begin
-        state_next = state_reg;
-        line_next = line_reg;
-        req_next = req_reg;
-        tlv_next = tlv_reg;
-        tr_port_next = tr_port_reg;
-        tr_slot_next = tr_slot_reg;
-        tr_len_next = tr_len_reg;
-        rd_count_next = rd_count_reg;
-        inflight_next = inflight_reg;
+        state_next      = state_reg;
+        line_next       = line_reg;
+        req_next        = req_reg;
+        tlv_next        = tlv_reg;
+        tr_port_next    = tr_port_reg;
+        tr_slot_next    = tr_slot_reg;
+        tr_len_next     = tr_len_reg;
+        rd_count_next   = rd_count_reg;
+        inflight_next   = inflight_reg;
         hold_valid_next = 1'b0;
-        hold_set_next = 1'b0;
-        beat_next = beat_reg;
-        out_valid_next = out_valid_reg;
-        out_data_next = out_data_reg;
-        out_sof_next = out_sof_reg;
-        out_eof_next = out_eof_reg;
-        bad_next = bad_reg;
+        hold_set_next   = 1'b0;
+        beat_next       = beat_reg;
+        out_valid_next  = out_valid_reg;
+        out_data_next   = out_data_reg;
+        out_sof_next    = out_sof_reg;
+        out_eof_next    = out_eof_reg;
+        bad_next        = bad_reg;
 
         // Latch the request and its source trace
         if (take) begin
@@ -428,18 +445,18 @@ module atw_tx_build #(
         if (out_fire) begin
             out_valid_next = 1'b0;
             if (out_eof_reg) begin
-                state_next = ST_IDLE;
+                state_next      = ST_IDLE;
                 hold_valid_next = tlv_reg && (tr_len_reg != 7'd0);
-                hold_set_next = 1'b0;
+                hold_set_next   = 1'b0;
             end
         end
         if (load) begin
-            state_next = ST_SEND;
-            beat_next = gen_beat;
+            state_next     = ST_SEND;
+            beat_next      = gen_beat;
             out_valid_next = 1'b1;
-            out_data_next = word;
-            out_sof_next = start;
-            out_eof_next = (gen_beat == last_beat_reg);
+            out_data_next  = word;
+            out_sof_next   = start;
+            out_eof_next   = (gen_beat == last_beat_reg);
         end
         if (underrun_next) begin
             bad_next = 1'b1;
@@ -448,47 +465,47 @@ module atw_tx_build #(
 
     always @(posedge clk) begin
         if (!rst_n || port_rst) begin
-            state_reg <= ST_IDLE;
-            line_reg <= 3'd0;
-            req_reg <= {`ATW_TXREQ_W{1'b0}};
-            tlv_reg <= 1'b0;
-            tr_port_reg <= {`ATW_PORT_W{1'b0}};
-            tr_slot_reg <= 3'd0;
-            tr_len_reg <= 7'd0;
-            rd_count_reg <= 7'd0;
-            inflight_reg <= {LEVEL_W{1'b0}};
+            state_reg      <= ST_IDLE;
+            line_reg       <= 3'd0;
+            req_reg        <= {`ATW_TXREQ_W{1'b0}};
+            tlv_reg        <= 1'b0;
+            tr_port_reg    <= {`ATW_PORT_W{1'b0}};
+            tr_slot_reg    <= 3'd0;
+            tr_len_reg     <= 7'd0;
+            rd_count_reg   <= 7'd0;
+            inflight_reg   <= {LEVEL_W{1'b0}};
             hold_valid_reg <= 1'b0;
-            hold_set_reg <= 1'b0;
-            msg_len_reg <= 16'd0;
-            last_beat_reg <= 10'd0;
-            beat_reg <= 10'd0;
-            out_valid_reg <= 1'b0;
-            out_data_reg <= {BW{1'b0}};
-            out_sof_reg <= 1'b0;
-            out_eof_reg <= 1'b0;
-            bad_reg <= 1'b0;
-            underrun_reg <= 1'b0;
+            hold_set_reg   <= 1'b0;
+            msg_len_reg    <= 16'd0;
+            last_beat_reg  <= 10'd0;
+            beat_reg       <= 10'd0;
+            out_valid_reg  <= 1'b0;
+            out_data_reg   <= {BW{1'b0}};
+            out_sof_reg    <= 1'b0;
+            out_eof_reg    <= 1'b0;
+            bad_reg        <= 1'b0;
+            underrun_reg   <= 1'b0;
         end else begin
-            state_reg <= state_next;
-            line_reg <= line_next;
-            req_reg <= req_next;
-            tlv_reg <= tlv_next;
-            tr_port_reg <= tr_port_next;
-            tr_slot_reg <= tr_slot_next;
-            tr_len_reg <= tr_len_next;
-            rd_count_reg <= rd_count_next;
-            inflight_reg <= inflight_next;
+            state_reg      <= state_next;
+            line_reg       <= line_next;
+            req_reg        <= req_next;
+            tlv_reg        <= tlv_next;
+            tr_port_reg    <= tr_port_next;
+            tr_slot_reg    <= tr_slot_next;
+            tr_len_reg     <= tr_len_next;
+            rd_count_reg   <= rd_count_next;
+            inflight_reg   <= inflight_next;
             hold_valid_reg <= hold_valid_next;
-            hold_set_reg <= hold_set_next;
-            msg_len_reg <= msg_len_next;
-            last_beat_reg <= last_beat_next;
-            beat_reg <= beat_next;
-            out_valid_reg <= out_valid_next;
-            out_data_reg <= out_data_next;
-            out_sof_reg <= out_sof_next;
-            out_eof_reg <= out_eof_next;
-            bad_reg <= bad_next;
-            underrun_reg <= underrun_next;
+            hold_set_reg   <= hold_set_next;
+            msg_len_reg    <= msg_len_next;
+            last_beat_reg  <= last_beat_next;
+            beat_reg       <= beat_next;
+            out_valid_reg  <= out_valid_next;
+            out_data_reg   <= out_data_next;
+            out_sof_reg    <= out_sof_next;
+            out_eof_reg    <= out_eof_next;
+            bad_reg        <= bad_next;
+            underrun_reg   <= underrun_next;
         end
     end
 

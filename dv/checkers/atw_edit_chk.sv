@@ -20,11 +20,18 @@ module atw_edit_chk (
     input logic                    cks_beat,
     input logic                    corr_beat,
     input logic [1:0]              corr_word,
-    input logic                    diff_valid_reg,
-    input logic                    diff_ok_reg,
+    input logic                    p_edit,
+    input logic                    edit_bad,
     input logic                    new_valid_reg,
     input logic                    cks_valid_reg,
-    input logic                    tx_sof
+    input logic                    origin_beat,
+    input logic                    origin_valid_reg,
+    input logic                    tx_sof,
+    input logic                    mul_req_valid,
+    input logic                    mul_req_ready,
+    input logic [`ATW_MUL_A_W-1:0] mul_req_a,
+    input logic [`ATW_MUL_B_W-1:0] mul_req_b,
+    input logic [`ATW_ARITH_TAG_W-1:0] mul_req_tag
 );
 
     logic in_open;
@@ -84,13 +91,22 @@ module atw_edit_chk (
         port_rst |-> !tx_sof)
         else $error("atw_edit: tx_sof during port reset");
 
-    // Once the egress timestamp is in, the line is long enough for every edit
+    // The line is long enough for every edit whose residence is in range
     a_corr_ready: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-        e_move && corr_beat && corr_word == 2'd0 && diff_valid_reg && diff_ok_reg |-> new_valid_reg)
+        e_move && corr_beat && corr_word == 2'd0 && p_edit && !edit_bad |-> new_valid_reg)
         else $error("atw_edit: correctionField reached the edit stage before its new value");
     a_cks_ready: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-        e_move && cks_beat && diff_valid_reg && diff_ok_reg |-> cks_valid_reg)
-        else $error("atw_edit: UDP checksum reached the edit stage before the old correctionField");
+        e_move && cks_beat && p_edit && !edit_bad |-> cks_valid_reg)
+        else $error("atw_edit: UDP checksum reached the edit stage before its new value");
+    a_origin_ready: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        e_move && origin_beat |-> origin_valid_reg)
+        else $error("atw_edit: originTimestamp reached the edit stage before the departure time");
+
+    // A multiply request holds its operands until it is taken
+    a_mul_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        mul_req_valid && !mul_req_ready |=>
+            mul_req_valid && $stable(mul_req_a) && $stable(mul_req_b) && $stable(mul_req_tag))
+        else $error("atw_edit: multiply request dropped or changed before it was taken");
 
 endmodule
 
@@ -112,9 +128,16 @@ bind atw_edit atw_edit_chk u_atw_edit_chk (
     .cks_beat      (cks_beat),
     .corr_beat     (corr_beat),
     .corr_word     (corr_word),
-    .diff_valid_reg(diff_valid_reg),
-    .diff_ok_reg   (diff_ok_reg),
-    .new_valid_reg (new_valid_reg),
-    .cks_valid_reg (cks_valid_reg),
-    .tx_sof        (tx_sof)
+    .p_edit          (p_edit),
+    .edit_bad        (edit_bad),
+    .new_valid_reg   (new_valid_reg),
+    .cks_valid_reg   (cks_valid_reg),
+    .origin_beat     (origin_beat),
+    .origin_valid_reg(origin_valid_reg),
+    .tx_sof          (tx_sof),
+    .mul_req_valid   (mul_req_valid),
+    .mul_req_ready   (mul_req_ready),
+    .mul_req_a       (mul_req_a),
+    .mul_req_b       (mul_req_b),
+    .mul_req_tag     (mul_req_tag)
 );

@@ -1,0 +1,358 @@
+// Editor rate product
+
+`include "atw_defs.vh"
+
+module atw_edit_rate #(
+    parameter PORT_INDEX = 0,
+    parameter PLANS      = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire port_rst,
+    input wire port_speed,
+
+    input wire                       reg_valid,
+    input wire                       reg_write,
+    input wire [`ATW_REG_ADDR_W-1:0] reg_addr,
+    input wire [`ATW_REG_DATA_W-1:0] reg_wdata,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Fraction bits below 2^-16 ns are dropped by the timestamp format
+    input wire [`ATW_TIME_W-1:0] local_time,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input wire                    open_valid,
+    input wire                    open_plan,
+    input wire [   `ATW_TS_W-1:0] open_anchor,
+    input wire                    arm_valid,
+    input wire                    arm_plan,
+    input wire [ `ATW_RATE_W-1:0] arm_rate,
+    input wire                    sent_valid,
+    input wire                    phase_valid,
+    input wire [`ATW_PHASE_W-1:0] phase,
+    input wire                    head_plan,
+
+    output wire                    head_run_ok,
+    output wire [  `ATW_IVL_W-1:0] head_run,
+    output wire                    head_prod_ready,
+    output wire [`ATW_MUL_P_W-1:0] head_prod,
+    output wire [`ATW_MUL_P_W-1:0] head_acc,
+
+    output wire                        mul_req_valid,
+    input  wire                        mul_req_ready,
+    output wire [    `ATW_MUL_A_W-1:0] mul_req_a,
+    output wire [    `ATW_MUL_B_W-1:0] mul_req_b,
+    output wire [`ATW_ARITH_TAG_W-1:0] mul_req_tag,
+    input  wire                        mul_rsp_valid,
+    input  wire [    `ATW_MUL_P_W-1:0] mul_rsp_product,
+    input  wire [`ATW_ARITH_TAG_W-1:0] mul_rsp_tag
+);
+
+    localparam IW = `ATW_IVL_W;
+    localparam PW = `ATW_MUL_P_W;
+    localparam AW = `ATW_MUL_A_W;
+    localparam RW = `ATW_RATE_W;
+    localparam TAGW = `ATW_ARITH_TAG_W;
+    localparam RUN_W = 50;
+    localparam STEP_W = RW + 21;
+    localparam DIFF_W = `ATW_NS_W + `ATW_TS_FRAC_W + 1;
+
+    // One cycle of 12.5 ns and one second, in 2^-16 ns
+    localparam [RUN_W-1:0] CYCLE = 50'd819200;
+    localparam [RUN_W-1:0] SUB_PER_SEC = 50'd65536000000000;
+
+    // TX latency registers of the TSU, shadowed from the register bus
+    localparam [15:0] TSU_WINDOW = `ATW_WIN_PORT0 + PORT_INDEX * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TSU;
+    localparam [7:0] OFF_TX_LAT_1G = 8'h08;
+    localparam [7:0] OFF_TX_LAT_100M = 8'h0C;
+
+    integer i;
+
+    reg [31:0] lat_1g_reg;
+    reg [31:0] lat_100m_reg;
+
+    // Residence of the frame start, held at the cycle of opening
+    reg init_valid_reg;
+    reg init_plan_reg;
+    reg init_ok_reg;
+    reg init_wrap_reg;
+    reg [DIFF_W-1:0] init_diff_reg;
+
+    // Per plan
+    reg [PLANS-1:0] run_valid_reg;
+    reg [PLANS-1:0] run_valid_next;
+    reg [PLANS-1:0] run_ok_reg;
+    reg [PLANS-1:0] run_ok_next;
+    reg [PLANS*RUN_W-1:0] run_reg;
+    reg [PLANS*RUN_W-1:0] run_next;
+    reg [PLANS-1:0] sent_reg;
+    reg [PLANS-1:0] sent_next;
+    reg [PLANS-1:0] armed_reg;
+    reg [PLANS-1:0] armed_next;
+    reg [PLANS-1:0] issued_reg;
+    reg [PLANS-1:0] issued_next;
+    reg [PLANS-1:0] prod_valid_reg;
+    reg [PLANS-1:0] prod_valid_next;
+    reg [PLANS*RW-1:0] rate_reg;
+    reg [PLANS*RW-1:0] rate_next;
+    reg [PLANS*PW-1:0] prod_reg;
+    reg [PLANS*PW-1:0] prod_next;
+    reg [PLANS*PW-1:0] acc_reg;
+    reg [PLANS*PW-1:0] acc_next;
+    reg [PLANS*TAGW-1:0] tag_reg;
+    reg [PLANS*TAGW-1:0] tag_next;
+
+    // Request
+    reg req_valid_reg;
+    reg req_valid_next;
+    reg [AW-1:0] req_a_reg;
+    reg [AW-1:0] req_a_next;
+    reg [RW-1:0] req_b_reg;
+    reg [RW-1:0] req_b_next;
+    reg [TAGW-1:0] req_tag_reg;
+    reg [TAGW-1:0] req_tag_next;
+    reg [TAGW-2:0] count_reg;
+    reg [TAGW-2:0] count_next;
+
+    reg [DIFF_W-1:0] open_diff;
+    reg open_wrap;
+    reg open_ok;
+    reg [RUN_W-1:0] start_run;
+    reg [31:0] lat;
+    reg [RW-1:0] rate;
+    reg [RUN_W-1:0] run;
+    reg [STEP_W-1:0] step;
+    reg [RW+4:0] rate25;
+    reg [RW+8:0] rate_phase;
+    reg [RUN_W-1:0] phase_time;
+    integer j;
+    reg [PLANS-1:0] want;
+    reg [PLANS-1:0] armed;
+    reg [PLANS*RW-1:0] rates;
+    reg [PLANS-1:0] bump;
+    reg pick;
+    reg issue;
+
+    wire lat_write = reg_valid && reg_write && reg_addr[15:8] == TSU_WINDOW[15:8];
+    wire [`ATW_TS_W-1:0] now = local_time[`ATW_TIME_W-1-:`ATW_TS_W];
+    wire req_free = !req_valid_reg || mul_req_ready;
+
+    assign mul_req_valid = req_valid_reg;
+    assign mul_req_a     = req_a_reg;
+    assign mul_req_b     = req_b_reg;
+    assign mul_req_tag   = req_tag_reg;
+
+    // Shadow the TX latency writes
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lat_1g_reg   <= 32'd0;
+            lat_100m_reg <= 32'd0;
+        end else if (lat_write) begin
+            if (reg_addr[7:0] == OFF_TX_LAT_1G) begin
+                lat_1g_reg <= reg_wdata;
+            end
+            if (reg_addr[7:0] == OFF_TX_LAT_100M) begin
+                lat_100m_reg <= reg_wdata;
+            end
+        end
+    end
+
+    // Local time minus anchor at the opening cycle
+    always @(*) begin
+        open_diff = {1'b0, now[`ATW_TS_NS], now[`ATW_TS_FRAC]} -
+                    {1'b0, open_anchor[`ATW_TS_NS], open_anchor[`ATW_TS_FRAC]};
+        open_wrap = now[`ATW_TS_SEC] == open_anchor[`ATW_TS_SEC] + 1'b1;
+        open_ok = open_wrap || (now[`ATW_TS_SEC] == open_anchor[`ATW_TS_SEC]);
+        lat = (port_speed == `ATW_SPEED_1G) ? lat_1g_reg : lat_100m_reg;
+        start_run = {{(RUN_W-DIFF_W){init_diff_reg[DIFF_W-1]}}, init_diff_reg} +
+                    (init_wrap_reg ? SUB_PER_SEC : {RUN_W{1'b0}}) +
+                    {{(RUN_W-32){1'b0}}, lat} + {CYCLE[RUN_W-2:0], 1'b0};
+    end
+
+    // Run the residence per cycle until the start leaves, and issue one product per plan
+    always @(*) begin
+        run_valid_next  = run_valid_reg;
+        run_ok_next     = run_ok_reg;
+        run_next        = run_reg;
+        sent_next       = sent_reg;
+        armed_next      = armed_reg;
+        issued_next     = issued_reg;
+        prod_valid_next = prod_valid_reg;
+        rate_next       = rate_reg;
+        prod_next       = prod_reg;
+        acc_next        = acc_reg;
+        tag_next        = tag_reg;
+        req_valid_next  = req_valid_reg && !mul_req_ready;
+        req_a_next      = req_a_reg;
+        req_b_next      = req_b_reg;
+        req_tag_next    = req_tag_reg;
+        count_next      = count_reg;
+
+        // Pick the oldest plan that waits, the head first
+        for (i = 0; i < PLANS; i = i + 1) begin
+            armed[i] = armed_reg[i] || (arm_valid && arm_plan == i[0]);
+            rates[i*RW+:RW] = (arm_valid && arm_plan == i[0]) ? arm_rate : rate_reg[i*RW+:RW];
+            want[i] = armed[i] && !issued_reg[i] && run_valid_reg[i] && run_ok_reg[i] &&
+                      rates[i*RW +: RW] != {RW{1'b0}} && !(open_valid && open_plan == i[0]);
+        end
+        pick  = want[head_plan] ? head_plan : !head_plan;
+        issue = req_free && want[pick];
+
+        for (i = 0; i < PLANS; i = i + 1) begin
+            run = run_reg[i*RUN_W+:RUN_W];
+            rate = rates[i*RW+:RW];
+            step = ({{(STEP_W-RW){rate[RW-1]}}, rate} << 19) +
+                   ({{(STEP_W-RW){rate[RW-1]}}, rate} << 18) +
+                   ({{(STEP_W-RW){rate[RW-1]}}, rate} << 15);
+            bump[i] = run_valid_reg[i] && !sent_reg[i] && !(sent_valid && head_plan == i[0]);
+
+            // Keep product = rate x run as the run advances
+            if (issue && pick == i[0]) begin
+                acc_next[i*PW+:PW] = {PW{1'b0}};
+            end
+            if (bump[i]) begin
+                run_next[i*RUN_W+:RUN_W] = run + CYCLE;
+                acc_next[i*PW+:PW] = acc_next[i*PW+:PW] + {{(PW - STEP_W) {step[STEP_W-1]}}, step};
+            end
+            if (sent_valid && head_plan == i[0]) begin
+                sent_next[i] = 1'b1;
+            end
+
+            // Add the departure phase once it is known, to the run and to the product
+            rate25 = ({{5{rate[RW-1]}}, rate} << 4) + ({{5{rate[RW-1]}}, rate} << 3) +
+                     {{5{rate[RW-1]}}, rate};
+            rate_phase = {(RW + 9) {1'b0}};
+            for (j = 0; j < `ATW_PHASE_W; j = j + 1) begin
+                if (phase[j]) begin
+                    rate_phase = rate_phase + ({{4{rate25[RW+4]}}, rate25} << j);
+                end
+            end
+            phase_time = ({{(RUN_W-4){1'b0}}, phase} << 15) + ({{(RUN_W-4){1'b0}}, phase} << 14) +
+                         ({{(RUN_W-4){1'b0}}, phase} << 11);
+            if (phase_valid && head_plan == i[0]) begin
+                run_next[i*RUN_W+:RUN_W] = run + phase_time;
+                acc_next[i*PW +: PW] = acc_next[i*PW +: PW] +
+                                       ({{(PW-RW-9){rate_phase[RW+8]}}, rate_phase} << 11);
+            end
+
+            // The operand must fit the multiplier
+            if (run_valid_reg[i] && run[RUN_W-1:AW-1] != {(RUN_W - AW + 1) {run[RUN_W-1]}}) begin
+                run_ok_next[i] = 1'b0;
+            end
+
+            if (issue && pick == i[0]) begin
+                issued_next[i]         = 1'b1;
+                tag_next[i*TAGW+:TAGW] = {count_reg, i[0]};
+            end
+            if (mul_rsp_valid && issued_reg[i] && !prod_valid_reg[i] &&
+                mul_rsp_tag == tag_reg[i*TAGW +: TAGW]) begin
+                prod_valid_next[i]  = 1'b1;
+                prod_next[i*PW+:PW] = mul_rsp_product;
+            end
+        end
+
+        if (issue) begin
+            req_valid_next = 1'b1;
+            req_a_next     = run_reg[pick*RUN_W+:AW];
+            req_b_next     = rates[pick*RW+:RW];
+            req_tag_next   = {count_reg, pick};
+            count_next     = count_reg + 1'b1;
+        end
+
+        // The first full run value, two cycles after opening
+        if (init_valid_reg) begin
+            run_valid_next[init_plan_reg]        = 1'b1;
+            run_ok_next[init_plan_reg]           = init_ok_reg;
+            run_next[init_plan_reg*RUN_W+:RUN_W] = start_run;
+        end
+
+        // A new frame clears its plan
+        if (open_valid) begin
+            run_valid_next[open_plan]   = 1'b0;
+            run_ok_next[open_plan]      = 1'b0;
+            sent_next[open_plan]        = 1'b0;
+            armed_next[open_plan]       = 1'b0;
+            issued_next[open_plan]      = 1'b0;
+            prod_valid_next[open_plan]  = 1'b0;
+            rate_next[open_plan*RW+:RW] = {RW{1'b0}};
+        end
+
+        // Arm a plan with its rate
+        if (arm_valid) begin
+            armed_next[arm_plan]       = 1'b1;
+            rate_next[arm_plan*RW+:RW] = arm_rate;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            init_valid_reg <= 1'b0;
+            init_plan_reg  <= 1'b0;
+            init_ok_reg    <= 1'b0;
+            init_wrap_reg  <= 1'b0;
+            init_diff_reg  <= {DIFF_W{1'b0}};
+            run_valid_reg  <= {PLANS{1'b0}};
+            run_ok_reg     <= {PLANS{1'b0}};
+            run_reg        <= {PLANS * RUN_W{1'b0}};
+            sent_reg       <= {PLANS{1'b0}};
+            armed_reg      <= {PLANS{1'b0}};
+            issued_reg     <= {PLANS{1'b0}};
+            prod_valid_reg <= {PLANS{1'b0}};
+            rate_reg       <= {PLANS * RW{1'b0}};
+            prod_reg       <= {PLANS * PW{1'b0}};
+            acc_reg        <= {PLANS * PW{1'b0}};
+            tag_reg        <= {PLANS * TAGW{1'b0}};
+            req_valid_reg  <= 1'b0;
+            req_a_reg      <= {AW{1'b0}};
+            req_b_reg      <= {RW{1'b0}};
+            req_tag_reg    <= {TAGW{1'b0}};
+        end else begin
+            init_valid_reg <= open_valid;
+            init_plan_reg  <= open_plan;
+            init_ok_reg    <= open_ok;
+            init_wrap_reg  <= open_wrap;
+            init_diff_reg  <= open_diff;
+            run_valid_reg  <= run_valid_next;
+            run_ok_reg     <= run_ok_next;
+            run_reg        <= run_next;
+            sent_reg       <= sent_next;
+            armed_reg      <= armed_next;
+            issued_reg     <= issued_next;
+            prod_valid_reg <= prod_valid_next;
+            rate_reg       <= rate_next;
+            prod_reg       <= prod_next;
+            acc_reg        <= acc_next;
+            tag_reg        <= tag_next;
+            req_valid_reg  <= req_valid_next;
+            req_a_reg      <= req_a_next;
+            req_b_reg      <= req_b_next;
+            req_tag_reg    <= req_tag_next;
+        end
+    end
+
+    // The tag count survives a port reset, so a late answer never matches a new request
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            count_reg <= {(TAGW - 1) {1'b0}};
+        end else begin
+            count_reg <= count_next;
+        end
+    end
+
+    // Head plan as the calculator sees it
+    wire                     head_hit = mul_rsp_valid && issued_reg[head_plan] &&
+                                        !prod_valid_reg[head_plan] &&
+                                        mul_rsp_tag == tag_reg[head_plan*TAGW +: TAGW];
+    wire [RW-1:0] head_rate = rate_reg[head_plan*RW+:RW];
+    wire [RUN_W-1:0] head_run_full = run_reg[head_plan*RUN_W+:RUN_W];
+
+    assign head_run_ok = run_valid_reg[head_plan] && run_ok_reg[head_plan] &&
+                         head_run_full[RUN_W-1:AW-1] == {(RUN_W-AW+1){head_run_full[RUN_W-1]}};
+    assign head_run = {{(IW - RUN_W) {head_run_full[RUN_W-1]}}, head_run_full};
+    assign head_prod_ready = (armed_reg[head_plan] && head_rate == {RW{1'b0}}) ||
+                             prod_valid_reg[head_plan] || head_hit;
+    assign head_prod = head_hit ? mul_rsp_product :
+                       (head_rate == {RW{1'b0}}) ? {PW{1'b0}} : prod_reg[head_plan*PW +: PW];
+    assign head_acc = (head_rate == {RW{1'b0}}) ? {PW{1'b0}} : acc_reg[head_plan*PW+:PW];
+
+endmodule
