@@ -6,27 +6,28 @@ module atw_bmca_cmp #(
     parameter NUM_PORTS   = 4,
     parameter NUM_DOMAINS = 4
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire [NUM_PORTS-1:0]                 port_rst,
-    input  wire [NUM_DOMAINS-1:0]               dom_rst,
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [  NUM_PORTS-1:0] port_rst,
+    input wire [NUM_DOMAINS-1:0] dom_rst,
 
     // Own data per domain
-    input  wire [`ATW_CLKID_W-1:0]              cfg_clock_id,
-    input  wire [NUM_DOMAINS*112-1:0]           own_system,
-    input  wire [NUM_DOMAINS*NUM_PORTS-1:0]     port_enable,
+    input wire [         `ATW_CLKID_W-1:0] cfg_clock_id,
+    input wire [      NUM_DOMAINS*112-1:0] own_system,
+    input wire [NUM_DOMAINS*NUM_PORTS-1:0] port_enable,
+    input wire [NUM_DOMAINS*NUM_PORTS-1:0] demote,
 
-    // Received vectors {systemIdentity, stepsRemoved, sourcePortIdentity}
-    input  wire                                 store_valid,
-    input  wire [7:0]                           store_entry,
-    input  wire [207:0]                         store_vector,
-    input  wire                                 clear_valid,
-    input  wire [7:0]                           clear_entry,
+    // Received vectors {synchronizationUncertain, systemIdentity, stepsRemoved, sourcePortIdentity}
+    input wire         store_valid,
+    input wire [  7:0] store_entry,
+    input wire [208:0] store_vector,
+    input wire         clear_valid,
+    input wire [  7:0] clear_entry,
 
     // Roles and grandmaster choice from the last complete sweep
     output reg  [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] auto_role,
-    output reg  [NUM_DOMAINS-1:0]               auto_gm,
-    output wire [NUM_DOMAINS*NUM_PORTS-1:0]     stored
+    output reg  [                      NUM_DOMAINS-1:0] auto_gm,
+    output wire [            NUM_DOMAINS*NUM_PORTS-1:0] stored
 );
 
     localparam NP = NUM_PORTS;
@@ -38,67 +39,68 @@ module atw_bmca_cmp #(
     localparam VW = 208;
     localparam SYS_W = 112;
     localparam CW = VW + PW;
+    localparam KW = CW + 2;
     localparam ENTRY_W = (NE > 1) ? $clog2(NE) : 1;
     localparam integer LAST_PORT_INDEX = NP - 1;
     localparam integer LAST_DOM_INDEX = ND - 1;
     localparam [PW-1:0] LAST_PORT = LAST_PORT_INDEX[PW-1:0];
     localparam [DMW-1:0] LAST_DOM = LAST_DOM_INDEX[DMW-1:0];
 
-    integer d;
-    integer p;
-    integer e;
+    integer               d;
+    integer               p;
+    integer               e;
     /* verilator lint_off UNUSEDSIGNAL */
-    integer a;
+    integer               a;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Stored vector per domain and port
-    reg  [NE-1:0]        stored_reg;
-    reg  [NE-1:0]        stored_next;
-    wire [VW-1:0]        ram_rdata;
-    reg                  ram_en;
-    reg                  ram_we;
-    reg  [ENTRY_W-1:0]   ram_addr;
+    reg     [     NE-1:0] stored_reg;
+    reg     [     NE-1:0] stored_next;
+    wire    [       VW:0] ram_rdata;
+    reg                   ram_en;
+    reg                   ram_we;
+    reg     [ENTRY_W-1:0] ram_addr;
 
     // Sweep pointer and the entry whose read is returning
-    reg  [DMW-1:0]       sweep_dom_reg;
-    reg  [DMW-1:0]       sweep_dom_next;
-    reg  [PW-1:0]        sweep_port_reg;
-    reg  [PW-1:0]        sweep_port_next;
-    reg                  read_valid_reg;
-    reg  [DMW-1:0]       read_dom_reg;
-    reg  [PW-1:0]        read_port_reg;
+    reg     [    DMW-1:0] sweep_dom_reg;
+    reg     [    DMW-1:0] sweep_dom_next;
+    reg     [     PW-1:0] sweep_port_reg;
+    reg     [     PW-1:0] sweep_port_next;
+    reg                   read_valid_reg;
+    reg     [    DMW-1:0] read_dom_reg;
+    reg     [     PW-1:0] read_port_reg;
 
     // Best vector per domain, running and from the last sweep
-    reg  [ND-1:0]        run_valid_reg;
-    reg  [ND-1:0]        run_valid_next;
-    reg  [ND*CW-1:0]     run_best_reg;
-    reg  [ND*CW-1:0]     run_best_next;
-    reg  [ND-1:0]        best_other_reg;
-    reg  [ND-1:0]        best_other_next;
-    reg  [ND*CW-1:0]     best_reg;
-    reg  [ND*CW-1:0]     best_next;
-    reg  [NE*RW-1:0]     auto_role_next;
-    reg  [ND-1:0]        auto_gm_next;
+    reg     [     ND-1:0] run_valid_reg;
+    reg     [     ND-1:0] run_valid_next;
+    reg     [  ND*KW-1:0] run_best_reg;
+    reg     [  ND*KW-1:0] run_best_next;
+    reg     [     ND-1:0] best_other_reg;
+    reg     [     ND-1:0] best_other_next;
+    reg     [  ND*KW-1:0] best_reg;
+    reg     [  ND*KW-1:0] best_next;
+    reg     [  NE*RW-1:0] auto_role_next;
+    reg     [     ND-1:0] auto_gm_next;
 
     // Comparison of the returning entry
-    reg  [CW-1:0]        candidate;
-    reg  [CW-1:0]        run_current;
+    reg     [     KW-1:0] candidate;
+    reg     [     KW-1:0] run_current;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg  [CW-1:0]        best_current;
+    reg     [     KW-1:0] best_current;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [VW-1:0]        master_vector;
-    reg  [SYS_W-1:0]     gm_system;
-    reg  [15:0]          gm_steps;
-    reg  [15:0]          port_number;
-    reg                  cand_valid;
-    reg                  run_take;
-    reg  [CW-1:0]        run_result;
-    reg                  run_result_valid;
+    reg     [     VW-1:0] master_vector;
+    reg     [  SYS_W-1:0] gm_system;
+    reg     [       15:0] gm_steps;
+    reg     [       15:0] port_number;
+    reg                   cand_valid;
+    reg                   run_take;
+    reg     [     KW-1:0] run_result;
+    reg                   run_result_valid;
 
     assign stored = stored_reg;
 
     atw_ram_1p #(
-        .WIDTH(VW),
+        .WIDTH(VW + 1),
         .DEPTH(NE)
     ) u_vectors (
         .clk  (clk),
@@ -111,15 +113,15 @@ module atw_bmca_cmp #(
 
     // Writes win the RAM, the sweep reads otherwise
     always @(*) begin
-        ram_en = 1'b1;
-        a = 0;
-        ram_we = store_valid;
+        ram_en   = 1'b1;
+        a        = 0;
+        ram_we   = store_valid;
         ram_addr = store_valid ? store_entry[ENTRY_W-1:0] : {ENTRY_W{1'b0}};
         if (!store_valid) begin
             for (d = 0; d < ND; d = d + 1) begin
                 for (p = 0; p < NP; p = p + 1) begin
                     if ((sweep_dom_reg == d[DMW-1:0]) && (sweep_port_reg == p[PW-1:0])) begin
-                        a = d*NP + p;
+                        a        = d * NP + p;
                         ram_addr = a[ENTRY_W-1:0];
                     end
                 end
@@ -129,12 +131,12 @@ module atw_bmca_cmp #(
 
     // Advance the sweep on every read
     always @(*) begin
-        sweep_dom_next = sweep_dom_reg;
+        sweep_dom_next  = sweep_dom_reg;
         sweep_port_next = sweep_port_reg;
         if (!store_valid) begin
             if (sweep_port_reg == LAST_PORT) begin
                 sweep_port_next = {PW{1'b0}};
-                sweep_dom_next = (sweep_dom_reg == LAST_DOM) ? {DMW{1'b0}} : sweep_dom_reg + 1'b1;
+                sweep_dom_next  = (sweep_dom_reg == LAST_DOM) ? {DMW{1'b0}} : sweep_dom_reg + 1'b1;
             end else begin
                 sweep_port_next = sweep_port_reg + 1'b1;
             end
@@ -153,7 +155,7 @@ module atw_bmca_cmp #(
         for (d = 0; d < ND; d = d + 1) begin
             for (p = 0; p < NP; p = p + 1) begin
                 if (port_rst[p] || dom_rst[d]) begin
-                    stored_next[d*NP + p] = 1'b0;
+                    stored_next[d*NP+p] = 1'b0;
                 end
             end
         end
@@ -161,48 +163,49 @@ module atw_bmca_cmp #(
 
     // Rank the returning entry against the domain's best and the vector sent on its port
     always @(*) begin
-        run_valid_next = run_valid_reg;
-        run_best_next = run_best_reg;
-        best_other_next = best_other_reg;
-        best_next = best_reg;
-        auto_role_next = auto_role;
-        auto_gm_next = auto_gm;
-        candidate = {CW{1'b0}};
-        run_current = {CW{1'b0}};
-        best_current = {CW{1'b0}};
-        master_vector = {VW{1'b0}};
-        gm_system = {SYS_W{1'b0}};
-        gm_steps = 16'd0;
-        port_number = 16'd0;
-        cand_valid = 1'b0;
-        run_take = 1'b0;
-        run_result = {CW{1'b0}};
+        run_valid_next   = run_valid_reg;
+        run_best_next    = run_best_reg;
+        best_other_next  = best_other_reg;
+        best_next        = best_reg;
+        auto_role_next   = auto_role;
+        auto_gm_next     = auto_gm;
+        candidate        = {KW{1'b0}};
+        run_current      = {KW{1'b0}};
+        best_current     = {KW{1'b0}};
+        master_vector    = {VW{1'b0}};
+        gm_system        = {SYS_W{1'b0}};
+        gm_steps         = 16'd0;
+        port_number      = 16'd0;
+        cand_valid       = 1'b0;
+        run_take         = 1'b0;
+        run_result       = {KW{1'b0}};
         run_result_valid = 1'b0;
-        e = 0;
+        e                = 0;
 
         for (d = 0; d < ND; d = d + 1) begin
             for (p = 0; p < NP; p = p + 1) begin
                 if (read_valid_reg && (read_dom_reg == d[DMW-1:0]) && (read_port_reg == p[PW-1:0])) begin
-                    e = d*NP + p;
-                    candidate = {ram_rdata, p[PW-1:0]};
+                    e = d * NP + p;
+                    // A demoted port, then one whose grandmaster is uncertain, loses to any other
+                    candidate = {demote[e], ram_rdata, p[PW-1:0]};
                     cand_valid = stored_reg[e] && port_enable[e];
-                    run_current = run_best_reg[d*CW +: CW];
-                    best_current = best_reg[d*CW +: CW];
+                    run_current = run_best_reg[d*KW+:KW];
+                    best_current = best_reg[d*KW+:KW];
 
                     // Vector this instance sends on the port
                     gm_system = best_other_reg[d] ? best_current[CW-1 -: SYS_W] : own_system[d*SYS_W +: SYS_W];
-                    gm_steps = best_other_reg[d] ? (best_current[CW-SYS_W-1 -: 16] + 16'd1) : 16'd0;
+                    gm_steps = best_other_reg[d] ? (best_current[CW-SYS_W-1-:16] + 16'd1) : 16'd0;
                     port_number = p[15:0] + 16'd1;
                     master_vector = {gm_system, gm_steps, cfg_clock_id, port_number};
 
                     if (!port_enable[e]) begin
-                        auto_role_next[e*RW +: RW] = `ATW_ROLE_DISABLED;
+                        auto_role_next[e*RW+:RW] = `ATW_ROLE_DISABLED;
                     end else if (best_other_reg[d] && (best_current[PW-1:0] == p[PW-1:0])) begin
-                        auto_role_next[e*RW +: RW] = `ATW_ROLE_SLAVE;
-                    end else if (cand_valid && (ram_rdata < master_vector)) begin
-                        auto_role_next[e*RW +: RW] = `ATW_ROLE_PASSIVE;
+                        auto_role_next[e*RW+:RW] = `ATW_ROLE_SLAVE;
+                    end else if (cand_valid && (ram_rdata[VW-1:0] < master_vector)) begin
+                        auto_role_next[e*RW+:RW] = `ATW_ROLE_PASSIVE;
                     end else begin
-                        auto_role_next[e*RW +: RW] = `ATW_ROLE_MASTER;
+                        auto_role_next[e*RW+:RW] = `ATW_ROLE_MASTER;
                     end
 
                     // Keep the best vector of the sweep
@@ -210,12 +213,12 @@ module atw_bmca_cmp #(
                     run_result = run_take ? candidate : run_current;
                     run_result_valid = run_take || run_valid_reg[d];
                     run_valid_next[d] = run_result_valid;
-                    run_best_next[d*CW +: CW] = run_result;
+                    run_best_next[d*KW+:KW] = run_result;
 
                     // Close the sweep after the last port
                     if (p[PW-1:0] == LAST_PORT) begin
                         run_valid_next[d] = 1'b0;
-                        best_next[d*CW +: CW] = run_result;
+                        best_next[d*KW+:KW] = run_result;
                         best_other_next[d] = run_result_valid &&
                                              (run_result[CW-1 -: SYS_W] < own_system[d*SYS_W +: SYS_W]);
                         auto_gm_next[d] = !best_other_next[d];
@@ -227,40 +230,40 @@ module atw_bmca_cmp #(
         // A domain reset forgets the choice
         for (d = 0; d < ND; d = d + 1) begin
             if (dom_rst[d]) begin
-                run_valid_next[d] = 1'b0;
+                run_valid_next[d]  = 1'b0;
                 best_other_next[d] = 1'b0;
-                auto_gm_next[d] = 1'b1;
+                auto_gm_next[d]    = 1'b1;
             end
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            stored_reg <= {NE{1'b0}};
-            sweep_dom_reg <= {DMW{1'b0}};
+            stored_reg     <= {NE{1'b0}};
+            sweep_dom_reg  <= {DMW{1'b0}};
             sweep_port_reg <= {PW{1'b0}};
             read_valid_reg <= 1'b0;
-            read_dom_reg <= {DMW{1'b0}};
-            read_port_reg <= {PW{1'b0}};
-            run_valid_reg <= {ND{1'b0}};
-            run_best_reg <= {ND*CW{1'b0}};
+            read_dom_reg   <= {DMW{1'b0}};
+            read_port_reg  <= {PW{1'b0}};
+            run_valid_reg  <= {ND{1'b0}};
+            run_best_reg   <= {ND * KW{1'b0}};
             best_other_reg <= {ND{1'b0}};
-            best_reg <= {ND*CW{1'b0}};
-            auto_role <= {NE*RW{1'b0}};
-            auto_gm <= {ND{1'b1}};
+            best_reg       <= {ND * KW{1'b0}};
+            auto_role      <= {NE * RW{1'b0}};
+            auto_gm        <= {ND{1'b1}};
         end else begin
-            stored_reg <= stored_next;
-            sweep_dom_reg <= sweep_dom_next;
+            stored_reg     <= stored_next;
+            sweep_dom_reg  <= sweep_dom_next;
             sweep_port_reg <= sweep_port_next;
             read_valid_reg <= !store_valid;
-            read_dom_reg <= sweep_dom_reg;
-            read_port_reg <= sweep_port_reg;
-            run_valid_reg <= run_valid_next;
-            run_best_reg <= run_best_next;
+            read_dom_reg   <= sweep_dom_reg;
+            read_port_reg  <= sweep_port_reg;
+            run_valid_reg  <= run_valid_next;
+            run_best_reg   <= run_best_next;
             best_other_reg <= best_other_next;
-            best_reg <= best_next;
-            auto_role <= auto_role_next;
-            auto_gm <= auto_gm_next;
+            best_reg       <= best_next;
+            auto_role      <= auto_role_next;
+            auto_gm        <= auto_gm_next;
         end
     end
 

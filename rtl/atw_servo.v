@@ -5,203 +5,208 @@
 module atw_servo #(
     parameter NUM_DOMAINS = 4
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire [NUM_DOMAINS-1:0]                dom_rst,
-    input  wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_epoch,
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire [             NUM_DOMAINS-1:0] dom_rst,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
 
     // Register bus
-    input  wire                                  reg_valid,
-    input  wire                                  reg_write,
-    input  wire [`ATW_REG_ADDR_W-1:0]            reg_addr,
-    input  wire [`ATW_REG_DATA_W-1:0]            reg_wdata,
-    output wire [`ATW_REG_DATA_W-1:0]            reg_rdata,
-    output wire                                  reg_hit,
+    input  wire                       reg_valid,
+    input  wire                       reg_write,
+    input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
+    input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
+    output wire [`ATW_REG_DATA_W-1:0] reg_rdata,
+    output wire                       reg_hit,
 
-    input  wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_step_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
 
     // Offset samples from the sync engine
-    input  wire                                  smp_valid,
-    input  wire [`ATW_SMP_W-1:0]                 smp_data,
-    output wire                                  smp_ready,
-    input  wire [NUM_DOMAINS-1:0]                sync_loss,
+    input  wire                   smp_valid,
+    input  wire [ `ATW_SMP_W-1:0] smp_data,
+    output wire                   smp_ready,
+    input  wire [NUM_DOMAINS-1:0] sync_loss,
+    input  wire [NUM_DOMAINS-1:0] sync_uncertain,
 
     // Clock commands
-    output wire                                  cmd_valid,
-    output wire [`ATW_DOM_W-1:0]                 cmd_dom,
-    output wire [`ATW_CLKOP_W-1:0]               cmd_op,
-    output wire [`ATW_TIME_W-1:0]                cmd_value,
+    output wire                    cmd_valid,
+    output wire [  `ATW_DOM_W-1:0] cmd_dom,
+    output wire [`ATW_CLKOP_W-1:0] cmd_op,
+    output wire [ `ATW_TIME_W-1:0] cmd_value,
 
     // Multiplier client
-    output wire                                  mul_req_valid,
-    input  wire                                  mul_req_ready,
-    output wire [`ATW_MUL_A_W-1:0]               mul_req_a,
-    output wire [`ATW_MUL_B_W-1:0]               mul_req_b,
-    output wire [`ATW_ARITH_TAG_W-1:0]           mul_req_tag,
-    input  wire                                  mul_rsp_valid,
-    input  wire [`ATW_MUL_P_W-1:0]               mul_rsp_product,
-    input  wire [`ATW_ARITH_TAG_W-1:0]           mul_rsp_tag,
+    output wire                        mul_req_valid,
+    input  wire                        mul_req_ready,
+    output wire [    `ATW_MUL_A_W-1:0] mul_req_a,
+    output wire [    `ATW_MUL_B_W-1:0] mul_req_b,
+    output wire [`ATW_ARITH_TAG_W-1:0] mul_req_tag,
+    input  wire                        mul_rsp_valid,
+    input  wire [    `ATW_MUL_P_W-1:0] mul_rsp_product,
+    input  wire [`ATW_ARITH_TAG_W-1:0] mul_rsp_tag,
 
     // Accepted offsets to the monitor
-    output wire                                  mon_smp_valid,
-    output wire [`ATW_DOM_W-1:0]                 mon_smp_dom,
-    output wire [`ATW_IVL_W-1:0]                 mon_smp_offset,
+    output wire                  mon_smp_valid,
+    output wire [`ATW_DOM_W-1:0] mon_smp_dom,
+    output wire [`ATW_IVL_W-1:0] mon_smp_offset,
 
-    output wire [NUM_DOMAINS*`ATW_SERVO_W-1:0]   state,
-    output wire [NUM_DOMAINS-1:0]                unusable,
-    output wire [`ATW_IRQ_W-1:0]                 irq_event
+    output wire [NUM_DOMAINS*`ATW_SERVO_W-1:0] state,
+    output wire [             NUM_DOMAINS-1:0] unusable,
+    output wire [              `ATW_IRQ_W-1:0] irq_event
 );
 
-    localparam ND     = NUM_DOMAINS;
-    localparam EW     = `ATW_EPOCH_W;
-    localparam FW     = `ATW_TIME_W;
-    localparam SW     = `ATW_SERVO_W;
-    localparam IW     = `ATW_IVL_W;
-    localparam AW     = `ATW_MUL_A_W;
-    localparam PW     = `ATW_MUL_P_W;
-    localparam TW     = `ATW_ARITH_TAG_W;
-    localparam DW     = `ATW_REG_DATA_W;
-    localparam WIN    = 5;
-    localparam NS_W   = `ATW_NS_W;
-    localparam SEC_W  = `ATW_SEC_W;
+    localparam ND = NUM_DOMAINS;
+    localparam EW = `ATW_EPOCH_W;
+    localparam FW = `ATW_TIME_W;
+    localparam SW = `ATW_SERVO_W;
+    localparam IW = `ATW_IVL_W;
+    localparam AW = `ATW_MUL_A_W;
+    localparam PW = `ATW_MUL_P_W;
+    localparam TW = `ATW_ARITH_TAG_W;
+    localparam DW = `ATW_REG_DATA_W;
+    localparam WIN = 5;
+    localparam NS_W = `ATW_NS_W;
+    localparam SEC_W = `ATW_SEC_W;
 
     // Engine steps
-    localparam [3:0] ENG_IDLE      = 4'd0;
-    localparam [3:0] ENG_CHECK     = 4'd1;
-    localparam [3:0] ENG_MUL_SEC   = 4'd2;
-    localparam [3:0] ENG_WAIT_SEC  = 4'd3;
-    localparam [3:0] ENG_GATE      = 4'd4;
-    localparam [3:0] ENG_MEDIAN    = 4'd5;
-    localparam [3:0] ENG_DECIDE    = 4'd6;
-    localparam [3:0] ENG_MUL_P     = 4'd7;
-    localparam [3:0] ENG_MUL_I     = 4'd8;
-    localparam [3:0] ENG_WAIT_PI   = 4'd9;
-    localparam [3:0] ENG_OUTPUT    = 4'd10;
-    localparam [3:0] ENG_COMMIT    = 4'd11;
+    localparam [3:0] ENG_IDLE = 4'd0;
+    localparam [3:0] ENG_CHECK = 4'd1;
+    localparam [3:0] ENG_MUL_SEC = 4'd2;
+    localparam [3:0] ENG_WAIT_SEC = 4'd3;
+    localparam [3:0] ENG_GATE = 4'd4;
+    localparam [3:0] ENG_MEDIAN = 4'd5;
+    localparam [3:0] ENG_DECIDE = 4'd6;
+    localparam [3:0] ENG_MUL_P = 4'd7;
+    localparam [3:0] ENG_MUL_I = 4'd8;
+    localparam [3:0] ENG_WAIT_PI = 4'd9;
+    localparam [3:0] ENG_OUTPUT = 4'd10;
+    localparam [3:0] ENG_COMMIT = 4'd11;
 
     // Multiply kinds carried in the tag
-    localparam [1:0] KIND_SEC  = 2'd0;
+    localparam [1:0] KIND_SEC = 2'd0;
     localparam [1:0] KIND_PROP = 2'd1;
-    localparam [1:0] KIND_INT  = 2'd2;
+    localparam [1:0] KIND_INT = 2'd2;
 
     localparam [31:0] ONE_SECOND_NS = 32'd1000000000;
 
     // Engine registers
-    reg  [3:0]          eng_state_reg;
-    reg  [3:0]          eng_state_next;
-    reg  [`ATW_DOM_W-1:0] eng_dom_reg;
-    reg  [`ATW_DOM_W-1:0] eng_dom_next;
-    reg  [FW-1:0]       eng_full_reg;
-    reg  [FW-1:0]       eng_full_next;
-    reg  [EW-1:0]       eng_step_epoch_reg;
-    reg  [EW-1:0]       eng_step_epoch_next;
-    reg  [EW-1:0]       eng_dom_epoch_reg;
-    reg  [EW-1:0]       eng_dom_epoch_next;
-    reg  [IW-1:0]       eng_sat_reg;
-    reg  [IW-1:0]       eng_sat_next;
-    reg  [2:0]          eng_index_reg;
-    reg  [2:0]          eng_index_next;
-    reg  [1:0]          eng_job_reg;
-    reg  [1:0]          eng_job_next;
-    reg  [AW-1:0]       eng_operand_reg;
-    reg  [AW-1:0]       eng_operand_next;
-    reg  [PW-1:0]       eng_prop_reg;
-    reg  [PW-1:0]       eng_prop_next;
-    reg                 eng_prop_valid_reg;
-    reg                 eng_prop_valid_next;
-    reg  [AW-1:0]       eng_integral_reg;
-    reg  [AW-1:0]       eng_integral_next;
-    reg                 eng_integral_valid_reg;
-    reg                 eng_integral_valid_next;
-    reg  [31:0]         eng_adjust_reg;
-    reg  [31:0]         eng_adjust_next;
+    reg     [                 3:0] eng_state_reg;
+    reg     [                 3:0] eng_state_next;
+    reg     [      `ATW_DOM_W-1:0] eng_dom_reg;
+    reg     [      `ATW_DOM_W-1:0] eng_dom_next;
+    reg     [              FW-1:0] eng_full_reg;
+    reg     [              FW-1:0] eng_full_next;
+    reg     [              EW-1:0] eng_step_epoch_reg;
+    reg     [              EW-1:0] eng_step_epoch_next;
+    reg     [              EW-1:0] eng_dom_epoch_reg;
+    reg     [              EW-1:0] eng_dom_epoch_next;
+    reg     [              IW-1:0] eng_sat_reg;
+    reg     [              IW-1:0] eng_sat_next;
+    reg     [                 2:0] eng_index_reg;
+    reg     [                 2:0] eng_index_next;
+    reg     [                 1:0] eng_job_reg;
+    reg     [                 1:0] eng_job_next;
+    reg     [              AW-1:0] eng_operand_reg;
+    reg     [              AW-1:0] eng_operand_next;
+    reg     [              PW-1:0] eng_prop_reg;
+    reg     [              PW-1:0] eng_prop_next;
+    reg                            eng_prop_valid_reg;
+    reg                            eng_prop_valid_next;
+    reg     [              AW-1:0] eng_integral_reg;
+    reg     [              AW-1:0] eng_integral_next;
+    reg                            eng_integral_valid_reg;
+    reg                            eng_integral_valid_next;
+    reg     [                31:0] eng_adjust_reg;
+    reg     [                31:0] eng_adjust_next;
 
     // Command and event outputs
-    reg                 cmd_valid_reg;
-    reg                 cmd_valid_next;
-    reg  [`ATW_DOM_W-1:0] cmd_dom_reg;
-    reg  [`ATW_DOM_W-1:0] cmd_dom_next;
-    reg  [`ATW_CLKOP_W-1:0] cmd_op_reg;
-    reg  [`ATW_CLKOP_W-1:0] cmd_op_next;
-    reg  [FW-1:0]       cmd_value_reg;
-    reg  [FW-1:0]       cmd_value_next;
-    reg                 mon_valid_reg;
-    reg  [`ATW_DOM_W-1:0] mon_dom_reg;
-    reg  [IW-1:0]       mon_offset_reg;
-    reg                 irq_state_reg;
+    reg                            cmd_valid_reg;
+    reg                            cmd_valid_next;
+    reg     [      `ATW_DOM_W-1:0] cmd_dom_reg;
+    reg     [      `ATW_DOM_W-1:0] cmd_dom_next;
+    reg     [    `ATW_CLKOP_W-1:0] cmd_op_reg;
+    reg     [    `ATW_CLKOP_W-1:0] cmd_op_next;
+    reg     [              FW-1:0] cmd_value_reg;
+    reg     [              FW-1:0] cmd_value_next;
+    reg                            mon_valid_reg;
+    reg     [      `ATW_DOM_W-1:0] mon_dom_reg;
+    reg     [              IW-1:0] mon_offset_reg;
+    reg                            irq_state_reg;
+    reg                            irq_unusable_reg;
+    reg                            irq_uncertain_reg;
+    reg     [              ND-1:0] unusable_prev_reg;
+    reg     [              ND-1:0] uncertain_prev_reg;
 
     // Register read port
-    reg  [DW-1:0]       rdata_reg;
-    reg  [DW-1:0]       rdata_next;
-    reg                 hit_reg;
-    reg                 hit_next;
+    reg     [              DW-1:0] rdata_reg;
+    reg     [              DW-1:0] rdata_next;
+    reg                            hit_reg;
+    reg                            hit_next;
 
     // Per-domain views for the engine and the read mux
-    wire [ND*SW-1:0]    dom_state_bus;
-    wire [ND*3-1:0]     dom_count_bus;
-    wire [ND*3-1:0]     dom_median_bus;
-    wire [ND*WIN*FW-1:0] dom_full_bus;
-    wire [ND*WIN*IW-1:0] dom_sat_bus;
-    wire [ND*AW-1:0]    dom_integral_bus;
-    wire [ND-1:0]       dom_zero_pending;
-    wire [`ATW_MAX_DOMAINS-1:0] dom_step_wait;
-    wire [`ATW_MAX_DOMAINS-1:0] dom_rst_all;
-    wire [`ATW_MAX_DOMAINS-1:0] sync_loss_all;
-    wire [ND*DW-1:0]    dom_rdata_bus;
-    wire [ND-1:0]       dom_state_change;
-    wire [ND*31-1:0]    cfg_kp_bus;
-    wire [ND*31-1:0]    cfg_ki_bus;
-    wire [ND*32-1:0]    cfg_step_thr_bus;
-    wire [ND*31-1:0]    cfg_clamp_bus;
-    wire [ND*32-1:0]    cfg_lock_thr_bus;
-    wire [ND*32-1:0]    cfg_gate_bus;
+    wire    [           ND*SW-1:0] dom_state_bus;
+    wire    [            ND*3-1:0] dom_count_bus;
+    wire    [            ND*3-1:0] dom_median_bus;
+    wire    [       ND*WIN*FW-1:0] dom_full_bus;
+    wire    [       ND*WIN*IW-1:0] dom_sat_bus;
+    wire    [           ND*AW-1:0] dom_integral_bus;
+    wire    [              ND-1:0] dom_zero_pending;
+    wire    [`ATW_MAX_DOMAINS-1:0] dom_step_wait;
+    wire    [`ATW_MAX_DOMAINS-1:0] dom_rst_all;
+    wire    [`ATW_MAX_DOMAINS-1:0] sync_loss_all;
+    wire    [           ND*DW-1:0] dom_rdata_bus;
+    wire    [              ND-1:0] dom_state_change;
+    wire    [           ND*31-1:0] cfg_kp_bus;
+    wire    [           ND*31-1:0] cfg_ki_bus;
+    wire    [           ND*32-1:0] cfg_step_thr_bus;
+    wire    [           ND*31-1:0] cfg_clamp_bus;
+    wire    [           ND*32-1:0] cfg_lock_thr_bus;
+    wire    [           ND*32-1:0] cfg_gate_bus;
 
     // Engine strobes to the domain state
-    reg                 eng_resume;
-    reg                 eng_count_sample;
-    reg                 eng_count_stale;
-    reg                 eng_push;
-    reg                 eng_reject;
-    reg                 eng_set_median;
-    reg                 eng_step;
-    reg                 eng_unlock;
-    reg                 eng_commit;
-    reg                 eng_lock_hit;
-    reg                 eng_cmd_fire;
+    reg                            eng_resume;
+    reg                            eng_count_sample;
+    reg                            eng_count_stale;
+    reg                            eng_push;
+    reg                            eng_reject;
+    reg                            eng_set_median;
+    reg                            eng_step;
+    reg                            eng_unlock;
+    reg                            eng_commit;
+    reg                            eng_lock_hit;
+    reg                            eng_cmd_fire;
 
     // Register decode
-    wire                reg_in_window;
-    wire [1:0]          reg_dom;
-    wire [3:0]          reg_word;
-    wire                reg_decoded;
+    wire                           reg_in_window;
+    wire    [                 1:0] reg_dom;
+    wire    [                 3:0] reg_word;
+    wire                           reg_decoded;
 
-    integer rank_index;
-    integer zero_index;
+    integer                        rank_index;
+    integer                        zero_index;
     genvar d;
 
     // Decode the servo window
     assign reg_in_window = ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_SERVO);
-    assign reg_dom       = reg_addr[7:6];
-    assign reg_word      = reg_addr[5:2];
+    assign reg_dom = reg_addr[7:6];
+    assign reg_word = reg_addr[5:2];
     assign reg_decoded   = reg_valid && reg_in_window && (reg_addr[9:8] == 2'd0) &&
                            (reg_addr[1:0] == 2'd0) && ({30'd0, reg_dom} < ND);
 
     // Select the engine domain
-    wire [SW-1:0]       cur_state     = dom_state_bus[eng_dom_reg*SW +: SW];
-    wire [2:0]          cur_count     = dom_count_bus[eng_dom_reg*3 +: 3];
-    wire [2:0]          cur_median    = dom_median_bus[eng_dom_reg*3 +: 3];
-    wire [WIN*FW-1:0]   cur_full      = dom_full_bus[eng_dom_reg*WIN*FW +: WIN*FW];
-    wire [WIN*IW-1:0]   cur_sat       = dom_sat_bus[eng_dom_reg*WIN*IW +: WIN*IW];
-    wire [AW-1:0]       cur_integral  = dom_integral_bus[eng_dom_reg*AW +: AW];
-    wire [30:0]         cur_kp        = cfg_kp_bus[eng_dom_reg*31 +: 31];
-    wire [30:0]         cur_ki        = cfg_ki_bus[eng_dom_reg*31 +: 31];
-    wire [31:0]         cur_step_thr  = cfg_step_thr_bus[eng_dom_reg*32 +: 32];
-    wire [30:0]         cur_clamp     = cfg_clamp_bus[eng_dom_reg*31 +: 31];
-    wire [31:0]         cur_lock_thr  = cfg_lock_thr_bus[eng_dom_reg*32 +: 32];
-    wire [31:0]         cur_gate      = cfg_gate_bus[eng_dom_reg*32 +: 32];
-    wire [EW-1:0]       cur_step_epoch = dom_step_epoch[eng_dom_reg*EW +: EW];
-    wire [EW-1:0]       cur_dom_epoch = dom_epoch[eng_dom_reg*EW +: EW];
-    wire                cur_sync_loss = sync_loss_all[eng_dom_reg];
+    wire [SW-1:0] cur_state = dom_state_bus[eng_dom_reg*SW+:SW];
+    wire [2:0] cur_count = dom_count_bus[eng_dom_reg*3+:3];
+    wire [2:0] cur_median = dom_median_bus[eng_dom_reg*3+:3];
+    wire [WIN*FW-1:0] cur_full = dom_full_bus[eng_dom_reg*WIN*FW+:WIN*FW];
+    wire [WIN*IW-1:0] cur_sat = dom_sat_bus[eng_dom_reg*WIN*IW+:WIN*IW];
+    wire [AW-1:0] cur_integral = dom_integral_bus[eng_dom_reg*AW+:AW];
+    wire [30:0] cur_kp = cfg_kp_bus[eng_dom_reg*31+:31];
+    wire [30:0] cur_ki = cfg_ki_bus[eng_dom_reg*31+:31];
+    wire [31:0] cur_step_thr = cfg_step_thr_bus[eng_dom_reg*32+:32];
+    wire [30:0] cur_clamp = cfg_clamp_bus[eng_dom_reg*31+:31];
+    wire [31:0] cur_lock_thr = cfg_lock_thr_bus[eng_dom_reg*32+:32];
+    wire [31:0] cur_gate = cfg_gate_bus[eng_dom_reg*32+:32];
+    wire [EW-1:0] cur_step_epoch = dom_step_epoch[eng_dom_reg*EW+:EW];
+    wire [EW-1:0] cur_dom_epoch = dom_epoch[eng_dom_reg*EW+:EW];
+    wire cur_sync_loss = sync_loss_all[eng_dom_reg];
 
     // Check the sample epochs against the domain
     wire eng_stale = (eng_step_epoch_reg != cur_step_epoch) ||
@@ -212,64 +217,66 @@ module atw_servo #(
 
     // Split the sample
     wire signed [SEC_W-1:0] eng_sec = eng_full_reg[`ATW_TIME_SEC];
-    wire [NS_W-1:0]     eng_ns  = eng_full_reg[`ATW_TIME_NS];
-    wire [15:0]         eng_frac_high = eng_full_reg[31:16];
+    wire [NS_W-1:0] eng_ns = eng_full_reg[`ATW_TIME_NS];
+    wire [15:0] eng_frac_high = eng_full_reg[31:16];
 
     // Convert seconds times 1e9 to a 64-bit interval
-    wire signed [95:0]  sec_scaled = {{16{mul_rsp_product[PW-1]}}, mul_rsp_product} <<< 16;
-    wire signed [95:0]  sub_second = {48'd0, 2'b00, eng_ns, eng_frac_high};
-    wire signed [95:0]  wide_offset = sec_scaled + sub_second;
-    wire                wide_fits = (wide_offset[95:63] == {33{1'b0}}) ||
-                                    (wide_offset[95:63] == {33{1'b1}});
+    wire signed [95:0] sec_scaled = {{16{mul_rsp_product[PW-1]}}, mul_rsp_product} <<< 16;
+    wire signed [95:0] sub_second = {48'd0, 2'b00, eng_ns, eng_frac_high};
+    wire signed [95:0] wide_offset = sec_scaled + sub_second;
+    wire wide_fits = (wide_offset[95:63] == {33{1'b0}}) || (wide_offset[95:63] == {33{1'b1}});
     wire [IW-1:0]       sat_offset = wide_fits ? wide_offset[IW-1:0] :
                                      (wide_offset[95] ? {1'b1, {(IW-1){1'b0}}} :
                                                         {1'b0, {(IW-1){1'b1}}});
 
     // Compare with the current median
-    wire [IW-1:0]       median_sat = cur_sat[cur_median*IW +: IW];
-    wire signed [IW:0]  gate_diff = $signed({eng_sat_reg[IW-1], eng_sat_reg}) -
-                                    $signed({median_sat[IW-1], median_sat});
-    wire [IW:0]         gate_mag = gate_diff[IW] ? (~gate_diff + 1'b1) : gate_diff;
+    wire [IW-1:0] median_sat = cur_sat[cur_median*IW+:IW];
+    wire signed [IW:0] gate_diff = $signed(
+        {eng_sat_reg[IW-1], eng_sat_reg}
+    ) - $signed(
+        {median_sat[IW-1], median_sat}
+    );
+    wire [IW:0] gate_mag = gate_diff[IW] ? (~gate_diff + 1'b1) : gate_diff;
     // Gate only while locked, because acquisition moves the offset on purpose
     wire                gate_reject = (cur_state == `ATW_SERVO_LOCKED) &&
                                       (cur_gate != 32'd0) && (cur_count != 3'd0) &&
                                       (gate_mag > {17'd0, cur_gate, 16'd0});
 
     // Rank one window entry per cycle
-    wire [IW-1:0]       rank_value = cur_sat[eng_index_reg*IW +: IW];
-    reg  [2:0]          rank;
+    wire [IW-1:0] rank_value = cur_sat[eng_index_reg*IW+:IW];
+    reg [2:0] rank;
     always @(*) begin
         rank = 3'd0;
         for (rank_index = 0; rank_index < WIN; rank_index = rank_index + 1) begin
-            if ((rank_index < cur_count) &&
-                (($signed(cur_sat[rank_index*IW +: IW]) < $signed(rank_value)) ||
-                 ((cur_sat[rank_index*IW +: IW] == rank_value) && (rank_index < eng_index_reg)))) begin
+            if ((rank_index < cur_count) && (($signed(
+                    cur_sat[rank_index*IW+:IW]
+                ) < $signed(
+                    rank_value
+                )) || ((cur_sat[rank_index*IW+:IW] == rank_value) && (rank_index < eng_index_reg)))
+                    ) begin
                 rank = rank + 3'd1;
             end
         end
     end
-    wire [2:0]          median_rank = (cur_count - 3'd1) >> 1;
+    wire [2:0] median_rank = (cur_count - 3'd1) >> 1;
 
     // Classify the median
-    wire [FW-1:0]       median_full = cur_full[cur_median*FW +: FW];
-    wire [SEC_W-1:0]    median_sec = median_full[`ATW_TIME_SEC];
-    wire                median_whole = (median_sec != {SEC_W{1'b0}}) &&
-                                       (median_sec != {SEC_W{1'b1}});
-    wire [IW-1:0]       median_mag = median_sat[IW-1] ? (~median_sat + 1'b1) : median_sat;
-    wire                median_big = median_whole ||
-                                     (median_mag > {16'd0, cur_step_thr, 16'd0});
-    wire                median_locked = !median_whole &&
-                                        (median_mag < {16'd0, cur_lock_thr, 16'd0});
+    wire [FW-1:0] median_full = cur_full[cur_median*FW+:FW];
+    wire [SEC_W-1:0] median_sec = median_full[`ATW_TIME_SEC];
+    wire median_whole = (median_sec != {SEC_W{1'b0}}) && (median_sec != {SEC_W{1'b1}});
+    wire [IW-1:0] median_mag = median_sat[IW-1] ? (~median_sat + 1'b1) : median_sat;
+    wire median_big = median_whole || (median_mag > {16'd0, cur_step_thr, 16'd0});
+    wire median_locked = !median_whole && (median_mag < {16'd0, cur_lock_thr, 16'd0});
 
     // Negate the median for a step
-    wire [NS_W-1:0]     median_ns = median_full[`ATW_TIME_NS];
-    wire [31:0]         median_frac = median_full[`ATW_TIME_FRAC];
-    wire                median_zero_sub = (median_ns == {NS_W{1'b0}}) && (median_frac == 32'd0);
-    wire [SEC_W-1:0]    step_sec = median_zero_sub ? (~median_sec + 1'b1) : ~median_sec;
+    wire [NS_W-1:0] median_ns = median_full[`ATW_TIME_NS];
+    wire [31:0] median_frac = median_full[`ATW_TIME_FRAC];
+    wire median_zero_sub = (median_ns == {NS_W{1'b0}}) && (median_frac == 32'd0);
+    wire [SEC_W-1:0] step_sec = median_zero_sub ? (~median_sec + 1'b1) : ~median_sec;
     wire [NS_W-1:0]     step_ns = median_zero_sub ? {NS_W{1'b0}} :
                                   (median_frac == 32'd0) ? (ONE_SECOND_NS[NS_W-1:0] - median_ns) :
                                                            (ONE_SECOND_NS[NS_W-1:0] - median_ns - 1'b1);
-    wire [31:0]         step_frac = ~median_frac + 1'b1;
+    wire [31:0] step_frac = ~median_frac + 1'b1;
 
     // Saturate the PI input to the operand range
     wire                operand_fits = (median_sat[IW-1:AW-1] == {(IW-AW+1){1'b0}}) ||
@@ -279,9 +286,12 @@ module atw_servo #(
                                                        {1'b0, {(AW-1){1'b1}}});
 
     // Update the integral, limited to the clamp in 2^-48 ns per cycle
-    wire signed [PW:0]  integral_sum = $signed({{(PW-AW+1){cur_integral[AW-1]}}, cur_integral}) -
-                                       $signed({mul_rsp_product[PW-1], mul_rsp_product});
-    wire signed [PW:0]  integral_limit = $signed({{(PW-46){1'b0}}, cur_clamp, 16'd0});
+    wire signed [PW:0] integral_sum = $signed(
+        {{(PW - AW + 1) {cur_integral[AW-1]}}, cur_integral}
+    ) - $signed(
+        {mul_rsp_product[PW-1], mul_rsp_product}
+    );
+    wire signed [PW:0] integral_limit = $signed({{(PW - 46) {1'b0}}, cur_clamp, 16'd0});
     wire [AW-1:0]       integral_clamped = (integral_sum > integral_limit) ? integral_limit[AW-1:0] :
                                            (integral_sum < -integral_limit) ? (~integral_limit[AW-1:0] + 1'b1) :
                                            integral_sum[AW-1:0];
@@ -289,20 +299,23 @@ module atw_servo #(
     // Form the adjust, limited to the clamp in 2^-32 ns per cycle
     // The low 16 bits of the sum are the fraction dropped by the floor
     /* verilator lint_off UNUSEDSIGNAL */
-    wire signed [PW:0]  adjust_sum = $signed({{(PW-AW+1){eng_integral_reg[AW-1]}}, eng_integral_reg}) -
-                                     $signed({eng_prop_reg[PW-1], eng_prop_reg});
+    wire signed [PW:0] adjust_sum = $signed(
+        {{(PW - AW + 1) {eng_integral_reg[AW-1]}}, eng_integral_reg}
+    ) - $signed(
+        {eng_prop_reg[PW-1], eng_prop_reg}
+    );
     /* verilator lint_on UNUSEDSIGNAL */
     wire signed [PW-16:0] adjust_raw = adjust_sum[PW:16];
-    wire signed [PW-16:0] adjust_limit = $signed({{(PW-46){1'b0}}, cur_clamp});
+    wire signed [PW-16:0] adjust_limit = $signed({{(PW - 46) {1'b0}}, cur_clamp});
     wire [31:0]         adjust_clamped = (adjust_raw > adjust_limit) ? {1'b0, cur_clamp} :
                                          (adjust_raw < -adjust_limit) ? (~{1'b0, cur_clamp} + 1'b1) :
                                          adjust_raw[31:0];
 
     // Multiplier requests
-    reg                 req_valid;
-    reg  [AW-1:0]       req_a;
-    reg  [`ATW_MUL_B_W-1:0] req_b;
-    reg  [1:0]          req_kind;
+    reg req_valid;
+    reg [AW-1:0] req_a;
+    reg [`ATW_MUL_B_W-1:0] req_b;
+    reg [1:0] req_kind;
     always @(*) begin
         req_valid = 1'b0;
         req_a     = {AW{1'b0}};
@@ -336,12 +349,12 @@ module atw_servo #(
     assign mul_req_valid = req_valid;
     assign mul_req_a     = req_a;
     assign mul_req_b     = req_b;
-    assign mul_req_tag   = {{(TW-4){1'b0}}, eng_job_reg, req_kind};
+    assign mul_req_tag   = {{(TW - 4) {1'b0}}, eng_job_reg, req_kind};
 
-    wire rsp_ours = mul_rsp_valid && (mul_rsp_tag[TW-1:2] == {{(TW-4){1'b0}}, eng_job_reg});
-    wire rsp_sec  = rsp_ours && (mul_rsp_tag[1:0] == KIND_SEC);
+    wire rsp_ours = mul_rsp_valid && (mul_rsp_tag[TW-1:2] == {{(TW - 4) {1'b0}}, eng_job_reg});
+    wire rsp_sec = rsp_ours && (mul_rsp_tag[1:0] == KIND_SEC);
     wire rsp_prop = rsp_ours && (mul_rsp_tag[1:0] == KIND_PROP);
-    wire rsp_int  = rsp_ours && (mul_rsp_tag[1:0] == KIND_INT);
+    wire rsp_int = rsp_ours && (mul_rsp_tag[1:0] == KIND_INT);
 
     assign smp_ready = (eng_state_reg == ENG_IDLE);
 
@@ -542,7 +555,7 @@ module atw_servo #(
             cmd_valid_next = 1'b1;
             cmd_dom_next   = eng_dom_reg;
             cmd_op_next    = `ATW_CLKOP_FREQ;
-            cmd_value_next = {{(FW-32){eng_adjust_reg[31]}}, eng_adjust_reg};
+            cmd_value_next = {{(FW - 32) {eng_adjust_reg[31]}}, eng_adjust_reg};
         end else if (zero_any) begin
             cmd_valid_next = 1'b1;
             cmd_dom_next   = zero_dom;
@@ -567,12 +580,13 @@ module atw_servo #(
                 .rst_n           (rst_n),
                 .dom_rst         (dom_rst[d]),
                 .sync_loss       (sync_loss[d]),
-                .step_epoch      (dom_step_epoch[d*EW +: EW]),
+                .sync_uncertain  (sync_uncertain[d]),
+                .step_epoch      (dom_step_epoch[d*EW+:EW]),
                 .reg_select      (reg_decoded && (reg_dom == d)),
                 .reg_write       (reg_write),
                 .reg_word        (reg_word),
                 .reg_wdata       (reg_wdata),
-                .reg_value       (dom_rdata_bus[d*DW +: DW]),
+                .reg_value       (dom_rdata_bus[d*DW+:DW]),
                 .engine_here     (eng_dom_reg == d),
                 .eng_resume      (eng_resume),
                 .eng_count_sample(eng_count_sample),
@@ -590,27 +604,27 @@ module atw_servo #(
                 .eng_integral    (eng_integral_reg),
                 .eng_adjust      (eng_adjust_reg),
                 .zero_taken      (zero_fire && (zero_dom == d)),
-                .state           (dom_state_bus[d*SW +: SW]),
+                .state           (dom_state_bus[d*SW+:SW]),
                 .state_change    (dom_state_change[d]),
                 .unusable        (unusable[d]),
-                .count           (dom_count_bus[d*3 +: 3]),
-                .median          (dom_median_bus[d*3 +: 3]),
-                .window_full     (dom_full_bus[d*WIN*FW +: WIN*FW]),
-                .window_sat      (dom_sat_bus[d*WIN*IW +: WIN*IW]),
-                .integral        (dom_integral_bus[d*AW +: AW]),
+                .count           (dom_count_bus[d*3+:3]),
+                .median          (dom_median_bus[d*3+:3]),
+                .window_full     (dom_full_bus[d*WIN*FW+:WIN*FW]),
+                .window_sat      (dom_sat_bus[d*WIN*IW+:WIN*IW]),
+                .integral        (dom_integral_bus[d*AW+:AW]),
                 .zero_pending    (dom_zero_pending[d]),
                 .step_wait       (dom_step_wait[d]),
-                .cfg_kp          (cfg_kp_bus[d*31 +: 31]),
-                .cfg_ki          (cfg_ki_bus[d*31 +: 31]),
-                .cfg_step_thr    (cfg_step_thr_bus[d*32 +: 32]),
-                .cfg_clamp       (cfg_clamp_bus[d*31 +: 31]),
-                .cfg_lock_thr    (cfg_lock_thr_bus[d*32 +: 32]),
-                .cfg_gate        (cfg_gate_bus[d*32 +: 32])
+                .cfg_kp          (cfg_kp_bus[d*31+:31]),
+                .cfg_ki          (cfg_ki_bus[d*31+:31]),
+                .cfg_step_thr    (cfg_step_thr_bus[d*32+:32]),
+                .cfg_clamp       (cfg_clamp_bus[d*31+:31]),
+                .cfg_lock_thr    (cfg_lock_thr_bus[d*32+:32]),
+                .cfg_gate        (cfg_gate_bus[d*32+:32])
             );
 
-            assign dom_rst_all[d]            = dom_rst[d];
-            assign sync_loss_all[d]          = sync_loss[d];
-            assign state[d*SW +: SW]         = dom_state_bus[d*SW +: SW];
+            assign dom_rst_all[d]   = dom_rst[d];
+            assign sync_loss_all[d] = sync_loss[d];
+            assign state[d*SW+:SW]  = dom_state_bus[d*SW+:SW];
         end
     endgenerate
 
@@ -619,7 +633,7 @@ module atw_servo #(
         hit_next   = reg_decoded;
         rdata_next = {DW{1'b0}};
         if (reg_decoded && !reg_write) begin
-            rdata_next = dom_rdata_bus[reg_dom*DW +: DW];
+            rdata_next = dom_rdata_bus[reg_dom*DW+:DW];
         end
     end
 
@@ -640,6 +654,10 @@ module atw_servo #(
             mon_valid_reg          <= 1'b0;
             mon_dom_reg            <= {`ATW_DOM_W{1'b0}};
             irq_state_reg          <= 1'b0;
+            irq_unusable_reg       <= 1'b0;
+            irq_uncertain_reg      <= 1'b0;
+            unusable_prev_reg      <= {ND{1'b0}};
+            uncertain_prev_reg     <= {ND{1'b0}};
             rdata_reg              <= {DW{1'b0}};
             hit_reg                <= 1'b0;
         end else begin
@@ -657,6 +675,10 @@ module atw_servo #(
             mon_valid_reg          <= eng_push;
             mon_dom_reg            <= eng_push ? eng_dom_reg : mon_dom_reg;
             irq_state_reg          <= |dom_state_change;
+            irq_unusable_reg       <= |(unusable & ~unusable_prev_reg);
+            irq_uncertain_reg      <= |(sync_uncertain & ~uncertain_prev_reg);
+            unusable_prev_reg      <= unusable;
+            uncertain_prev_reg     <= sync_uncertain;
             rdata_reg              <= rdata_next;
             hit_reg                <= hit_next;
         end
@@ -674,15 +696,17 @@ module atw_servo #(
         mon_offset_reg   <= eng_push ? eng_sat_reg : mon_offset_reg;
     end
 
-    assign cmd_valid      = cmd_valid_reg;
-    assign cmd_dom        = cmd_dom_reg;
-    assign cmd_op         = cmd_op_reg;
-    assign cmd_value      = cmd_value_reg;
-    assign mon_smp_valid  = mon_valid_reg;
-    assign mon_smp_dom    = mon_dom_reg;
+    assign cmd_valid = cmd_valid_reg;
+    assign cmd_dom = cmd_dom_reg;
+    assign cmd_op = cmd_op_reg;
+    assign cmd_value = cmd_value_reg;
+    assign mon_smp_valid = mon_valid_reg;
+    assign mon_smp_dom = mon_dom_reg;
     assign mon_smp_offset = mon_offset_reg;
-    assign irq_event      = {{(`ATW_IRQ_W-1){1'b0}}, irq_state_reg} << `ATW_IRQ_SERVO_STATE;
-    assign reg_rdata      = rdata_reg;
-    assign reg_hit        = hit_reg;
+    assign irq_event      = ({{(`ATW_IRQ_W-1){1'b0}}, irq_state_reg} << `ATW_IRQ_SERVO_STATE) |
+                            ({{(`ATW_IRQ_W-1){1'b0}}, irq_unusable_reg} << `ATW_IRQ_UNUSABLE) |
+                            ({{(`ATW_IRQ_W-1){1'b0}}, irq_uncertain_reg} << `ATW_IRQ_UNCERTAIN);
+    assign reg_rdata = rdata_reg;
+    assign reg_hit = hit_reg;
 
 endmodule

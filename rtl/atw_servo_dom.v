@@ -3,89 +3,90 @@
 `include "atw_defs.vh"
 
 module atw_servo_dom (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       dom_rst,
-    input  wire                       sync_loss,
-    input  wire [`ATW_EPOCH_W-1:0]    step_epoch,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    dom_rst,
+    input wire                    sync_loss,
+    input wire                    sync_uncertain,
+    input wire [`ATW_EPOCH_W-1:0] step_epoch,
 
     // Register access decoded for this domain
     input  wire                       reg_select,
     input  wire                       reg_write,
-    input  wire [3:0]                 reg_word,
+    input  wire [                3:0] reg_word,
     input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
     output wire [`ATW_REG_DATA_W-1:0] reg_value,
 
     // Engine results for this domain
-    input  wire                       engine_here,
-    input  wire                       eng_resume,
-    input  wire                       eng_count_sample,
-    input  wire                       eng_count_stale,
-    input  wire                       eng_push,
-    input  wire                       eng_reject,
-    input  wire                       eng_set_median,
-    input  wire                       eng_step,
-    input  wire                       eng_unlock,
-    input  wire                       eng_commit,
-    input  wire                       eng_lock_hit,
-    input  wire [`ATW_TIME_W-1:0]     eng_full,
-    input  wire [`ATW_IVL_W-1:0]      eng_sat,
-    input  wire [2:0]                 eng_index,
-    input  wire [`ATW_MUL_A_W-1:0]    eng_integral,
-    input  wire [31:0]                eng_adjust,
-    input  wire                       zero_taken,
+    input wire                    engine_here,
+    input wire                    eng_resume,
+    input wire                    eng_count_sample,
+    input wire                    eng_count_stale,
+    input wire                    eng_push,
+    input wire                    eng_reject,
+    input wire                    eng_set_median,
+    input wire                    eng_step,
+    input wire                    eng_unlock,
+    input wire                    eng_commit,
+    input wire                    eng_lock_hit,
+    input wire [ `ATW_TIME_W-1:0] eng_full,
+    input wire [  `ATW_IVL_W-1:0] eng_sat,
+    input wire [             2:0] eng_index,
+    input wire [`ATW_MUL_A_W-1:0] eng_integral,
+    input wire [            31:0] eng_adjust,
+    input wire                    zero_taken,
 
     // State seen by the engine
-    output wire [`ATW_SERVO_W-1:0]    state,
-    output wire                       state_change,
-    output wire                       unusable,
-    output wire [2:0]                 count,
-    output wire [2:0]                 median,
-    output wire [5*`ATW_TIME_W-1:0]   window_full,
-    output wire [5*`ATW_IVL_W-1:0]    window_sat,
-    output wire [`ATW_MUL_A_W-1:0]    integral,
-    output wire                       zero_pending,
-    output wire                       step_wait,
+    output wire [ `ATW_SERVO_W-1:0] state,
+    output wire                     state_change,
+    output wire                     unusable,
+    output wire [              2:0] count,
+    output wire [              2:0] median,
+    output wire [5*`ATW_TIME_W-1:0] window_full,
+    output wire [ 5*`ATW_IVL_W-1:0] window_sat,
+    output wire [ `ATW_MUL_A_W-1:0] integral,
+    output wire                     zero_pending,
+    output wire                     step_wait,
 
     // Settings
-    output wire [30:0]                cfg_kp,
-    output wire [30:0]                cfg_ki,
-    output wire [31:0]                cfg_step_thr,
-    output wire [30:0]                cfg_clamp,
-    output wire [31:0]                cfg_lock_thr,
-    output wire [31:0]                cfg_gate
+    output wire [30:0] cfg_kp,
+    output wire [30:0] cfg_ki,
+    output wire [31:0] cfg_step_thr,
+    output wire [30:0] cfg_clamp,
+    output wire [31:0] cfg_lock_thr,
+    output wire [31:0] cfg_gate
 );
 
-    localparam EW  = `ATW_EPOCH_W;
-    localparam FW  = `ATW_TIME_W;
-    localparam SW  = `ATW_SERVO_W;
-    localparam IW  = `ATW_IVL_W;
-    localparam AW  = `ATW_MUL_A_W;
-    localparam DW  = `ATW_REG_DATA_W;
+    localparam EW = `ATW_EPOCH_W;
+    localparam FW = `ATW_TIME_W;
+    localparam SW = `ATW_SERVO_W;
+    localparam IW = `ATW_IVL_W;
+    localparam AW = `ATW_MUL_A_W;
+    localparam DW = `ATW_REG_DATA_W;
     localparam WIN = 5;
 
     // Register words
-    localparam [3:0] R_CFG         = 4'h0;
-    localparam [3:0] R_KP          = 4'h1;
-    localparam [3:0] R_KI          = 4'h2;
-    localparam [3:0] R_STEP_THR    = 4'h3;
-    localparam [3:0] R_FREQ_CLAMP  = 4'h4;
-    localparam [3:0] R_LOCK_THR    = 4'h5;
-    localparam [3:0] R_GATE        = 4'h6;
-    localparam [3:0] R_LIMITS      = 4'h7;
-    localparam [3:0] R_STATUS      = 4'h8;
-    localparam [3:0] R_FREQ_ADJ    = 4'h9;
-    localparam [3:0] R_OFFSET_LO   = 4'hA;
-    localparam [3:0] R_OFFSET_HI   = 4'hB;
-    localparam [3:0] R_SAMPLES     = 4'hC;
-    localparam [3:0] R_STALE       = 4'hD;
-    localparam [3:0] R_REJECTED    = 4'hE;
-    localparam [3:0] R_STEPS       = 4'hF;
+    localparam [3:0] R_CFG = 4'h0;
+    localparam [3:0] R_KP = 4'h1;
+    localparam [3:0] R_KI = 4'h2;
+    localparam [3:0] R_STEP_THR = 4'h3;
+    localparam [3:0] R_FREQ_CLAMP = 4'h4;
+    localparam [3:0] R_LOCK_THR = 4'h5;
+    localparam [3:0] R_GATE = 4'h6;
+    localparam [3:0] R_LIMITS = 4'h7;
+    localparam [3:0] R_STATUS = 4'h8;
+    localparam [3:0] R_FREQ_ADJ = 4'h9;
+    localparam [3:0] R_OFFSET_LO = 4'hA;
+    localparam [3:0] R_OFFSET_HI = 4'hB;
+    localparam [3:0] R_SAMPLES = 4'hC;
+    localparam [3:0] R_STALE = 4'hD;
+    localparam [3:0] R_REJECTED = 4'hE;
+    localparam [3:0] R_STEPS = 4'hF;
 
-    wire       reg_wr      = reg_select && reg_write;
+    wire reg_wr = reg_select && reg_write;
 
-    reg        enable_reg;
-    reg  [2:0] window_reg;
+    reg enable_reg;
+    reg [2:0] window_reg;
     reg [30:0] kp_reg;
     reg [30:0] ki_reg;
     reg [31:0] step_thr_reg;
@@ -97,12 +98,12 @@ module atw_servo_dom (
 
     reg [SW-1:0] state_reg;
     reg [SW-1:0] state_next;
-    reg  [2:0] count_reg;
-    reg  [2:0] count_next;
-    reg  [2:0] write_ptr_reg;
-    reg  [2:0] write_ptr_next;
-    reg  [2:0] median_reg;
-    reg  [2:0] median_next;
+    reg [2:0] count_reg;
+    reg [2:0] count_next;
+    reg [2:0] write_ptr_reg;
+    reg [2:0] write_ptr_next;
+    reg [2:0] median_reg;
+    reg [2:0] median_next;
     reg [WIN*FW-1:0] full_reg;
     reg [WIN*FW-1:0] full_next;
     reg [WIN*IW-1:0] sat_reg;
@@ -115,11 +116,11 @@ module atw_servo_dom (
     reg [15:0] lock_run_next;
     reg [15:0] reject_run_reg;
     reg [15:0] reject_run_next;
-    reg        unusable_reg;
-    reg        unusable_next;
-    reg        zero_pending_reg;
-    reg        zero_pending_next;
-    reg        step_wait_reg;
+    reg unusable_reg;
+    reg unusable_next;
+    reg zero_pending_reg;
+    reg zero_pending_next;
+    reg step_wait_reg;
     reg [EW-1:0] seen_epoch_reg;
     reg [IW-1:0] last_offset_reg;
     reg [31:0] offset_hi_latch_reg;
@@ -128,9 +129,8 @@ module atw_servo_dom (
     reg [31:0] rejected_reg;
     reg [31:0] steps_reg;
 
-    wire       go_free = dom_rst || !enable_reg;
-    wire [2:0] window_size = (window_reg == 3'd5) ? 3'd5 :
-                             (window_reg == 3'd3) ? 3'd3 : 3'd1;
+    wire go_free = dom_rst || !enable_reg;
+    wire [2:0] window_size = (window_reg == 3'd5) ? 3'd5 : (window_reg == 3'd3) ? 3'd3 : 3'd1;
     wire       reject_trip = (reject_limit_reg != 16'd0) &&
                              ({1'b0, reject_run_reg} + 17'd1 >= {1'b0, reject_limit_reg});
 
@@ -153,12 +153,12 @@ module atw_servo_dom (
                     enable_reg <= reg_wdata[0];
                     window_reg <= reg_wdata[10:8];
                 end
-                R_KP:         kp_reg       <= reg_wdata[30:0];
-                R_KI:         ki_reg       <= reg_wdata[30:0];
+                R_KP:         kp_reg <= reg_wdata[30:0];
+                R_KI:         ki_reg <= reg_wdata[30:0];
                 R_STEP_THR:   step_thr_reg <= reg_wdata;
-                R_FREQ_CLAMP: clamp_reg    <= reg_wdata[30:0];
+                R_FREQ_CLAMP: clamp_reg <= reg_wdata[30:0];
                 R_LOCK_THR:   lock_thr_reg <= reg_wdata;
-                R_GATE:       gate_reg     <= reg_wdata;
+                R_GATE:       gate_reg <= reg_wdata;
                 R_LIMITS: begin
                     lock_count_cfg_reg <= reg_wdata[15:0];
                     reject_limit_reg   <= reg_wdata[31:16];
@@ -201,11 +201,11 @@ module atw_servo_dom (
         end
         if (engine_here && eng_push) begin
             reject_run_next = 16'd0;
-            unusable_next   = 1'b0;
-            full_next[write_ptr_reg*FW +: FW] = eng_full;
-            sat_next[write_ptr_reg*IW +: IW]  = eng_sat;
+            unusable_next = 1'b0;
+            full_next[write_ptr_reg*FW+:FW] = eng_full;
+            sat_next[write_ptr_reg*IW+:IW] = eng_sat;
             write_ptr_next = (write_ptr_reg + 3'd1 >= window_size) ? 3'd0 : write_ptr_reg + 3'd1;
-            count_next     = (count_reg >= window_size) ? window_size : count_reg + 3'd1;
+            count_next = (count_reg >= window_size) ? window_size : count_reg + 3'd1;
         end
         if (engine_here && eng_set_median) begin
             median_next = eng_index;
@@ -215,9 +215,12 @@ module atw_servo_dom (
             write_ptr_next = 3'd0;
             lock_run_next  = 16'd0;
         end
+        // Treat a large median while locked as an abnormal timestamp
         if (engine_here && eng_unlock) begin
-            lock_run_next = 16'd0;
-            state_next    = `ATW_SERVO_ACQUIRE;
+            lock_run_next   = 16'd0;
+            reject_run_next = 16'd0;
+            unusable_next   = 1'b1;
+            state_next      = `ATW_SERVO_ACQUIRE;
         end
         if (engine_here && eng_commit) begin
             integral_next = eng_integral;
@@ -242,10 +245,11 @@ module atw_servo_dom (
         // Hold over while sync is lost
         if (sync_loss && ((state_reg == `ATW_SERVO_ACQUIRE) ||
                              (state_reg == `ATW_SERVO_LOCKED))) begin
-            state_next     = `ATW_SERVO_HOLDOVER;
-            count_next     = 3'd0;
-            write_ptr_next = 3'd0;
-            lock_run_next  = 16'd0;
+            state_next      = `ATW_SERVO_HOLDOVER;
+            count_next      = 3'd0;
+            write_ptr_next  = 3'd0;
+            lock_run_next   = 16'd0;
+            reject_run_next = 16'd0;
         end
 
         // Leave free-run once enabled
@@ -255,16 +259,15 @@ module atw_servo_dom (
 
         // Free-run while disabled or in reset
         if (go_free) begin
-            state_next        = `ATW_SERVO_FREE;
-            count_next        = 3'd0;
-            write_ptr_next    = 3'd0;
-            integral_next     = {AW{1'b0}};
-            adjust_next       = 32'd0;
-            lock_run_next     = 16'd0;
-            reject_run_next   = 16'd0;
-            unusable_next     = 1'b0;
-            zero_pending_next = (state_reg != `ATW_SERVO_FREE) ||
-                                (zero_pending_reg && !zero_taken);
+            state_next = `ATW_SERVO_FREE;
+            count_next = 3'd0;
+            write_ptr_next = 3'd0;
+            integral_next = {AW{1'b0}};
+            adjust_next = 32'd0;
+            lock_run_next = 16'd0;
+            reject_run_next = 16'd0;
+            unusable_next = 1'b0;
+            zero_pending_next = (state_reg != `ATW_SERVO_FREE) || (zero_pending_reg && !zero_taken);
         end
     end
 
@@ -311,14 +314,18 @@ module atw_servo_dom (
     end
 
     // Last accepted offset and counters
-    wire [31:0] samples_next  = count_step(samples_reg, reg_wr && (reg_word == R_SAMPLES),
-                                           engine_here && eng_count_sample);
-    wire [31:0] stale_next    = count_step(stale_reg, reg_wr && (reg_word == R_STALE),
-                                           engine_here && eng_count_stale);
-    wire [31:0] rejected_next = count_step(rejected_reg, reg_wr && (reg_word == R_REJECTED),
-                                           engine_here && eng_reject);
-    wire [31:0] steps_next    = count_step(steps_reg, reg_wr && (reg_word == R_STEPS),
-                                           engine_here && eng_step);
+    wire [31:0] samples_next = count_step(
+        samples_reg, reg_wr && (reg_word == R_SAMPLES), engine_here && eng_count_sample
+    );
+    wire [31:0] stale_next = count_step(
+        stale_reg, reg_wr && (reg_word == R_STALE), engine_here && eng_count_stale
+    );
+    wire [31:0] rejected_next = count_step(
+        rejected_reg, reg_wr && (reg_word == R_REJECTED), engine_here && eng_reject
+    );
+    wire [31:0] steps_next = count_step(
+        steps_reg, reg_wr && (reg_word == R_STEPS), engine_here && eng_step
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -346,25 +353,23 @@ module atw_servo_dom (
     reg [DW-1:0] read_value;
     always @(*) begin
         case (reg_word)
-            R_CFG:        read_value = {21'd0, window_reg, 7'd0, enable_reg};
-            R_KP:         read_value = {1'b0, kp_reg};
-            R_KI:         read_value = {1'b0, ki_reg};
-            R_STEP_THR:   read_value = step_thr_reg;
+            R_CFG: read_value = {21'd0, window_reg, 7'd0, enable_reg};
+            R_KP: read_value = {1'b0, kp_reg};
+            R_KI: read_value = {1'b0, ki_reg};
+            R_STEP_THR: read_value = step_thr_reg;
             R_FREQ_CLAMP: read_value = {1'b0, clamp_reg};
-            R_LOCK_THR:   read_value = lock_thr_reg;
-            R_GATE:       read_value = gate_reg;
-            R_LIMITS:     read_value = {reject_limit_reg, lock_count_cfg_reg};
-            R_STATUS:     read_value = {25'd0,
-                                        (state_reg == `ATW_SERVO_ACQUIRE) ||
-                                        (state_reg == `ATW_SERVO_HOLDOVER),
-                                        unusable_reg, sync_loss, 2'd0, state_reg};
-            R_FREQ_ADJ:   read_value = adjust_reg;
-            R_OFFSET_LO:  read_value = last_offset_reg[31:0];
-            R_OFFSET_HI:  read_value = offset_hi_latch_reg;
-            R_SAMPLES:    read_value = samples_reg;
-            R_STALE:      read_value = stale_reg;
-            R_REJECTED:   read_value = rejected_reg;
-            default:      read_value = steps_reg;
+            R_LOCK_THR: read_value = lock_thr_reg;
+            R_GATE: read_value = gate_reg;
+            R_LIMITS: read_value = {reject_limit_reg, lock_count_cfg_reg};
+            R_STATUS:
+            read_value = {25'd0, sync_uncertain, unusable_reg, sync_loss, 2'd0, state_reg};
+            R_FREQ_ADJ: read_value = adjust_reg;
+            R_OFFSET_LO: read_value = last_offset_reg[31:0];
+            R_OFFSET_HI: read_value = offset_hi_latch_reg;
+            R_SAMPLES: read_value = samples_reg;
+            R_STALE: read_value = stale_reg;
+            R_REJECTED: read_value = rejected_reg;
+            default: read_value = steps_reg;
         endcase
     end
 
@@ -389,8 +394,8 @@ module atw_servo_dom (
     // Saturating counter with clear on write
     function [31:0] count_step;
         input [31:0] value;
-        input        clear;
-        input        increment;
+        input clear;
+        input increment;
         begin
             if (clear) begin
                 count_step = {31'd0, increment};

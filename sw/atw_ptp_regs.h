@@ -31,6 +31,8 @@
 #define ATW_IRQ_CLASS_DROP                       (1u << 9)
 #define ATW_IRQ_ANN_TIMEOUT                      (1u << 10)
 #define ATW_IRQ_STEP                             (1u << 11)
+#define ATW_IRQ_PTSF_UNUSABLE                    (1u << 12)
+#define ATW_IRQ_PTSF_SYNC_UNCERTAIN              (1u << 13)
 
 /* Global registers */
 #define ATW_ID                                   0x0000u                 /* RO */
@@ -123,8 +125,8 @@
 #define ATW_SERVO_STATUS_PTSF_LOSS_SYNC_MASK     0x00000010u
 #define ATW_SERVO_STATUS_PTSF_UNUSABLE_SHIFT     5
 #define ATW_SERVO_STATUS_PTSF_UNUSABLE_MASK      0x00000020u
-#define ATW_SERVO_STATUS_SYNC_UNCERTAIN_SHIFT    6
-#define ATW_SERVO_STATUS_SYNC_UNCERTAIN_MASK     0x00000040u
+#define ATW_SERVO_STATUS_PTSF_SYNC_UNCERTAIN_SHIFT 6
+#define ATW_SERVO_STATUS_PTSF_SYNC_UNCERTAIN_MASK 0x00000040u
 #define ATW_SERVO_FREQ_ADJ(d)                    (ATW_SERVO_BASE + 0x40u * (d) + 0x024u) /* RO */
 #define ATW_SERVO_LAST_OFFSET_LO(d)              (ATW_SERVO_BASE + 0x40u * (d) + 0x028u) /* RO */
 #define ATW_SERVO_LAST_OFFSET_HI(d)              (ATW_SERVO_BASE + 0x40u * (d) + 0x02Cu) /* RO */
@@ -178,6 +180,8 @@
 #define ATW_BMCA_CFG_SIG_ENABLE_MASK             0x00000002u
 #define ATW_BMCA_CFG_AUTO_SHIFT                  2
 #define ATW_BMCA_CFG_AUTO_MASK                   0x00000004u
+#define ATW_BMCA_CFG_SIG_REQUIRED_SHIFT          3
+#define ATW_BMCA_CFG_SIG_REQUIRED_MASK           0x00000008u
 #define ATW_BMCA_PRIORITY(d)                     (ATW_BMCA_BASE + 0x80u * (d) + 0x004u) /* RW */
 #define ATW_BMCA_PRIORITY_PRIORITY1_SHIFT        0
 #define ATW_BMCA_PRIORITY_PRIORITY1_MASK         0x000000FFu
@@ -220,6 +224,8 @@
 #define ATW_BMCA_GM_INFO_PTSF_LOSS_SYNC_MASK     0x00000010u
 #define ATW_BMCA_GM_INFO_PTSF_UNUSABLE_SHIFT     5
 #define ATW_BMCA_GM_INFO_PTSF_UNUSABLE_MASK      0x00000020u
+#define ATW_BMCA_GM_INFO_PTSF_SYNC_UNCERTAIN_SHIFT 6
+#define ATW_BMCA_GM_INFO_PTSF_SYNC_UNCERTAIN_MASK 0x00000040u
 #define ATW_BMCA_GM_INFO_PRIORITY1_SHIFT         8
 #define ATW_BMCA_GM_INFO_PRIORITY1_MASK          0x0000FF00u
 #define ATW_BMCA_GM_INFO_PRIORITY2_SHIFT         16
@@ -231,6 +237,14 @@
 #define ATW_BMCA_GM_STEPS_REMOVED_SHIFT          0
 #define ATW_BMCA_GM_STEPS_REMOVED_MASK           0x0000FFFFu
 #define ATW_BMCA_GM_TIME_SOURCE(d)               (ATW_BMCA_BASE + 0x80u * (d) + 0x044u) /* RO */
+#define ATW_BMCA_NBR_STATUS(d)                   (ATW_BMCA_BASE + 0x80u * (d) + 0x048u) /* RO */
+#define ATW_BMCA_NBR_STATUS_GPTP_CAPABLE_SHIFT   0
+#define ATW_BMCA_NBR_STATUS_GPTP_CAPABLE_MASK    0x000000FFu
+#define ATW_BMCA_NBR_STATUS_ONE_STEP_RX_SHIFT    8
+#define ATW_BMCA_NBR_STATUS_ONE_STEP_RX_MASK     0x0000FF00u
+#define ATW_BMCA_NBR_STATUS_DEMOTED_SHIFT        16
+#define ATW_BMCA_NBR_STATUS_DEMOTED_MASK         0x00FF0000u
+#define ATW_BMCA_SIG_RECEIPT_TIMEOUT(d)          (ATW_BMCA_BASE + 0x80u * (d) + 0x04Cu) /* RW */
 #define ATW_BMCA_RX_ANNOUNCE(d)                  (ATW_BMCA_BASE + 0x80u * (d) + 0x060u) /* RC */
 #define ATW_BMCA_DISCARD_STEPS(d)                (ATW_BMCA_BASE + 0x80u * (d) + 0x064u) /* RC */
 #define ATW_BMCA_DISCARD_OWN(d)                  (ATW_BMCA_BASE + 0x80u * (d) + 0x068u) /* RC */

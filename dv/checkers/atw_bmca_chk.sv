@@ -21,8 +21,6 @@ module atw_bmca_chk #(
     input logic [NUM_PORTS-1:0]                         sig_ready,
     input logic                                         tr_valid,
     input logic                                         tr_commit,
-    input logic                                         eval_valid_reg,
-    input logic                                         eval_record,
     input logic [NUM_DOMAINS-1:0]                       cfg_gm,
     input logic [NUM_DOMAINS-1:0]                       cfg_auto,
     input logic [NUM_DOMAINS-1:0]                       auto_gm,
@@ -41,10 +39,6 @@ module atw_bmca_chk #(
     a_desc_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
         (desc_ready & ~desc_valid) == '0);
 
-    // Commits come only from a recorded Announce
-    a_commit_recorded: assert property (@(posedge clk) disable iff (!rst_n)
-        tr_valid && tr_commit |-> $past(eval_valid_reg && eval_record));
-
     logic [ND-1:0]         is_gm_prev;
     logic [ND-1:0]         gm_choice_prev;
     logic [ND*NP*RW-1:0]   role_prev;
@@ -59,8 +53,18 @@ module atw_bmca_chk #(
     genvar d;
     generate
         for (d = 0; d < ND; d = d + 1) begin : g_dom
+            logic [NP-1:0] slave_ports;
+
+            for (p = 0; p < NP; p = p + 1) begin : g_slave
+                assign slave_ports[p] = (role[(d*NP + p)*RW +: RW] == `ATW_ROLE_SLAVE);
+            end
+
             a_gm_flag: assert property (@(posedge clk) disable iff (!rst_n)
                 is_gm[d] == gm_choice_prev[d]);
+
+            // External configuration puts at most one slave port in force
+            a_one_slave: assert property (@(posedge clk) disable iff (!rst_n)
+                !$past(cfg_auto[d]) |-> $onehot0(slave_ports));
         end
 
         for (p = 0; p < NP; p = p + 1) begin : g_port
@@ -72,6 +76,8 @@ module atw_bmca_chk #(
             logic                     sig_waiting;
             /* verilator lint_off UNUSEDSIGNAL */
             logic [`ATW_BODY_W-1:0]   ann_body;
+            logic [`ATW_BODY_W-1:0]   sig_body;
+            logic [7:0]               sig_flags;
             /* verilator lint_on UNUSEDSIGNAL */
             logic [`ATW_DOM_W-1:0]    ann_dom;
             logic [RW-1:0]            ann_role;
@@ -79,6 +85,8 @@ module atw_bmca_chk #(
             assign ann_request = ann_data[p*QW +: QW];
             assign sig_request = sig_data[p*QW +: QW];
             assign ann_body = ann_request[`ATW_Q_BODY];
+            assign sig_body = sig_request[`ATW_Q_BODY];
+            assign sig_flags = sig_body[`ATW_B_SIG_FLAGS];
             assign ann_dom = ann_request[`ATW_Q_DOM];
             assign ann_role = role_prev[(ann_dom*NP + p)*RW +: RW];
 
@@ -103,6 +111,14 @@ module atw_bmca_chk #(
             a_sig_type: assert property (@(posedge clk) disable iff (!rst_n)
                 sig_valid[p] |-> sig_request[`ATW_Q_TYPE] == `ATW_MSG_SIGNALING &&
                                  sig_request[`ATW_Q_HANDLE] == {4'd0, sig_request[`ATW_Q_DOM], `ATW_MSG_SIGNALING, `ATW_ENG_BMCA});
+
+            // Signaling carries the gPTP-capable TLV or an interval request that keeps every interval
+            a_sig_tlv: assert property (@(posedge clk) disable iff (!rst_n)
+                sig_valid[p] |-> sig_body[`ATW_B_SIG_SUBTYPE] == 8'h04 ||
+                                 (sig_body[`ATW_B_SIG_SUBTYPE] == 8'h02 &&
+                                  sig_body[`ATW_B_SIG_INT0] == 8'h80 && sig_body[`ATW_B_SIG_INT1] == 8'h80 &&
+                                  sig_body[`ATW_B_SIG_INT2] == 8'h80 && sig_flags[7:3] == 5'd0 &&
+                                  sig_flags[1:0] == 2'b11));
             a_ann_trace_flags: assert property (@(posedge clk) disable iff (!rst_n)
                 ann_valid[p] |-> ann_body[`ATW_B_TR_VALID] != ann_body[`ATW_B_TR_OVERFLOW]);
             a_gm_announce: assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,11 +158,71 @@ bind atw_bmca atw_bmca_chk #(
     .sig_ready     (sig_ready),
     .tr_valid      (tr_valid),
     .tr_commit     (tr_commit),
-    .eval_valid_reg(eval_valid_reg),
-    .eval_record   (eval_record),
     .cfg_gm        (cfg_gm),
     .cfg_auto      (cfg_auto),
     .auto_gm       (auto_gm),
     .role          (role),
     .is_gm         (is_gm)
+);
+
+module atw_bmca_rx_chk #(
+    parameter NUM_PORTS   = 4,
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [NUM_PORTS-1:0]               port_rst,
+    input logic [NUM_DOMAINS-1:0]             dom_rst,
+    input logic [NUM_DOMAINS-1:0]             cfg_auto,
+    input logic                               tr_valid,
+    input logic                               tr_commit,
+    input logic                               eval_valid_reg,
+    input logic                               eval_record,
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   nbr_gptp,
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   nbr_one_step,
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   demote
+);
+
+    localparam NP = NUM_PORTS;
+    localparam ND = NUM_DOMAINS;
+
+    // Commits come only from a recorded Announce
+    a_commit_recorded: assert property (@(posedge clk) disable iff (!rst_n)
+        tr_valid && tr_commit |-> $past(eval_valid_reg && eval_record));
+
+    genvar p;
+    genvar d;
+    generate
+        for (d = 0; d < ND; d = d + 1) begin : g_dom
+            for (p = 0; p < NP; p = p + 1) begin : g_port
+                // Port and domain resets forget what the neighbour told
+                a_reset_clears: assert property (@(posedge clk) disable iff (!rst_n)
+                    $past(port_rst[p] || dom_rst[d]) |->
+                        !nbr_gptp[d*NP + p] && !nbr_one_step[d*NP + p] && !demote[d*NP + p]);
+
+                // Only a domain that chooses its own roles demotes a port
+                a_demote_auto: assert property (@(posedge clk) disable iff (!rst_n)
+                    demote[d*NP + p] |-> $past(cfg_auto[d]));
+            end
+        end
+    endgenerate
+
+endmodule
+
+bind atw_bmca_rx atw_bmca_rx_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_bmca_rx_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_rst      (port_rst),
+    .dom_rst       (dom_rst),
+    .cfg_auto      (cfg_auto),
+    .tr_valid      (tr_valid),
+    .tr_commit     (tr_commit),
+    .eval_valid_reg(eval_valid_reg),
+    .eval_record   (eval_record),
+    .nbr_gptp      (nbr_gptp),
+    .nbr_one_step  (nbr_one_step),
+    .demote        (demote)
 );

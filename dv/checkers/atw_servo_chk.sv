@@ -1,5 +1,7 @@
 // Servo checker
 
+`include "atw_defs.vh"
+
 module atw_servo_chk #(
     parameter NUM_DOMAINS = 4
 ) (
@@ -23,7 +25,8 @@ module atw_servo_chk #(
     input logic [3:0]                          eng_step_epoch_reg,
     input logic [3:0]                          eng_dom_epoch_reg,
     input logic                                smp_valid,
-    input logic                                smp_ready
+    input logic                                smp_ready,
+    input logic [NUM_DOMAINS*2-1:0]            state
 );
 
     localparam logic [1:0] OP_FREQ = 2'd0;
@@ -62,6 +65,16 @@ module atw_servo_chk #(
         else $error("atw_servo: unexpected clock op %0d", cmd_op);
     assert property (cmd_valid |-> ({30'd0, cmd_dom} < NUM_DOMAINS))
         else $error("atw_servo: command for domain %0d", cmd_dom);
+
+    // Keep the frequency in holdover and step only in acquire
+    logic [NUM_DOMAINS*2-1:0] state_prev;
+    logic [1:0] cmd_state;
+    always_ff @(posedge clk) state_prev <= state;
+    assign cmd_state = state_prev[cmd_dom*2 +: 2];
+    assert property (cmd_valid |-> (cmd_state != `ATW_SERVO_HOLDOVER))
+        else $error("atw_servo: command for domain %0d in holdover", cmd_dom);
+    assert property ((cmd_valid && (cmd_op == OP_STEP)) |-> (cmd_state == `ATW_SERVO_ACQUIRE))
+        else $error("atw_servo: STEP of domain %0d outside acquire", cmd_dom);
 
     // Accept no sample with a stale epoch
     assert property (eng_push |->
@@ -130,5 +143,6 @@ bind atw_servo atw_servo_chk #(
     .eng_step_epoch_reg(eng_step_epoch_reg),
     .eng_dom_epoch_reg (eng_dom_epoch_reg),
     .smp_valid         (smp_valid),
-    .smp_ready         (smp_ready)
+    .smp_ready         (smp_ready),
+    .state             (state)
 );

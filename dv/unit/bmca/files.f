@@ -3,6 +3,8 @@ rtl/atw_ram_1p.v
 -f dv/models.f
 rtl/atw_bmca_regs.v
 rtl/atw_bmca_cmp.v
+rtl/atw_bmca_rx.v
+rtl/atw_bmca_tx.v
 rtl/atw_bmca.v
 dv/checkers/atw_bmca_chk.sv
 dv/unit/bmca/tb_bmca.sv

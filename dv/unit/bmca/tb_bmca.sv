@@ -10,7 +10,7 @@ module tb_bmca;
     localparam EW = `ATW_EPOCH_W;
     localparam DW = `ATW_DESC_W;
     localparam QW = `ATW_TXREQ_W;
-    localparam WATCHDOG = 400_000;
+    localparam WATCHDOG = 600_000;
 
     localparam [63:0] OWN_ID = 64'h0011_22FF_FE33_4455;
     localparam [63:0] GM_ID = 64'hA1B2_C3FF_FED4_E5F6;
@@ -36,6 +36,8 @@ module tb_bmca;
     localparam [15:0] R_GM_ID_HI      = 16'h3C;
     localparam [15:0] R_GM_STEPS      = 16'h40;
     localparam [15:0] R_GM_TIME       = 16'h44;
+    localparam [15:0] R_NBR_STATUS    = 16'h48;
+    localparam [15:0] R_SIG_TIMEOUT   = 16'h4C;
     localparam [15:0] R_RX_ANNOUNCE   = 16'h60;
     localparam [15:0] R_DISCARD_STEPS = 16'h64;
     localparam [15:0] R_DISCARD_OWN   = 16'h68;
@@ -80,6 +82,9 @@ module tb_bmca;
     logic [ND*NP*2-1:0]          role;
     logic [ND-1:0]               is_gm;
     logic [`ATW_IRQ_W-1:0]       irq_event;
+    logic [NP-1:0]               one_step_rx_cfg = '0;
+    logic [ND*NP-1:0]            nbr_one_step_rx;
+    logic [ND-1:0]               sync_uncertain;
 
     atw_bmca #(
         .NUM_PORTS  (NP),
@@ -118,6 +123,9 @@ module tb_bmca;
         .as_capable       (as_capable),
         .sync_loss        (sync_loss),
         .servo_unusable   (servo_unusable),
+        .one_step_rx_cfg  (one_step_rx_cfg),
+        .nbr_one_step_rx  (nbr_one_step_rx),
+        .sync_uncertain   (sync_uncertain),
         .role             (role),
         .is_gm            (is_gm),
         .irq_event        (irq_event)
@@ -232,12 +240,20 @@ module tb_bmca;
         return desc;
     endfunction
 
-    function automatic logic [DW-1:0] signaling(input int port, input int dom);
+    function automatic logic [DW-1:0] signaling(input int port, input int dom, input logic [7:0] subtype = 8'h04,
+                                                input logic [7:0] flags = 8'h00,
+                                                input logic [63:0] source = NEIGHBOR_ID);
         logic [DW-1:0] desc = '0;
+        logic [`ATW_BODY_W-1:0] body = '0;
+        body[`ATW_B_TARGET_ID] = {80{1'b1}};
+        body[`ATW_B_SIG_SUBTYPE] = subtype;
+        body[`ATW_B_SIG_INT0] = 8'hFD;
+        body[`ATW_B_SIG_FLAGS] = flags;
         desc[`ATW_D_TYPE] = `ATW_MSG_SIGNALING;
         desc[`ATW_D_PORT] = port[2:0];
         desc[`ATW_D_DOM] = dom[1:0];
-        desc[`ATW_D_SRC_ID] = {NEIGHBOR_ID, 16'd1};
+        desc[`ATW_D_SRC_ID] = {source, 16'd1};
+        desc[`ATW_D_BODY] = body;
         desc[`ATW_D_PORT_EPOCH] = port_epoch[port*EW +: EW];
         desc[`ATW_D_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
         return desc;
@@ -421,7 +437,7 @@ module tb_bmca;
         check_announces("slave port", 0, 0, 0, 0, 0, 16'd4, 1, 0, 2, 5);
         check_announces("gm port 0", 0, 1, 2, 5, 1, 16'd0, 1, 0, 0, 0);
         for (int p = 0; p < NP; p++) begin
-            if (sig_seen[p].size() < 2 || sig_seen[p].size() > 5)
+            if (sig_seen[p].size() < 4 || sig_seen[p].size() > 10)
                 fail($sformatf("%0d Signaling messages on port %0d", sig_seen[p].size(), p));
             foreach (sig_seen[p][i]) begin
                 automatic logic [QW-1:0] request = sig_seen[p][i];
@@ -429,9 +445,24 @@ module tb_bmca;
                 expect_equal("Signaling type", 64'(request[`ATW_Q_TYPE]), 64'(`ATW_MSG_SIGNALING));
                 expect_equal("Signaling domain", 64'(request[`ATW_Q_DOM]), 64'd1);
                 expect_equal("Signaling target", 64'(body[`ATW_B_TARGET_ID]), 64'hFFFF_FFFF_FFFF_FFFF);
-                expect_equal("Signaling subtype", 64'(body[`ATW_B_SIG_SUBTYPE]), 64'd4);
-                expect_equal("Signaling interval", 64'(body[`ATW_B_SIG_INT0]), 64'd3);
                 expect_equal("Signaling log interval", 64'(request[`ATW_Q_LOG_INT]), 64'h7F);
+                // Every interval sends the gPTP-capable TLV and then the interval request
+                if (i > 0) begin
+                    automatic logic [`ATW_BODY_W-1:0] previous = sig_seen[p][i-1][`ATW_Q_BODY];
+                    if (body[`ATW_B_SIG_SUBTYPE] == previous[`ATW_B_SIG_SUBTYPE])
+                        fail($sformatf("two Signaling messages of subtype %0d in a row on port %0d",
+                                       body[`ATW_B_SIG_SUBTYPE], p));
+                end
+                if (body[`ATW_B_SIG_SUBTYPE] != 8'd2) begin
+                    expect_equal("Signaling subtype", 64'(body[`ATW_B_SIG_SUBTYPE]), 64'd4);
+                    expect_equal("Signaling interval", 64'(body[`ATW_B_SIG_INT0]), 64'd3);
+                end else begin
+                    expect_equal("interval request subtype", 64'(body[`ATW_B_SIG_SUBTYPE]), 64'd2);
+                    expect_equal("interval request linkDelayInterval", 64'(body[`ATW_B_SIG_INT0]), 64'h80);
+                    expect_equal("interval request timeSyncInterval", 64'(body[`ATW_B_SIG_INT1]), 64'h80);
+                    expect_equal("interval request announceInterval", 64'(body[`ATW_B_SIG_INT2]), 64'h80);
+                    expect_equal("interval request flags", 64'(body[`ATW_B_SIG_FLAGS]), 64'h03);
+                end
                 if (i > 0) expect_equal("Signaling sequenceId", 64'(request[`ATW_Q_SEQ]),
                                         64'(16'(sig_seen[p][i-1][`ATW_Q_SEQ] + 1)));
             end
@@ -580,6 +611,121 @@ module tb_bmca;
         expect_reg("ROLE_STATUS after timeout", 0, R_ROLE_STATUS, 32'b01_01_01_01);
         expect_reg("ANN_TIMEOUT of both ports", 0, R_ANN_TIMEOUTS, 32'd2);
         expect_equal("is_gm after timeout", 64'(is_gm[0]), 64'd1);
+
+        // A domain whose timing signal fails leaves its slave port for another qualified one
+        $display("tb_bmca: PTSF demotion");
+        reg_write_word(0, R_ANN_TIMEOUT, 32'd1_000_000);
+        send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd1, 1, 1, 2, 0, 0));
+        send_desc(2, announce(2, 0, LOW_ID, 16'd1, 1, 1, 2, 0, 0));
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS before PTSF", 0, R_ROLE_STATUS, 32'b01_10_11_01);
+        @(negedge clk);
+        sync_loss[0] = 1'b1;
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS on PTSF-lossSync", 0, R_ROLE_STATUS, 32'b01_11_10_01);
+        expect_reg("NBR_STATUS on PTSF-lossSync", 0, R_NBR_STATUS, 32'h0004_0000);
+        sync_loss[0] = 1'b0;
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS after PTSF-lossSync", 0, R_ROLE_STATUS, 32'b01_11_10_01);
+        servo_unusable[0] = 1'b1;
+        repeat (5) @(negedge clk);
+        servo_unusable[0] = 1'b0;
+        repeat (100) @(negedge clk);
+        expect_reg("ROLE_STATUS after PTSF-unusable on both", 0, R_ROLE_STATUS, 32'b01_10_11_01);
+        expect_reg("NBR_STATUS after PTSF-unusable", 0, R_NBR_STATUS, 32'h0002_0000);
+
+        // synchronizationUncertain is recorded, relayed and ranked below a certain source
+        $display("tb_bmca: synchronizationUncertain");
+        begin
+            automatic logic [DW-1:0] uncertain = announce(2, 0, LOW_ID, 16'd1, 1, 2, 2, 0, 0);
+            uncertain[`ATW_D_FLAGS] = 16'h0048;
+            send_desc(2, uncertain);
+            expect_reg("GM_INFO uncertain", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd1, 2'd0, 3'd2, 1'b1});
+            expect_equal("sync_uncertain", 64'(sync_uncertain), 64'b01);
+            clear_seen();
+            repeat (900) @(negedge clk);
+            if (ann_seen[0].size() == 0) fail("no Announce relayed while uncertain");
+            foreach (ann_seen[0][i]) begin
+                if (int'(ann_seen[0][i][`ATW_Q_DOM]) == 0)
+                    expect_equal("relayed flags", 64'(ann_seen[0][i][`ATW_Q_FLAGS]), 64'h0048);
+            end
+            @(negedge clk);
+            port_rst[1] = 1'b1;
+            port_epoch[1*EW +: EW] = port_epoch[1*EW +: EW] + 1'b1;
+            repeat (3) @(negedge clk);
+            port_rst[1] = 1'b0;
+            send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd1, 1, 3, 2, 0, 0));
+            repeat (100) @(negedge clk);
+            expect_reg("ROLE_STATUS with an uncertain neighbour", 0, R_ROLE_STATUS, 32'b01_11_10_01);
+            send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd1, 1, 4, 2, 0, 0));
+            expect_reg("GM_INFO certain", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd1, 1'b1});
+            expect_equal("sync_uncertain cleared", 64'(sync_uncertain), 64'b00);
+        end
+
+        // External configuration keeps one slave port per domain
+        $display("tb_bmca: external port configuration");
+        reg_write_word(0, R_BMCA_CFG, 32'h0);
+        reg_write_word(0, R_PORT_ROLE, 32'b01_01_10_10);
+        repeat (4) @(negedge clk);
+        expect_reg("ROLE_STATUS two slaves configured", 0, R_ROLE_STATUS, 32'b01_01_11_10);
+
+        // Neighbour capabilities from Signaling
+        $display("tb_bmca: Signaling receipt");
+        send_desc(2, signaling(2, 1));
+        send_desc(2, signaling(2, 1, 8'h02, 8'h07));
+        expect_reg("NBR_STATUS capable", 1, R_NBR_STATUS, 32'h0000_0404);
+        expect_equal("nbr_one_step_rx", 64'(nbr_one_step_rx), 64'(1 << (NP + 2)));
+        send_desc(2, signaling(2, 1, 8'h02, 8'h03, OWN_ID));
+        expect_equal("nbr_one_step_rx after own Signaling", 64'(nbr_one_step_rx), 64'(1 << (NP + 2)));
+        send_desc(2, signaling(2, 1, 8'h02, 8'h03));
+        expect_equal("nbr_one_step_rx cleared by flag", 64'(nbr_one_step_rx), 64'd0);
+        send_desc(2, signaling(2, 1, 8'h02, 8'h07));
+        reg_write_word(1, R_SIG_TIMEOUT, 32'd2000);
+        repeat (1500) @(negedge clk);
+        expect_reg("NBR_STATUS before timeout", 1, R_NBR_STATUS, 32'h0000_0404);
+        repeat (600) @(negedge clk);
+        expect_reg("NBR_STATUS after timeout", 1, R_NBR_STATUS, 32'd0);
+        expect_equal("nbr_one_step_rx after timeout", 64'(nbr_one_step_rx), 64'd0);
+        send_desc(3, signaling(3, 1));
+        send_desc(3, signaling(3, 1, 8'h02, 8'h04));
+        expect_reg("NBR_STATUS port 3", 1, R_NBR_STATUS, 32'h0000_0808);
+        @(negedge clk);
+        port_rst[3] = 1'b1;
+        port_epoch[3*EW +: EW] = port_epoch[3*EW +: EW] + 1'b1;
+        repeat (3) @(negedge clk);
+        port_rst[3] = 1'b0;
+        expect_reg("NBR_STATUS after port reset", 1, R_NBR_STATUS, 32'd0);
+
+        // A required gPTP-capable neighbour gates the roles
+        reg_write_word(1, R_SIG_TIMEOUT, 32'd1_000_000);
+        reg_write_word(1, R_BMCA_CFG, 32'hB);
+        repeat (4) @(negedge clk);
+        expect_reg("ROLE_STATUS without capable neighbours", 1, R_ROLE_STATUS, 32'd0);
+        send_desc(3, signaling(3, 1));
+        repeat (4) @(negedge clk);
+        expect_reg("ROLE_STATUS with one capable neighbour", 1, R_ROLE_STATUS, 32'b01_00_00_00);
+
+        // A new one-step receive setting is announced at once
+        $display("tb_bmca: one-step receive setting");
+        clear_seen();
+        @(negedge clk);
+        one_step_rx_cfg[0] = 1'b1;
+        repeat (40) @(negedge clk);
+        begin
+            automatic bit found = 1'b0;
+            foreach (sig_seen[0][i]) begin
+                automatic logic [`ATW_BODY_W-1:0] body = sig_seen[0][i][`ATW_Q_BODY];
+                if (body[`ATW_B_SIG_SUBTYPE] == 8'd2) begin
+                    expect_equal("one-step interval request flags", 64'(body[`ATW_B_SIG_FLAGS]), 64'h07);
+                    found = 1'b1;
+                end
+            end
+            if (!found) fail("no interval request after the one-step setting changed");
+            foreach (sig_seen[1][i]) begin
+                automatic logic [`ATW_BODY_W-1:0] body = sig_seen[1][i][`ATW_Q_BODY];
+                if (body[`ATW_B_SIG_SUBTYPE] == 8'd2) fail("interval request on a port whose setting kept");
+            end
+        end
 
         $display("tb_bmca: %0d checks", checks);
         $display("TEST PASSED");

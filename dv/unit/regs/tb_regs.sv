@@ -31,7 +31,7 @@ module tb_regs;
     logic        regs_hit;
 
     logic [NP-1:0]    link_up = '1;
-    logic [11:0]      irq_event = '0;
+    logic [`ATW_IRQ_W-1:0] irq_event = '0;
     logic [63:0]      clock_id;
     logic [ND-1:0]    dom_enable;
     logic [ND*8-1:0]  dom_number;
@@ -106,8 +106,8 @@ module tb_regs;
 
     // Register model
     logic [31:0] m_scratch;
-    logic [11:0] m_status;
-    logic [11:0] m_enable;
+    logic [`ATW_IRQ_W-1:0] m_status;
+    logic [`ATW_IRQ_W-1:0] m_enable;
     logic        m_irq;
     logic [31:0] m_status_read;
     logic [63:0] m_clock_id;
@@ -169,8 +169,8 @@ module tb_regs;
             16'h0000: value = 32'h4154_5750;
             16'h0004: value = {16'd0, 8'd16, 4'(ND), 4'(NP)};
             16'h0008: value = m_scratch;
-            16'h0010: value = {20'd0, m_status};
-            16'h0014: value = {20'd0, m_enable};
+            16'h0010: value = 32'(m_status);
+            16'h0014: value = 32'(m_enable);
             16'h0020: value = m_clock_id[31:0];
             16'h0024: value = m_clock_id[63:32];
             16'h0030: value = {{(32-NP){1'b0}}, m_port_reset};
@@ -222,14 +222,14 @@ module tb_regs;
     // Apply a write to the model in the cycle the register bus carries it
     always @(posedge clk) begin
         if (rst_n) begin
-            logic [11:0] status_next;
+            logic [`ATW_IRQ_W-1:0] status_next;
             status_next = m_status;
-            if (reg_valid && !reg_write && reg_addr == 16'h0010) m_status_read <= {20'd0, m_status};
+            if (reg_valid && !reg_write && reg_addr == 16'h0010) m_status_read <= 32'(m_status);
             if (reg_valid && reg_write) begin
                 case (reg_addr)
                     16'h0008: m_scratch <= reg_wdata;
-                    16'h0010: status_next = status_next & ~reg_wdata[11:0];
-                    16'h0014: m_enable <= reg_wdata[11:0];
+                    16'h0010: status_next = status_next & ~reg_wdata[`ATW_IRQ_W-1:0];
+                    16'h0014: m_enable <= reg_wdata[`ATW_IRQ_W-1:0];
                     16'h0020: m_clock_id[31:0] <= reg_wdata;
                     16'h0024: m_clock_id[63:32] <= reg_wdata;
                     16'h0030: m_port_reset <= reg_wdata[NP-1:0];
@@ -254,7 +254,7 @@ module tb_regs;
     // Random interrupt events and link changes
     always @(negedge clk) begin
         if (rst_n) begin
-            irq_event <= ($urandom % 8 == 0) ? 12'(1 << ($urandom % 12)) : '0;
+            irq_event <= ($urandom % 8 == 0) ? `ATW_IRQ_W'(1 << ($urandom % `ATW_IRQ_W)) : '0;
             if ($urandom % 300 == 0) link_up[$urandom % NP] <= ~link_up[$urandom % NP];
         end
     end

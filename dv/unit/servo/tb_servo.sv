@@ -7,7 +7,7 @@ module tb_servo;
 
     localparam int ND = 4;
     localparam int INTERVAL = 9766;
-    localparam int WATCHDOG = 12_000_000;
+    localparam int WATCHDOG = 16_000_000;
     localparam longint UNIT_SEC = 64'd4294967296000000000;
     localparam longint NS_UNITS = 64'd4294967296;
     localparam real TE_LIMIT_NS = 10.0;
@@ -65,7 +65,8 @@ module tb_servo;
     logic [63:0]        mon_smp_offset;
     logic [ND*2-1:0]    state;
     logic [ND-1:0]      unusable;
-    logic [11:0]        irq_event;
+    logic [`ATW_IRQ_W-1:0] irq_event;
+    logic [ND-1:0]      sync_uncertain;
 
     atw_servo #(
         .NUM_DOMAINS(ND)
@@ -85,6 +86,7 @@ module tb_servo;
         .smp_data       (smp_data),
         .smp_ready      (smp_ready),
         .sync_loss      (sync_loss),
+        .sync_uncertain (sync_uncertain),
         .cmd_valid      (cmd_valid),
         .cmd_dom        (cmd_dom),
         .cmd_op         (cmd_op),
@@ -333,6 +335,8 @@ module tb_servo;
         end
         if (big) begin
             m[d].lock_run = 0;
+            m[d].reject_run = 0;
+            m[d].unusable = 1;
             m[d].st = `ATW_SERVO_ACQUIRE;
             return;
         end
@@ -424,6 +428,7 @@ module tb_servo;
     longint next_capture [ND];
     bit capture_on [ND];
     real noise_ns = 1.0;
+    real spike_ns [ND];
     real worst_te [ND];
     bit measuring [ND];
     int intervals [ND];
@@ -437,7 +442,9 @@ module tb_servo;
                     logic signed [127:0] noisy;
                     real te;
                     noisy = offset_units[d] +
-                            128'($signed(longint'(real'(int'($urandom_range(0, 2000)) - 1000) * noise_ns * 4294967.296)));
+                            128'($signed(longint'(real'(int'($urandom_range(0, 2000)) - 1000) * noise_ns * 4294967.296))) +
+                            128'($signed(longint'(spike_ns[d] * 4294967296.0)));
+                    spike_ns[d] = 0.0;
                     s.dom = d;
                     s.due = cycle + 300 + $urandom_range(0, 1500);
                     s.offset = to_clock(noisy);
@@ -453,6 +460,14 @@ module tb_servo;
                 end
             end
         end
+    end
+
+    // Count the PTSF interrupts
+    int unusable_irqs = 0;
+    int uncertain_irqs = 0;
+    always @(posedge clk) begin
+        if (rst_n && irq_event[`ATW_IRQ_UNUSABLE]) unusable_irqs++;
+        if (rst_n && irq_event[`ATW_IRQ_UNCERTAIN]) uncertain_irqs++;
     end
 
     // Deliver samples in order and check each result against the model
@@ -559,6 +574,8 @@ module tb_servo;
 
     initial begin
         logic [31:0] value;
+        int holdover_steps;
+        longint holdover_adjust;
         if (!$value$plusargs("SEED=%d", seed)) seed = 1;
         void'($urandom(seed));
         $display("servo unit test, seed %0d", seed);
@@ -568,12 +585,14 @@ module tb_servo;
         reg_addr = '0;
         reg_wdata = '0;
         sync_loss = '0;
+        sync_uncertain = '0;
         dom_rst = 4'b1000;
         for (int d = 0; d < ND; d++) begin
             step_epoch[d] = 4'd0;
             reset_epoch[d] = 4'd0;
             adjust_units[d] = 0;
             capture_on[d] = 1'b0;
+            spike_ns[d] = 0.0;
             next_capture[d] = 100 + d * 2000;
             worst_te[d] = 0.0;
             measuring[d] = 1'b0;
@@ -642,8 +661,15 @@ module tb_servo;
         m[2].st = `ATW_SERVO_HOLDOVER;
         model_empty(2);
         m[2].lock_run = 0;
+        m[2].reject_run = 0;
         if (state[5:4] != `ATW_SERVO_HOLDOVER) fail("domain 2 not in holdover");
+        reg_read_word(2, R_STATUS, value);
+        if (value[1:0] != `ATW_SERVO_HOLDOVER || !value[4])
+            fail($sformatf("domain 2 STATUS %0h in holdover, expected state 3 and PTSF-lossSync", value));
+        holdover_steps = m[2].steps;
+        holdover_adjust = adjust_units[2];
         run_intervals(20);
+        if (adjust_units[2] != holdover_adjust) fail("frequency changed in holdover");
         $display("phase 2: drift over 20 intervals of holdover %0.2f ns", units_to_ns(offset_units[2]));
         if (units_to_ns(offset_units[2]) > 30.0 || units_to_ns(offset_units[2]) < -30.0)
             fail("holdover kept too little of the frequency");
@@ -651,6 +677,9 @@ module tb_servo;
         capture_on[2] = 1'b1;
         next_capture[2] = cycle + 10;
         wait_locked(4'b0100, 30, "phase 2");
+        if (m[2].steps != holdover_steps) fail("domain 2 stepped on return from holdover");
+        reg_read_word(2, R_STATUS, value);
+        if (value[4]) fail("PTSF-lossSync still shown after the return");
 
         $display("phase 3: grandmaster frequency step on gated domain 1");
         configure(1, 3, 8, 4);
@@ -684,6 +713,85 @@ module tb_servo;
         measuring[1] = 1'b1;
         run_intervals(30);
         check_te(1, "phase 3");
+        if (unusable_irqs == 0) fail("no PTSF-unusable interrupt in phase 3");
+
+        $display("phase 3b: grandmaster step of +90 ppm on domain 2, window 5 and gate");
+        configure(2, 5, 8, 4);
+        reg_write_word(2, R_LOCK_THR, 5);
+        m[2].lock_thr = 5.0;
+        if (!$test$plusargs("FULL_GAIN")) begin
+            reg_write_word(2, R_KP, 32'h18000);
+            m[2].kp = 98304.0;
+            reg_write_word(2, R_KI, 32'h4000);
+            m[2].ki = 16384.0;
+        end
+        wait_locked(4'b0100, 60, "phase 3b settle");
+        run_intervals(6);
+        begin
+            int rejected_before;
+            int irqs_before;
+            bit seen_unusable;
+            longint start;
+            rejected_before = m[2].rejected;
+            irqs_before = unusable_irqs;
+            seen_unusable = 1'b0;
+            drift_units[2] = drift_units[2] + ppm_units(90.0);
+            measuring[2] = 1'b0;
+            start = cycle;
+            while (cycle - start < 400 * INTERVAL) begin
+                @(negedge clk);
+                if (unusable[2]) seen_unusable = 1'b1;
+                if (seen_unusable && state[5:4] == `ATW_SERVO_LOCKED) break;
+            end
+            if (!seen_unusable) fail("domain 2 never raised unusable after +90 ppm");
+            if (m[2].rejected == rejected_before) fail("domain 2 rejected nothing after +90 ppm");
+            if (unusable_irqs == irqs_before) fail("no PTSF-unusable interrupt after +90 ppm");
+            $display("phase 3b: %0d samples rejected, locked again after %0d intervals",
+                     m[2].rejected - rejected_before, (cycle - start) / INTERVAL);
+        end
+        wait_locked(4'b0100, 10, "phase 3b");
+        run_intervals(10);
+        worst_te[2] = 0.0;
+        measuring[2] = 1'b1;
+        run_intervals(30);
+        check_te(2, "phase 3b");
+
+        $display("phase 3c: abnormal timestamp on locked domain 0");
+        begin
+            int steps_before;
+            bit seen_unusable;
+            longint start;
+            steps_before = m[0].steps;
+            measuring[0] = 1'b0;
+            spike_ns[0] = 5000.0;
+            seen_unusable = 1'b0;
+            start = cycle;
+            while (cycle - start < 4 * INTERVAL) begin
+                @(negedge clk);
+                if (unusable[0]) seen_unusable = 1'b1;
+            end
+            if (!seen_unusable) fail("a 5 us outlier while locked did not raise PTSF-unusable");
+            wait_locked(4'b0001, 30, "phase 3c");
+            if (m[0].steps != steps_before) fail("domain 0 stepped for one abnormal sample");
+        end
+
+        $display("phase 3d: synchronizationUncertain from the BMCA");
+        begin
+            int irqs_before;
+            irqs_before = uncertain_irqs;
+            sync_uncertain[1] = 1'b1;
+            repeat (4) @(negedge clk);
+            reg_read_word(1, R_STATUS, value);
+            if (!value[6]) fail($sformatf("domain 1 STATUS %0h without PTSF-syncUncertain", value));
+            reg_read_word(0, R_STATUS, value);
+            if (value[6]) fail("PTSF-syncUncertain shown on domain 0");
+            if (uncertain_irqs != irqs_before + 1)
+                fail($sformatf("%0d PTSF-syncUncertain interrupts, expected 1", uncertain_irqs - irqs_before));
+            sync_uncertain[1] = 1'b0;
+            repeat (4) @(negedge clk);
+            reg_read_word(1, R_STATUS, value);
+            if (value[6]) fail("PTSF-syncUncertain still shown after it cleared");
+        end
 
         $display("phase 4: outside step while a sample is in flight on domain 0");
         wait (pending.size() > 0 && pending[pending.size() - 1].dom == 0);
