@@ -8,19 +8,30 @@ rtl/atw_ram_2p.v
 rtl/atw_cdc_sync.v
 rtl/atw_crc32_16.v
 rtl/atw_rr_arb.v
+rtl/atw_eng_front.v
 rtl/atw_regs.v
 rtl/atw_bmca_regs.v
 rtl/atw_bmca_cmp.v
+rtl/atw_bmca_rx.v
+rtl/atw_bmca_tx.v
 rtl/atw_bmca.v
 rtl/atw_clk.v
 rtl/atw_clk_dom.v
 rtl/atw_arith.v
 rtl/atw_mon.v
 rtl/atw_pdelay.v
+rtl/atw_pdelay_seq.v
+rtl/atw_pdelay_calc.v
+rtl/atw_pdelay_select.v
 rtl/atw_pdelay_regs.v
 rtl/atw_sync.v
 rtl/atw_sync_regs.v
 rtl/atw_sync_offset.v
+rtl/atw_sync_seq.v
+rtl/atw_sync_calc.v
+rtl/atw_sync_tx.v
+rtl/atw_sync_slave.v
+rtl/atw_sync_relay.v
 rtl/atw_io_gen.v
 rtl/atw_io.v
 rtl/atw_port_rx.v
@@ -33,4 +44,6 @@ rtl/atw_port_tx.v
 rtl/atw_tx_build.v
 rtl/atw_edit.v
 rtl/atw_edit_calc.v
+rtl/atw_edit_rate.v
+rtl/atw_edit_regs.v
 rtl/atw_servo_dom.v

@@ -87,12 +87,18 @@
 `define ATW_SDO_GPTP        4'h1
 `define ATW_SDO_CMLDS       4'h2
 `define ATW_FLAG_TWO_STEP   9
+`define ATW_FLAG_UNCERTAIN  6
 `define ATW_TLV_ORG_EXT     16'h0003
 `define ATW_TLV_PATH_TRACE  16'h0008
 `define ATW_ORG_ID_8021     24'h0080C2
 `define ATW_ORG_SUB_FU_INFO 24'h000001
 `define ATW_ORG_SUB_MSG_INT 24'h000002
 `define ATW_ORG_SUB_GPTP_CAP 24'h000004
+
+// Message interval request TLV flags
+`define ATW_MIR_COMPUTE_NRR 0
+`define ATW_MIR_COMPUTE_MLD 1
+`define ATW_MIR_ONE_STEP_RX 2
 
 // Message lengths in bytes (PTP message only)
 `define ATW_LEN_HEADER      16'd34
@@ -266,7 +272,7 @@
 `define ATW_SERVO_HOLDOVER  2'd3
 
 // Interrupt sources
-`define ATW_IRQ_W           12
+`define ATW_IRQ_W           14
 `define ATW_IRQ_SERVO_STATE 0
 `define ATW_IRQ_LOSS_SYNC   1
 `define ATW_IRQ_AS_CAPABLE  2
@@ -279,6 +285,8 @@
 `define ATW_IRQ_CLASS_DROP  9
 `define ATW_IRQ_ANN_TIMEOUT 10
 `define ATW_IRQ_STEP        11
+`define ATW_IRQ_UNUSABLE    12
+`define ATW_IRQ_UNCERTAIN   13
 
 // Register map, byte addresses
 `define ATW_REG_ADDR_W      16

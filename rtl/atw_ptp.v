@@ -7,81 +7,81 @@ module atw_ptp #(
     parameter NUM_DOMAINS = 4,
     parameter FIFO_DEPTH  = 16
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // APB4 slave
-    input  wire                                 s_apb_psel,
-    input  wire                                 s_apb_penable,
-    input  wire                                 s_apb_pwrite,
-    input  wire [`ATW_REG_ADDR_W-1:0]           s_apb_paddr,
-    input  wire [`ATW_REG_DATA_W-1:0]           s_apb_pwdata,
-    input  wire [3:0]                           s_apb_pstrb,
-    input  wire [2:0]                           s_apb_pprot,
-    output wire [`ATW_REG_DATA_W-1:0]           s_apb_prdata,
-    output wire                                 s_apb_pready,
-    output wire                                 s_apb_pslverr,
-    output wire                                 irq,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`ATW_REG_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`ATW_REG_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire [`ATW_REG_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+    output wire                       irq,
 
     // Port status
-    input  wire [NUM_PORTS-1:0]                 port_link_up,
-    input  wire [NUM_PORTS-1:0]                 port_speed,
+    input wire [NUM_PORTS-1:0] port_link_up,
+    input wire [NUM_PORTS-1:0] port_speed,
 
     // PHY RX, from the PHY adapters
-    input  wire [NUM_PORTS-1:0]                 s_phy_rx_valid,
-    input  wire [NUM_PORTS*`ATW_BEAT_W-1:0]     s_phy_rx_data,
-    input  wire [NUM_PORTS-1:0]                 s_phy_rx_sof,
-    input  wire [NUM_PORTS-1:0]                 s_phy_rx_eof,
-    input  wire [NUM_PORTS-1:0]                 s_phy_rx_odd,
-    input  wire [NUM_PORTS-1:0]                 s_phy_rx_err,
-    input  wire [NUM_PORTS*`ATW_PHASE_W-1:0]    s_phy_rx_phase,
+    input wire [             NUM_PORTS-1:0] s_phy_rx_valid,
+    input wire [ NUM_PORTS*`ATW_BEAT_W-1:0] s_phy_rx_data,
+    input wire [             NUM_PORTS-1:0] s_phy_rx_sof,
+    input wire [             NUM_PORTS-1:0] s_phy_rx_eof,
+    input wire [             NUM_PORTS-1:0] s_phy_rx_odd,
+    input wire [             NUM_PORTS-1:0] s_phy_rx_err,
+    input wire [NUM_PORTS*`ATW_PHASE_W-1:0] s_phy_rx_phase,
 
     // MAC RX, to the MACs
-    output wire [NUM_PORTS-1:0]                 m_mac_rx_valid,
-    output wire [NUM_PORTS*`ATW_BEAT_W-1:0]     m_mac_rx_data,
-    output wire [NUM_PORTS-1:0]                 m_mac_rx_sof,
-    output wire [NUM_PORTS-1:0]                 m_mac_rx_eof,
-    output wire [NUM_PORTS-1:0]                 m_mac_rx_odd,
-    output wire [NUM_PORTS-1:0]                 m_mac_rx_err,
-    output wire [NUM_PORTS*`ATW_TS_W-1:0]       m_mac_rx_ts,
+    output wire [            NUM_PORTS-1:0] m_mac_rx_valid,
+    output wire [NUM_PORTS*`ATW_BEAT_W-1:0] m_mac_rx_data,
+    output wire [            NUM_PORTS-1:0] m_mac_rx_sof,
+    output wire [            NUM_PORTS-1:0] m_mac_rx_eof,
+    output wire [            NUM_PORTS-1:0] m_mac_rx_odd,
+    output wire [            NUM_PORTS-1:0] m_mac_rx_err,
+    output wire [  NUM_PORTS*`ATW_TS_W-1:0] m_mac_rx_ts,
 
     // MAC TX, from the MACs
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_valid,
-    input  wire [NUM_PORTS*`ATW_BEAT_W-1:0]     s_mac_tx_data,
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_sof,
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_eof,
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_odd,
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_err,
-    output wire [NUM_PORTS-1:0]                 s_mac_tx_ready,
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_transit,
-    input  wire [NUM_PORTS*`ATW_TS_W-1:0]       s_mac_tx_ts,
-    input  wire [NUM_PORTS*`ATW_PORT_W-1:0]     s_mac_tx_in_port,
-    input  wire [NUM_PORTS-1:0]                 s_mac_tx_sw_req,
-    input  wire [NUM_PORTS*16-1:0]              s_mac_tx_sw_tag,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_valid,
+    input  wire [NUM_PORTS*`ATW_BEAT_W-1:0] s_mac_tx_data,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_sof,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_eof,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_odd,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_err,
+    output wire [            NUM_PORTS-1:0] s_mac_tx_ready,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_transit,
+    input  wire [  NUM_PORTS*`ATW_TS_W-1:0] s_mac_tx_ts,
+    input  wire [NUM_PORTS*`ATW_PORT_W-1:0] s_mac_tx_in_port,
+    input  wire [            NUM_PORTS-1:0] s_mac_tx_sw_req,
+    input  wire [         NUM_PORTS*16-1:0] s_mac_tx_sw_tag,
 
     // PHY TX, to the PHY adapters
-    output wire [NUM_PORTS-1:0]                 m_phy_tx_valid,
-    output wire [NUM_PORTS*`ATW_BEAT_W-1:0]     m_phy_tx_data,
-    output wire [NUM_PORTS-1:0]                 m_phy_tx_sof,
-    output wire [NUM_PORTS-1:0]                 m_phy_tx_eof,
-    output wire [NUM_PORTS-1:0]                 m_phy_tx_odd,
-    output wire [NUM_PORTS-1:0]                 m_phy_tx_err,
-    input  wire [NUM_PORTS-1:0]                 m_phy_tx_ready,
-    input  wire [NUM_PORTS-1:0]                 m_phy_tx_phase_valid,
-    input  wire [NUM_PORTS*`ATW_PHASE_W-1:0]    m_phy_tx_phase,
+    output wire [             NUM_PORTS-1:0] m_phy_tx_valid,
+    output wire [ NUM_PORTS*`ATW_BEAT_W-1:0] m_phy_tx_data,
+    output wire [             NUM_PORTS-1:0] m_phy_tx_sof,
+    output wire [             NUM_PORTS-1:0] m_phy_tx_eof,
+    output wire [             NUM_PORTS-1:0] m_phy_tx_odd,
+    output wire [             NUM_PORTS-1:0] m_phy_tx_err,
+    input  wire [             NUM_PORTS-1:0] m_phy_tx_ready,
+    input  wire [             NUM_PORTS-1:0] m_phy_tx_phase_valid,
+    input  wire [NUM_PORTS*`ATW_PHASE_W-1:0] m_phy_tx_phase,
 
     // Timing I/O
-    input  wire                                 pps_in,
-    input  wire [3:0]                           event_in,
-    output wire [3:0]                           periodic_out,
-    output wire [NUM_PORTS-1:0]                 gate_start,
-    output wire [NUM_PORTS*`ATW_PHASE_W-1:0]    gate_phase,
+    input  wire                              pps_in,
+    input  wire [                       3:0] event_in,
+    output wire [                       3:0] periodic_out,
+    output wire [             NUM_PORTS-1:0] gate_start,
+    output wire [NUM_PORTS*`ATW_PHASE_W-1:0] gate_phase,
 
     // Time of day per domain
-    output wire [NUM_DOMAINS*`ATW_SEC_W-1:0]    tod_sec,
-    output wire [NUM_DOMAINS*`ATW_NS_W-1:0]     tod_ns,
+    output wire [    NUM_DOMAINS*`ATW_SEC_W-1:0] tod_sec,
+    output wire [     NUM_DOMAINS*`ATW_NS_W-1:0] tod_ns,
     output wire [NUM_DOMAINS*`ATW_TS_FRAC_W-1:0] tod_frac,
-    output wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0]  tod_epoch
+    output wire [  NUM_DOMAINS*`ATW_EPOCH_W-1:0] tod_epoch
 );
 
     localparam NP = NUM_PORTS;
@@ -97,162 +97,166 @@ module atw_ptp #(
     localparam NUM_UNITS = 8 + NUM_PORTS;
 
     // Register bus
-    wire                          reg_valid;
-    wire                          reg_write;
-    wire [`ATW_REG_ADDR_W-1:0]    reg_addr;
-    wire [`ATW_REG_DATA_W-1:0]    reg_wdata;
+    wire                                 reg_valid;
+    wire                                 reg_write;
+    wire [          `ATW_REG_ADDR_W-1:0] reg_addr;
+    wire [          `ATW_REG_DATA_W-1:0] reg_wdata;
     wire [NUM_UNITS*`ATW_REG_DATA_W-1:0] unit_rdata;
-    wire [NUM_UNITS-1:0]          unit_hit;
-    reg  [`ATW_REG_DATA_W-1:0]    reg_rdata;
-    wire                          reg_hit;
+    wire [                NUM_UNITS-1:0] unit_hit;
+    reg  [          `ATW_REG_DATA_W-1:0] reg_rdata;
+    wire                                 reg_hit;
 
     // Global configuration and resets
-    wire [`ATW_CLKID_W-1:0]       cfg_clock_id;
-    wire [ND-1:0]                 cfg_dom_enable;
-    wire [ND*8-1:0]               cfg_dom_number;
-    wire [ND*4-1:0]               cfg_dom_major_sdo;
-    wire [ND*8-1:0]               cfg_dom_minor_sdo;
-    wire [NP-1:0]                 port_rst;
-    wire [ND-1:0]                 dom_rst;
-    wire [NP*EW-1:0]              port_epoch;
-    wire [ND*EW-1:0]              dom_epoch;
+    wire [             `ATW_CLKID_W-1:0] cfg_clock_id;
+    wire [                       ND-1:0] cfg_dom_enable;
+    wire [                     ND*8-1:0] cfg_dom_number;
+    wire [                     ND*4-1:0] cfg_dom_major_sdo;
+    wire [                     ND*8-1:0] cfg_dom_minor_sdo;
+    wire [                       NP-1:0] port_rst;
+    wire [                       ND-1:0] dom_rst;
+    wire [                    NP*EW-1:0] port_epoch;
+    wire [                    ND*EW-1:0] dom_epoch;
 
     // Interrupt sources
-    wire [`ATW_IRQ_W-1:0]         irq_clk;
-    wire [`ATW_IRQ_W-1:0]         irq_pdelay;
-    wire [`ATW_IRQ_W-1:0]         irq_sync;
-    wire [`ATW_IRQ_W-1:0]         irq_servo;
-    wire [`ATW_IRQ_W-1:0]         irq_bmca;
-    wire [`ATW_IRQ_W-1:0]         irq_mon;
-    wire [`ATW_IRQ_W-1:0]         irq_io;
-    wire [NP*`ATW_IRQ_W-1:0]      irq_port;
-    reg  [`ATW_IRQ_W-1:0]         irq_event;
+    wire [               `ATW_IRQ_W-1:0] irq_clk;
+    wire [               `ATW_IRQ_W-1:0] irq_pdelay;
+    wire [               `ATW_IRQ_W-1:0] irq_sync;
+    wire [               `ATW_IRQ_W-1:0] irq_servo;
+    wire [               `ATW_IRQ_W-1:0] irq_bmca;
+    wire [               `ATW_IRQ_W-1:0] irq_mon;
+    wire [               `ATW_IRQ_W-1:0] irq_io;
+    wire [            NP*`ATW_IRQ_W-1:0] irq_port;
+    reg  [               `ATW_IRQ_W-1:0] irq_event;
 
     // Clock broadcast
-    wire [`ATW_TIME_W-1:0]        local_time;
-    wire [ND*`ATW_TIME_W-1:0]     dom_time;
-    wire [ND*EW-1:0]              dom_step_epoch;
+    wire [              `ATW_TIME_W-1:0] local_time;
+    wire [           ND*`ATW_TIME_W-1:0] dom_time;
+    wire [                    ND*EW-1:0] dom_step_epoch;
 
     // Clock commands from the servo
-    wire                          clk_cmd_valid;
-    wire [`ATW_DOM_W-1:0]         clk_cmd_dom;
-    wire [`ATW_CLKOP_W-1:0]       clk_cmd_op;
-    wire [`ATW_TIME_W-1:0]        clk_cmd_value;
+    wire                                 clk_cmd_valid;
+    wire [               `ATW_DOM_W-1:0] clk_cmd_dom;
+    wire [             `ATW_CLKOP_W-1:0] clk_cmd_op;
+    wire [              `ATW_TIME_W-1:0] clk_cmd_value;
 
     // Arithmetic engine clients
-    wire [NUM_MUL-1:0]            mul_req_valid;
-    wire [NUM_MUL-1:0]            mul_req_ready;
-    wire [NUM_MUL*`ATW_MUL_A_W-1:0] mul_req_a;
-    wire [NUM_MUL*`ATW_MUL_B_W-1:0] mul_req_b;
-    wire [NUM_MUL*TAGW-1:0]       mul_req_tag;
-    wire [NUM_MUL-1:0]            mul_rsp_valid;
-    wire [`ATW_MUL_P_W-1:0]       mul_rsp_product;
-    wire [TAGW-1:0]               mul_rsp_tag;
-    wire [NUM_DIV-1:0]            div_req_valid;
-    wire [NUM_DIV-1:0]            div_req_ready;
-    wire [NUM_DIV*`ATW_DIV_N_W-1:0] div_req_num;
-    wire [NUM_DIV*`ATW_DIV_D_W-1:0] div_req_den;
-    wire [NUM_DIV*TAGW-1:0]       div_req_tag;
-    wire [NUM_DIV-1:0]            div_rsp_valid;
-    wire [`ATW_DIV_Q_W-1:0]       div_rsp_quot;
-    wire [`ATW_DIV_D_W-1:0]       div_rsp_rem;
-    wire                          div_rsp_ovf;
-    wire [TAGW-1:0]               div_rsp_tag;
+    wire [                  NUM_MUL-1:0] mul_req_valid;
+    wire [                  NUM_MUL-1:0] mul_req_ready;
+    wire [     NUM_MUL*`ATW_MUL_A_W-1:0] mul_req_a;
+    wire [     NUM_MUL*`ATW_MUL_B_W-1:0] mul_req_b;
+    wire [             NUM_MUL*TAGW-1:0] mul_req_tag;
+    wire [                  NUM_MUL-1:0] mul_rsp_valid;
+    wire [             `ATW_MUL_P_W-1:0] mul_rsp_product;
+    wire [                     TAGW-1:0] mul_rsp_tag;
+    wire [                  NUM_DIV-1:0] div_req_valid;
+    wire [                  NUM_DIV-1:0] div_req_ready;
+    wire [     NUM_DIV*`ATW_DIV_N_W-1:0] div_req_num;
+    wire [     NUM_DIV*`ATW_DIV_D_W-1:0] div_req_den;
+    wire [             NUM_DIV*TAGW-1:0] div_req_tag;
+    wire [                  NUM_DIV-1:0] div_rsp_valid;
+    wire [             `ATW_DIV_Q_W-1:0] div_rsp_quot;
+    wire [             `ATW_DIV_D_W-1:0] div_rsp_rem;
+    wire                                 div_rsp_ovf;
+    wire [                     TAGW-1:0] div_rsp_tag;
 
     // Descriptors per port and class
-    wire [NP*`ATW_NUM_CLASSES-1:0]    desc_valid;
-    wire [NP*`ATW_NUM_CLASSES*DW-1:0] desc_data;
-    wire [NP*`ATW_NUM_CLASSES-1:0]    desc_ready;
-    wire [NP-1:0]                 pd_desc_valid;
-    wire [NP*DW-1:0]              pd_desc_data;
-    wire [NP-1:0]                 pd_desc_ready;
-    wire [NP-1:0]                 sy_desc_valid;
-    wire [NP*DW-1:0]              sy_desc_data;
-    wire [NP-1:0]                 sy_desc_ready;
-    wire [NP-1:0]                 an_desc_valid;
-    wire [NP*DW-1:0]              an_desc_data;
-    wire [NP-1:0]                 an_desc_ready;
+    wire [      NP*`ATW_NUM_CLASSES-1:0] desc_valid;
+    wire [   NP*`ATW_NUM_CLASSES*DW-1:0] desc_data;
+    wire [      NP*`ATW_NUM_CLASSES-1:0] desc_ready;
+    wire [                       NP-1:0] pd_desc_valid;
+    wire [                    NP*DW-1:0] pd_desc_data;
+    wire [                       NP-1:0] pd_desc_ready;
+    wire [                       NP-1:0] sy_desc_valid;
+    wire [                    NP*DW-1:0] sy_desc_data;
+    wire [                       NP-1:0] sy_desc_ready;
+    wire [                       NP-1:0] an_desc_valid;
+    wire [                    NP*DW-1:0] an_desc_data;
+    wire [                       NP-1:0] an_desc_ready;
 
     // TX requests per port and line
-    wire [NP*`ATW_NUM_TXQ-1:0]    txq_valid;
-    wire [NP*`ATW_NUM_TXQ*QW-1:0] txq_data;
-    wire [NP*`ATW_NUM_TXQ-1:0]    txq_ready;
-    wire [NP-1:0]                 pd_resp_valid;
-    wire [NP*QW-1:0]              pd_resp_data;
-    wire [NP-1:0]                 pd_resp_ready;
-    wire [NP-1:0]                 pd_rfu_valid;
-    wire [NP*QW-1:0]              pd_rfu_data;
-    wire [NP-1:0]                 pd_rfu_ready;
-    wire [NP-1:0]                 pd_req_valid;
-    wire [NP*QW-1:0]              pd_req_data;
-    wire [NP-1:0]                 pd_req_ready;
-    wire [NP-1:0]                 sy_sync_valid;
-    wire [NP*QW-1:0]              sy_sync_data;
-    wire [NP-1:0]                 sy_sync_ready;
-    wire [NP-1:0]                 sy_fu_valid;
-    wire [NP*QW-1:0]              sy_fu_data;
-    wire [NP-1:0]                 sy_fu_ready;
-    wire [NP-1:0]                 bm_ann_valid;
-    wire [NP*QW-1:0]              bm_ann_data;
-    wire [NP-1:0]                 bm_ann_ready;
-    wire [NP-1:0]                 bm_sig_valid;
-    wire [NP*QW-1:0]              bm_sig_data;
-    wire [NP-1:0]                 bm_sig_ready;
+    wire [          NP*`ATW_NUM_TXQ-1:0] txq_valid;
+    wire [       NP*`ATW_NUM_TXQ*QW-1:0] txq_data;
+    wire [          NP*`ATW_NUM_TXQ-1:0] txq_ready;
+    wire [                       NP-1:0] pd_resp_valid;
+    wire [                    NP*QW-1:0] pd_resp_data;
+    wire [                       NP-1:0] pd_resp_ready;
+    wire [                       NP-1:0] pd_rfu_valid;
+    wire [                    NP*QW-1:0] pd_rfu_data;
+    wire [                       NP-1:0] pd_rfu_ready;
+    wire [                       NP-1:0] pd_req_valid;
+    wire [                    NP*QW-1:0] pd_req_data;
+    wire [                       NP-1:0] pd_req_ready;
+    wire [                       NP-1:0] sy_sync_valid;
+    wire [                    NP*QW-1:0] sy_sync_data;
+    wire [                       NP-1:0] sy_sync_ready;
+    wire [                       NP-1:0] sy_fu_valid;
+    wire [                    NP*QW-1:0] sy_fu_data;
+    wire [                       NP-1:0] sy_fu_ready;
+    wire [                       NP-1:0] bm_ann_valid;
+    wire [                    NP*QW-1:0] bm_ann_data;
+    wire [                       NP-1:0] bm_ann_ready;
+    wire [                       NP-1:0] bm_sig_valid;
+    wire [                    NP*QW-1:0] bm_sig_data;
+    wire [                       NP-1:0] bm_sig_ready;
 
     // Two-step egress records per port, steered by handle
-    wire [NP*`ATW_NUM_ENGINES-1:0] rec_valid;
-    wire [NP*RW-1:0]              rec_data;
-    wire [NP*`ATW_NUM_ENGINES-1:0] rec_ready;
-    wire [NP-1:0]                 pd_rec_valid;
-    wire [NP-1:0]                 pd_rec_ready;
-    wire [NP-1:0]                 sy_rec_valid;
-    wire [NP-1:0]                 sy_rec_ready;
+    wire [      NP*`ATW_NUM_ENGINES-1:0] rec_valid;
+    wire [                    NP*RW-1:0] rec_data;
+    wire [      NP*`ATW_NUM_ENGINES-1:0] rec_ready;
+    wire [                       NP-1:0] pd_rec_valid;
+    wire [                       NP-1:0] pd_rec_ready;
+    wire [                       NP-1:0] sy_rec_valid;
+    wire [                       NP-1:0] sy_rec_ready;
 
     // PathTrace store
-    wire [NP-1:0]                 tr_alloc_req;
-    wire [NP-1:0]                 tr_alloc_grant;
-    wire [NP*3-1:0]               tr_alloc_slot;
-    wire [NP-1:0]                 tr_wr_valid;
-    wire [NP*3-1:0]               tr_wr_slot;
-    wire [NP*6-1:0]               tr_wr_index;
-    wire [NP*64-1:0]              tr_wr_data;
-    wire [NP-1:0]                 tr_done_valid;
-    wire [NP*3-1:0]               tr_done_slot;
-    wire [NP-1:0]                 tr_done_keep;
-    wire [NP-1:0]                 tr_rd_valid;
-    wire [NP-1:0]                 tr_rd_ready;
-    wire [NP*PW-1:0]              tr_rd_port;
-    wire [NP*3-1:0]               tr_rd_slot;
-    wire [NP*6-1:0]               tr_rd_index;
-    wire [NP-1:0]                 tr_rsp_valid;
-    wire [NP*64-1:0]              tr_rsp_data;
-    wire [NP-1:0]                 tr_hold_valid;
-    wire [NP*PW-1:0]              tr_hold_port;
-    wire [NP*3-1:0]               tr_hold_slot;
-    wire [NP-1:0]                 tr_hold_set;
-    wire                          bm_tr_valid;
-    wire [PW-1:0]                 bm_tr_port;
-    wire [2:0]                    bm_tr_slot;
-    wire [`ATW_DOM_W-1:0]         bm_tr_dom;
-    wire                          bm_tr_commit;
+    wire [                       NP-1:0] tr_alloc_req;
+    wire [                       NP-1:0] tr_alloc_grant;
+    wire [                     NP*3-1:0] tr_alloc_slot;
+    wire [                       NP-1:0] tr_wr_valid;
+    wire [                     NP*3-1:0] tr_wr_slot;
+    wire [                     NP*6-1:0] tr_wr_index;
+    wire [                    NP*64-1:0] tr_wr_data;
+    wire [                       NP-1:0] tr_done_valid;
+    wire [                     NP*3-1:0] tr_done_slot;
+    wire [                       NP-1:0] tr_done_keep;
+    wire [                       NP-1:0] tr_rd_valid;
+    wire [                       NP-1:0] tr_rd_ready;
+    wire [                    NP*PW-1:0] tr_rd_port;
+    wire [                     NP*3-1:0] tr_rd_slot;
+    wire [                     NP*6-1:0] tr_rd_index;
+    wire [                       NP-1:0] tr_rsp_valid;
+    wire [                    NP*64-1:0] tr_rsp_data;
+    wire [                       NP-1:0] tr_hold_valid;
+    wire [                    NP*PW-1:0] tr_hold_port;
+    wire [                     NP*3-1:0] tr_hold_slot;
+    wire [                       NP-1:0] tr_hold_set;
+    wire                                 bm_tr_valid;
+    wire [                       PW-1:0] bm_tr_port;
+    wire [                          2:0] bm_tr_slot;
+    wire [               `ATW_DOM_W-1:0] bm_tr_dom;
+    wire                                 bm_tr_commit;
 
     // Protocol state shared between engines
-    wire [NP*`ATW_IVL_W-1:0]      pd_link_delay;
-    wire [NP*`ATW_RATE_W-1:0]     pd_nrr;
-    wire [NP-1:0]                 pd_as_capable;
-    wire [ND*NP*`ATW_ROLE_W-1:0]  bmca_role;
-    wire [ND-1:0]                 bmca_is_gm;
-    wire [ND-1:0]                 sync_loss;
-    wire [ND-1:0]                 servo_unusable;
-    wire [ND*`ATW_SERVO_W-1:0]    servo_state;
+    wire [            NP*`ATW_IVL_W-1:0] pd_link_delay;
+    wire [           NP*`ATW_RATE_W-1:0] pd_nrr;
+    wire [           ND*`ATW_RATE_W-1:0] dom_rate_ratio;
+    wire [                       NP-1:0] pd_as_capable;
+    wire [        ND*NP*`ATW_ROLE_W-1:0] bmca_role;
+    wire [                       ND-1:0] bmca_is_gm;
+    wire [                       ND-1:0] sync_loss;
+    wire [                       ND-1:0] servo_unusable;
+    wire [                       ND-1:0] sync_uncertain;
+    wire [                       NP-1:0] one_step_rx_cfg;
+    wire [                    ND*NP-1:0] nbr_one_step_rx;
+    wire [          ND*`ATW_SERVO_W-1:0] servo_state;
 
     // Offset samples
-    wire                          smp_valid;
-    wire [`ATW_SMP_W-1:0]         smp_data;
-    wire                          smp_ready;
-    wire                          mon_smp_valid;
-    wire [`ATW_DOM_W-1:0]         mon_smp_dom;
-    wire [`ATW_IVL_W-1:0]         mon_smp_offset;
+    wire                                 smp_valid;
+    wire [               `ATW_SMP_W-1:0] smp_data;
+    wire                                 smp_ready;
+    wire                                 mon_smp_valid;
+    wire [               `ATW_DOM_W-1:0] mon_smp_dom;
+    wire [               `ATW_IVL_W-1:0] mon_smp_offset;
 
     genvar p;
     integer u;
@@ -261,7 +265,7 @@ module atw_ptp #(
     always @(*) begin
         reg_rdata = {`ATW_REG_DATA_W{1'b0}};
         for (u = 0; u < NUM_UNITS; u = u + 1) begin
-            reg_rdata = reg_rdata | unit_rdata[u*`ATW_REG_DATA_W +: `ATW_REG_DATA_W];
+            reg_rdata = reg_rdata | unit_rdata[u*`ATW_REG_DATA_W+:`ATW_REG_DATA_W];
         end
     end
 
@@ -271,7 +275,7 @@ module atw_ptp #(
     always @(*) begin
         irq_event = irq_clk | irq_pdelay | irq_sync | irq_servo | irq_bmca | irq_mon | irq_io;
         for (u = 0; u < NP; u = u + 1) begin
-            irq_event = irq_event | irq_port[u*`ATW_IRQ_W +: `ATW_IRQ_W];
+            irq_event = irq_event | irq_port[u*`ATW_IRQ_W+:`ATW_IRQ_W];
         end
     end
 
@@ -299,7 +303,7 @@ module atw_ptp #(
         .reg_wdata        (reg_wdata),
         .reg_rdata        (reg_rdata),
         .reg_hit          (reg_hit),
-        .regs_rdata       (unit_rdata[0 +: `ATW_REG_DATA_W]),
+        .regs_rdata       (unit_rdata[0+:`ATW_REG_DATA_W]),
         .regs_hit         (unit_hit[0]),
         .port_link_up     (port_link_up),
         .irq_event        (irq_event),
@@ -324,7 +328,7 @@ module atw_ptp #(
         .reg_write     (reg_write),
         .reg_addr      (reg_addr),
         .reg_wdata     (reg_wdata),
-        .reg_rdata     (unit_rdata[1*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata     (unit_rdata[1*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit       (unit_hit[1]),
         .cmd_valid     (clk_cmd_valid),
         .cmd_dom       (clk_cmd_dom),
@@ -377,7 +381,7 @@ module atw_ptp #(
         .reg_write      (reg_write),
         .reg_addr       (reg_addr),
         .reg_wdata      (reg_wdata),
-        .reg_rdata      (unit_rdata[2*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata      (unit_rdata[2*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit        (unit_hit[2]),
         .cfg_clock_id   (cfg_clock_id),
         .desc_valid     (pd_desc_valid),
@@ -397,17 +401,17 @@ module atw_ptp #(
         .req_ready      (pd_req_ready),
         .mul_req_valid  (mul_req_valid[`ATW_MUL_PDELAY]),
         .mul_req_ready  (mul_req_ready[`ATW_MUL_PDELAY]),
-        .mul_req_a      (mul_req_a[`ATW_MUL_PDELAY*`ATW_MUL_A_W +: `ATW_MUL_A_W]),
-        .mul_req_b      (mul_req_b[`ATW_MUL_PDELAY*`ATW_MUL_B_W +: `ATW_MUL_B_W]),
-        .mul_req_tag    (mul_req_tag[`ATW_MUL_PDELAY*TAGW +: TAGW]),
+        .mul_req_a      (mul_req_a[`ATW_MUL_PDELAY*`ATW_MUL_A_W+:`ATW_MUL_A_W]),
+        .mul_req_b      (mul_req_b[`ATW_MUL_PDELAY*`ATW_MUL_B_W+:`ATW_MUL_B_W]),
+        .mul_req_tag    (mul_req_tag[`ATW_MUL_PDELAY*TAGW+:TAGW]),
         .mul_rsp_valid  (mul_rsp_valid[`ATW_MUL_PDELAY]),
         .mul_rsp_product(mul_rsp_product),
         .mul_rsp_tag    (mul_rsp_tag),
         .div_req_valid  (div_req_valid[`ATW_DIV_PDELAY]),
         .div_req_ready  (div_req_ready[`ATW_DIV_PDELAY]),
-        .div_req_num    (div_req_num[`ATW_DIV_PDELAY*`ATW_DIV_N_W +: `ATW_DIV_N_W]),
-        .div_req_den    (div_req_den[`ATW_DIV_PDELAY*`ATW_DIV_D_W +: `ATW_DIV_D_W]),
-        .div_req_tag    (div_req_tag[`ATW_DIV_PDELAY*TAGW +: TAGW]),
+        .div_req_num    (div_req_num[`ATW_DIV_PDELAY*`ATW_DIV_N_W+:`ATW_DIV_N_W]),
+        .div_req_den    (div_req_den[`ATW_DIV_PDELAY*`ATW_DIV_D_W+:`ATW_DIV_D_W]),
+        .div_req_tag    (div_req_tag[`ATW_DIV_PDELAY*TAGW+:TAGW]),
         .div_rsp_valid  (div_rsp_valid[`ATW_DIV_PDELAY]),
         .div_rsp_quot   (div_rsp_quot),
         .div_rsp_rem    (div_rsp_rem),
@@ -433,14 +437,11 @@ module atw_ptp #(
         .reg_write        (reg_write),
         .reg_addr         (reg_addr),
         .reg_wdata        (reg_wdata),
-        .reg_rdata        (unit_rdata[3*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata        (unit_rdata[3*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit          (unit_hit[3]),
-        .cfg_clock_id     (cfg_clock_id),
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
         .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
-        .local_time       (local_time),
-        .dom_time         (dom_time),
         .dom_step_epoch   (dom_step_epoch),
         .desc_valid       (sy_desc_valid),
         .desc_data        (sy_desc_data),
@@ -459,11 +460,14 @@ module atw_ptp #(
         .as_capable       (pd_as_capable),
         .role             (bmca_role),
         .is_gm            (bmca_is_gm),
+        .one_step_rx_cfg  (one_step_rx_cfg),
+        .nbr_one_step_rx  (nbr_one_step_rx),
+        .dom_rate_ratio   (dom_rate_ratio),
         .mul_req_valid    (mul_req_valid[`ATW_MUL_SYNC]),
         .mul_req_ready    (mul_req_ready[`ATW_MUL_SYNC]),
-        .mul_req_a        (mul_req_a[`ATW_MUL_SYNC*`ATW_MUL_A_W +: `ATW_MUL_A_W]),
-        .mul_req_b        (mul_req_b[`ATW_MUL_SYNC*`ATW_MUL_B_W +: `ATW_MUL_B_W]),
-        .mul_req_tag      (mul_req_tag[`ATW_MUL_SYNC*TAGW +: TAGW]),
+        .mul_req_a        (mul_req_a[`ATW_MUL_SYNC*`ATW_MUL_A_W+:`ATW_MUL_A_W]),
+        .mul_req_b        (mul_req_b[`ATW_MUL_SYNC*`ATW_MUL_B_W+:`ATW_MUL_B_W]),
+        .mul_req_tag      (mul_req_tag[`ATW_MUL_SYNC*TAGW+:TAGW]),
         .mul_rsp_valid    (mul_rsp_valid[`ATW_MUL_SYNC]),
         .mul_rsp_product  (mul_rsp_product),
         .mul_rsp_tag      (mul_rsp_tag),
@@ -485,22 +489,23 @@ module atw_ptp #(
         .reg_write      (reg_write),
         .reg_addr       (reg_addr),
         .reg_wdata      (reg_wdata),
-        .reg_rdata      (unit_rdata[4*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata      (unit_rdata[4*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit        (unit_hit[4]),
         .dom_step_epoch (dom_step_epoch),
         .smp_valid      (smp_valid),
         .smp_data       (smp_data),
         .smp_ready      (smp_ready),
         .sync_loss      (sync_loss),
+        .sync_uncertain (sync_uncertain),
         .cmd_valid      (clk_cmd_valid),
         .cmd_dom        (clk_cmd_dom),
         .cmd_op         (clk_cmd_op),
         .cmd_value      (clk_cmd_value),
         .mul_req_valid  (mul_req_valid[`ATW_MUL_SERVO]),
         .mul_req_ready  (mul_req_ready[`ATW_MUL_SERVO]),
-        .mul_req_a      (mul_req_a[`ATW_MUL_SERVO*`ATW_MUL_A_W +: `ATW_MUL_A_W]),
-        .mul_req_b      (mul_req_b[`ATW_MUL_SERVO*`ATW_MUL_B_W +: `ATW_MUL_B_W]),
-        .mul_req_tag    (mul_req_tag[`ATW_MUL_SERVO*TAGW +: TAGW]),
+        .mul_req_a      (mul_req_a[`ATW_MUL_SERVO*`ATW_MUL_A_W+:`ATW_MUL_A_W]),
+        .mul_req_b      (mul_req_b[`ATW_MUL_SERVO*`ATW_MUL_B_W+:`ATW_MUL_B_W]),
+        .mul_req_tag    (mul_req_tag[`ATW_MUL_SERVO*TAGW+:TAGW]),
         .mul_rsp_valid  (mul_rsp_valid[`ATW_MUL_SERVO]),
         .mul_rsp_product(mul_rsp_product),
         .mul_rsp_tag    (mul_rsp_tag),
@@ -526,7 +531,7 @@ module atw_ptp #(
         .reg_write        (reg_write),
         .reg_addr         (reg_addr),
         .reg_wdata        (reg_wdata),
-        .reg_rdata        (unit_rdata[5*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata        (unit_rdata[5*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit          (unit_hit[5]),
         .cfg_clock_id     (cfg_clock_id),
         .cfg_dom_number   (cfg_dom_number),
@@ -549,6 +554,9 @@ module atw_ptp #(
         .as_capable       (pd_as_capable),
         .sync_loss        (sync_loss),
         .servo_unusable   (servo_unusable),
+        .one_step_rx_cfg  (one_step_rx_cfg),
+        .nbr_one_step_rx  (nbr_one_step_rx),
+        .sync_uncertain   (sync_uncertain),
         .role             (bmca_role),
         .is_gm            (bmca_is_gm),
         .irq_event        (irq_bmca)
@@ -557,35 +565,35 @@ module atw_ptp #(
     atw_trace #(
         .NUM_PORTS(NUM_PORTS)
     ) u_trace (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .port_rst      (port_rst),
-        .alloc_req     (tr_alloc_req),
-        .alloc_grant   (tr_alloc_grant),
-        .alloc_slot    (tr_alloc_slot),
-        .wr_valid      (tr_wr_valid),
-        .wr_slot       (tr_wr_slot),
-        .wr_index      (tr_wr_index),
-        .wr_data       (tr_wr_data),
-        .done_valid    (tr_done_valid),
-        .done_slot     (tr_done_slot),
-        .done_keep     (tr_done_keep),
-        .rd_valid      (tr_rd_valid),
-        .rd_ready      (tr_rd_ready),
-        .rd_port       (tr_rd_port),
-        .rd_slot       (tr_rd_slot),
-        .rd_index      (tr_rd_index),
-        .rsp_valid     (tr_rsp_valid),
-        .rsp_data      (tr_rsp_data),
-        .hold_valid    (tr_hold_valid),
-        .hold_port     (tr_hold_port),
-        .hold_slot     (tr_hold_slot),
-        .hold_set      (tr_hold_set),
-        .bm_valid      (bm_tr_valid),
-        .bm_port       (bm_tr_port),
-        .bm_slot       (bm_tr_slot),
-        .bm_dom        (bm_tr_dom),
-        .bm_commit     (bm_tr_commit)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .port_rst   (port_rst),
+        .alloc_req  (tr_alloc_req),
+        .alloc_grant(tr_alloc_grant),
+        .alloc_slot (tr_alloc_slot),
+        .wr_valid   (tr_wr_valid),
+        .wr_slot    (tr_wr_slot),
+        .wr_index   (tr_wr_index),
+        .wr_data    (tr_wr_data),
+        .done_valid (tr_done_valid),
+        .done_slot  (tr_done_slot),
+        .done_keep  (tr_done_keep),
+        .rd_valid   (tr_rd_valid),
+        .rd_ready   (tr_rd_ready),
+        .rd_port    (tr_rd_port),
+        .rd_slot    (tr_rd_slot),
+        .rd_index   (tr_rd_index),
+        .rsp_valid  (tr_rsp_valid),
+        .rsp_data   (tr_rsp_data),
+        .hold_valid (tr_hold_valid),
+        .hold_port  (tr_hold_port),
+        .hold_slot  (tr_hold_slot),
+        .hold_set   (tr_hold_set),
+        .bm_valid   (bm_tr_valid),
+        .bm_port    (bm_tr_port),
+        .bm_slot    (bm_tr_slot),
+        .bm_dom     (bm_tr_dom),
+        .bm_commit  (bm_tr_commit)
     );
 
     atw_mon #(
@@ -598,7 +606,7 @@ module atw_ptp #(
         .reg_write     (reg_write),
         .reg_addr      (reg_addr),
         .reg_wdata     (reg_wdata),
-        .reg_rdata     (unit_rdata[6*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata     (unit_rdata[6*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit       (unit_hit[6]),
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
@@ -621,7 +629,7 @@ module atw_ptp #(
         .reg_write     (reg_write),
         .reg_addr      (reg_addr),
         .reg_wdata     (reg_wdata),
-        .reg_rdata     (unit_rdata[7*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+        .reg_rdata     (unit_rdata[7*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit       (unit_hit[7]),
         .local_time    (local_time),
         .dom_time      (dom_time),
@@ -632,9 +640,9 @@ module atw_ptp #(
         .gate_phase    (gate_phase),
         .div_req_valid (div_req_valid[`ATW_DIV_IO]),
         .div_req_ready (div_req_ready[`ATW_DIV_IO]),
-        .div_req_num   (div_req_num[`ATW_DIV_IO*`ATW_DIV_N_W +: `ATW_DIV_N_W]),
-        .div_req_den   (div_req_den[`ATW_DIV_IO*`ATW_DIV_D_W +: `ATW_DIV_D_W]),
-        .div_req_tag   (div_req_tag[`ATW_DIV_IO*TAGW +: TAGW]),
+        .div_req_num   (div_req_num[`ATW_DIV_IO*`ATW_DIV_N_W+:`ATW_DIV_N_W]),
+        .div_req_den   (div_req_den[`ATW_DIV_IO*`ATW_DIV_D_W+:`ATW_DIV_D_W]),
+        .div_req_tag   (div_req_tag[`ATW_DIV_IO*TAGW+:TAGW]),
         .div_rsp_valid (div_rsp_valid[`ATW_DIV_IO]),
         .div_rsp_quot  (div_rsp_quot),
         .div_rsp_rem   (div_rsp_rem),
@@ -646,44 +654,44 @@ module atw_ptp #(
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_port
             // Steer each port's classes and lines to the engines
-            assign pd_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES + `ATW_CLASS_PDELAY];
-            assign sy_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES + `ATW_CLASS_SYNC];
-            assign an_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES + `ATW_CLASS_ANNOUNCE];
+            assign pd_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_PDELAY];
+            assign sy_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC];
+            assign an_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_ANNOUNCE];
             assign pd_desc_data[p*DW +: DW] = desc_data[(p*`ATW_NUM_CLASSES + `ATW_CLASS_PDELAY)*DW +: DW];
-            assign sy_desc_data[p*DW +: DW] = desc_data[(p*`ATW_NUM_CLASSES + `ATW_CLASS_SYNC)*DW +: DW];
+            assign sy_desc_data[p*DW+:DW] = desc_data[(p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC)*DW+:DW];
             assign an_desc_data[p*DW +: DW] = desc_data[(p*`ATW_NUM_CLASSES + `ATW_CLASS_ANNOUNCE)*DW +: DW];
-            assign desc_ready[p*`ATW_NUM_CLASSES + `ATW_CLASS_PDELAY]   = pd_desc_ready[p];
-            assign desc_ready[p*`ATW_NUM_CLASSES + `ATW_CLASS_SYNC]     = sy_desc_ready[p];
-            assign desc_ready[p*`ATW_NUM_CLASSES + `ATW_CLASS_ANNOUNCE] = an_desc_ready[p];
+            assign desc_ready[p*`ATW_NUM_CLASSES+`ATW_CLASS_PDELAY] = pd_desc_ready[p];
+            assign desc_ready[p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC] = sy_desc_ready[p];
+            assign desc_ready[p*`ATW_NUM_CLASSES+`ATW_CLASS_ANNOUNCE] = an_desc_ready[p];
 
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_PD_RESP]   = pd_resp_valid[p];
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_SYNC]      = sy_sync_valid[p];
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_FOLLOW_UP] = sy_fu_valid[p];
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_PD_RFU]    = pd_rfu_valid[p];
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_PD_REQ]    = pd_req_valid[p];
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_ANNOUNCE]  = bm_ann_valid[p];
-            assign txq_valid[p*`ATW_NUM_TXQ + `ATW_TXQ_SIGNALING] = bm_sig_valid[p];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_PD_RESP)*QW +: QW]   = pd_resp_data[p*QW +: QW];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_SYNC)*QW +: QW]      = sy_sync_data[p*QW +: QW];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_FOLLOW_UP)*QW +: QW] = sy_fu_data[p*QW +: QW];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_PD_RFU)*QW +: QW]    = pd_rfu_data[p*QW +: QW];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_PD_REQ)*QW +: QW]    = pd_req_data[p*QW +: QW];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_ANNOUNCE)*QW +: QW]  = bm_ann_data[p*QW +: QW];
-            assign txq_data[(p*`ATW_NUM_TXQ + `ATW_TXQ_SIGNALING)*QW +: QW] = bm_sig_data[p*QW +: QW];
-            assign pd_resp_ready[p] = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_PD_RESP];
-            assign sy_sync_ready[p] = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_SYNC];
-            assign sy_fu_ready[p]   = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_FOLLOW_UP];
-            assign pd_rfu_ready[p]  = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_PD_RFU];
-            assign pd_req_ready[p]  = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_PD_REQ];
-            assign bm_ann_ready[p]  = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_ANNOUNCE];
-            assign bm_sig_ready[p]  = txq_ready[p*`ATW_NUM_TXQ + `ATW_TXQ_SIGNALING];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RESP] = pd_resp_valid[p];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_SYNC] = sy_sync_valid[p];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_FOLLOW_UP] = sy_fu_valid[p];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RFU] = pd_rfu_valid[p];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_REQ] = pd_req_valid[p];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_ANNOUNCE] = bm_ann_valid[p];
+            assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_SIGNALING] = bm_sig_valid[p];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RESP)*QW+:QW] = pd_resp_data[p*QW+:QW];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_SYNC)*QW+:QW] = sy_sync_data[p*QW+:QW];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_FOLLOW_UP)*QW+:QW] = sy_fu_data[p*QW+:QW];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RFU)*QW+:QW] = pd_rfu_data[p*QW+:QW];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_PD_REQ)*QW+:QW] = pd_req_data[p*QW+:QW];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_ANNOUNCE)*QW+:QW] = bm_ann_data[p*QW+:QW];
+            assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_SIGNALING)*QW+:QW] = bm_sig_data[p*QW+:QW];
+            assign pd_resp_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RESP];
+            assign sy_sync_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_SYNC];
+            assign sy_fu_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_FOLLOW_UP];
+            assign pd_rfu_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RFU];
+            assign pd_req_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_REQ];
+            assign bm_ann_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_ANNOUNCE];
+            assign bm_sig_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_SIGNALING];
 
-            assign pd_rec_valid[p] = rec_valid[p*`ATW_NUM_ENGINES + `ATW_ENG_PDELAY];
-            assign sy_rec_valid[p] = rec_valid[p*`ATW_NUM_ENGINES + `ATW_ENG_SYNC];
-            assign rec_ready[p*`ATW_NUM_ENGINES + `ATW_ENG_PDELAY] = pd_rec_ready[p];
-            assign rec_ready[p*`ATW_NUM_ENGINES + `ATW_ENG_SYNC]   = sy_rec_ready[p];
+            assign pd_rec_valid[p] = rec_valid[p*`ATW_NUM_ENGINES+`ATW_ENG_PDELAY];
+            assign sy_rec_valid[p] = rec_valid[p*`ATW_NUM_ENGINES+`ATW_ENG_SYNC];
+            assign rec_ready[p*`ATW_NUM_ENGINES+`ATW_ENG_PDELAY] = pd_rec_ready[p];
+            assign rec_ready[p*`ATW_NUM_ENGINES+`ATW_ENG_SYNC] = sy_rec_ready[p];
             // No BMCA message is two-step, a stray record is drained
-            assign rec_ready[p*`ATW_NUM_ENGINES + `ATW_ENG_BMCA]   = 1'b1;
+            assign rec_ready[p*`ATW_NUM_ENGINES+`ATW_ENG_BMCA] = 1'b1;
 
             atw_port #(
                 .PORT_INDEX (p),
@@ -694,7 +702,7 @@ module atw_ptp #(
                 .clk                 (clk),
                 .rst_n               (rst_n),
                 .port_rst            (port_rst[p]),
-                .port_epoch          (port_epoch[p*EW +: EW]),
+                .port_epoch          (port_epoch[p*EW+:EW]),
                 .dom_epoch           (dom_epoch),
                 .cfg_clock_id        (cfg_clock_id),
                 .cfg_dom_enable      (cfg_dom_enable),
@@ -705,87 +713,88 @@ module atw_ptp #(
                 .reg_write           (reg_write),
                 .reg_addr            (reg_addr),
                 .reg_wdata           (reg_wdata),
-                .reg_rdata           (unit_rdata[(8+p)*`ATW_REG_DATA_W +: `ATW_REG_DATA_W]),
+                .reg_rdata           (unit_rdata[(8+p)*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
                 .reg_hit             (unit_hit[8+p]),
                 .port_speed          (port_speed[p]),
                 .s_phy_rx_valid      (s_phy_rx_valid[p]),
-                .s_phy_rx_data       (s_phy_rx_data[p*`ATW_BEAT_W +: `ATW_BEAT_W]),
+                .s_phy_rx_data       (s_phy_rx_data[p*`ATW_BEAT_W+:`ATW_BEAT_W]),
                 .s_phy_rx_sof        (s_phy_rx_sof[p]),
                 .s_phy_rx_eof        (s_phy_rx_eof[p]),
                 .s_phy_rx_odd        (s_phy_rx_odd[p]),
                 .s_phy_rx_err        (s_phy_rx_err[p]),
-                .s_phy_rx_phase      (s_phy_rx_phase[p*`ATW_PHASE_W +: `ATW_PHASE_W]),
+                .s_phy_rx_phase      (s_phy_rx_phase[p*`ATW_PHASE_W+:`ATW_PHASE_W]),
                 .m_mac_rx_valid      (m_mac_rx_valid[p]),
-                .m_mac_rx_data       (m_mac_rx_data[p*`ATW_BEAT_W +: `ATW_BEAT_W]),
+                .m_mac_rx_data       (m_mac_rx_data[p*`ATW_BEAT_W+:`ATW_BEAT_W]),
                 .m_mac_rx_sof        (m_mac_rx_sof[p]),
                 .m_mac_rx_eof        (m_mac_rx_eof[p]),
                 .m_mac_rx_odd        (m_mac_rx_odd[p]),
                 .m_mac_rx_err        (m_mac_rx_err[p]),
-                .m_mac_rx_ts         (m_mac_rx_ts[p*`ATW_TS_W +: `ATW_TS_W]),
+                .m_mac_rx_ts         (m_mac_rx_ts[p*`ATW_TS_W+:`ATW_TS_W]),
                 .s_mac_tx_valid      (s_mac_tx_valid[p]),
-                .s_mac_tx_data       (s_mac_tx_data[p*`ATW_BEAT_W +: `ATW_BEAT_W]),
+                .s_mac_tx_data       (s_mac_tx_data[p*`ATW_BEAT_W+:`ATW_BEAT_W]),
                 .s_mac_tx_sof        (s_mac_tx_sof[p]),
                 .s_mac_tx_eof        (s_mac_tx_eof[p]),
                 .s_mac_tx_odd        (s_mac_tx_odd[p]),
                 .s_mac_tx_err        (s_mac_tx_err[p]),
                 .s_mac_tx_ready      (s_mac_tx_ready[p]),
                 .s_mac_tx_transit    (s_mac_tx_transit[p]),
-                .s_mac_tx_ts         (s_mac_tx_ts[p*`ATW_TS_W +: `ATW_TS_W]),
-                .s_mac_tx_in_port    (s_mac_tx_in_port[p*PW +: PW]),
+                .s_mac_tx_ts         (s_mac_tx_ts[p*`ATW_TS_W+:`ATW_TS_W]),
+                .s_mac_tx_in_port    (s_mac_tx_in_port[p*PW+:PW]),
                 .s_mac_tx_sw_req     (s_mac_tx_sw_req[p]),
-                .s_mac_tx_sw_tag     (s_mac_tx_sw_tag[p*16 +: 16]),
+                .s_mac_tx_sw_tag     (s_mac_tx_sw_tag[p*16+:16]),
                 .m_phy_tx_valid      (m_phy_tx_valid[p]),
-                .m_phy_tx_data       (m_phy_tx_data[p*`ATW_BEAT_W +: `ATW_BEAT_W]),
+                .m_phy_tx_data       (m_phy_tx_data[p*`ATW_BEAT_W+:`ATW_BEAT_W]),
                 .m_phy_tx_sof        (m_phy_tx_sof[p]),
                 .m_phy_tx_eof        (m_phy_tx_eof[p]),
                 .m_phy_tx_odd        (m_phy_tx_odd[p]),
                 .m_phy_tx_err        (m_phy_tx_err[p]),
                 .m_phy_tx_ready      (m_phy_tx_ready[p]),
                 .m_phy_tx_phase_valid(m_phy_tx_phase_valid[p]),
-                .m_phy_tx_phase      (m_phy_tx_phase[p*`ATW_PHASE_W +: `ATW_PHASE_W]),
+                .m_phy_tx_phase      (m_phy_tx_phase[p*`ATW_PHASE_W+:`ATW_PHASE_W]),
                 .local_time          (local_time),
                 .dom_time            (dom_time),
                 .dom_step_epoch      (dom_step_epoch),
-                .desc_valid          (desc_valid[p*`ATW_NUM_CLASSES +: `ATW_NUM_CLASSES]),
-                .desc_data           (desc_data[p*`ATW_NUM_CLASSES*DW +: `ATW_NUM_CLASSES*DW]),
-                .desc_ready          (desc_ready[p*`ATW_NUM_CLASSES +: `ATW_NUM_CLASSES]),
-                .txq_valid           (txq_valid[p*`ATW_NUM_TXQ +: `ATW_NUM_TXQ]),
-                .txq_data            (txq_data[p*`ATW_NUM_TXQ*QW +: `ATW_NUM_TXQ*QW]),
-                .txq_ready           (txq_ready[p*`ATW_NUM_TXQ +: `ATW_NUM_TXQ]),
-                .rec_valid           (rec_valid[p*`ATW_NUM_ENGINES +: `ATW_NUM_ENGINES]),
-                .rec_data            (rec_data[p*RW +: RW]),
-                .rec_ready           (rec_ready[p*`ATW_NUM_ENGINES +: `ATW_NUM_ENGINES]),
+                .desc_valid          (desc_valid[p*`ATW_NUM_CLASSES+:`ATW_NUM_CLASSES]),
+                .desc_data           (desc_data[p*`ATW_NUM_CLASSES*DW+:`ATW_NUM_CLASSES*DW]),
+                .desc_ready          (desc_ready[p*`ATW_NUM_CLASSES+:`ATW_NUM_CLASSES]),
+                .txq_valid           (txq_valid[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
+                .txq_data            (txq_data[p*`ATW_NUM_TXQ*QW+:`ATW_NUM_TXQ*QW]),
+                .txq_ready           (txq_ready[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
+                .rec_valid           (rec_valid[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
+                .rec_data            (rec_data[p*RW+:RW]),
+                .rec_ready           (rec_ready[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
                 .tr_alloc_req        (tr_alloc_req[p]),
                 .tr_alloc_grant      (tr_alloc_grant[p]),
-                .tr_alloc_slot       (tr_alloc_slot[p*3 +: 3]),
+                .tr_alloc_slot       (tr_alloc_slot[p*3+:3]),
                 .tr_wr_valid         (tr_wr_valid[p]),
-                .tr_wr_slot          (tr_wr_slot[p*3 +: 3]),
-                .tr_wr_index         (tr_wr_index[p*6 +: 6]),
-                .tr_wr_data          (tr_wr_data[p*64 +: 64]),
+                .tr_wr_slot          (tr_wr_slot[p*3+:3]),
+                .tr_wr_index         (tr_wr_index[p*6+:6]),
+                .tr_wr_data          (tr_wr_data[p*64+:64]),
                 .tr_done_valid       (tr_done_valid[p]),
-                .tr_done_slot        (tr_done_slot[p*3 +: 3]),
+                .tr_done_slot        (tr_done_slot[p*3+:3]),
                 .tr_done_keep        (tr_done_keep[p]),
                 .tr_rd_valid         (tr_rd_valid[p]),
                 .tr_rd_ready         (tr_rd_ready[p]),
-                .tr_rd_port          (tr_rd_port[p*PW +: PW]),
-                .tr_rd_slot          (tr_rd_slot[p*3 +: 3]),
-                .tr_rd_index         (tr_rd_index[p*6 +: 6]),
+                .tr_rd_port          (tr_rd_port[p*PW+:PW]),
+                .tr_rd_slot          (tr_rd_slot[p*3+:3]),
+                .tr_rd_index         (tr_rd_index[p*6+:6]),
                 .tr_rsp_valid        (tr_rsp_valid[p]),
-                .tr_rsp_data         (tr_rsp_data[p*64 +: 64]),
+                .tr_rsp_data         (tr_rsp_data[p*64+:64]),
                 .tr_hold_valid       (tr_hold_valid[p]),
-                .tr_hold_port        (tr_hold_port[p*PW +: PW]),
-                .tr_hold_slot        (tr_hold_slot[p*3 +: 3]),
+                .tr_hold_port        (tr_hold_port[p*PW+:PW]),
+                .tr_hold_slot        (tr_hold_slot[p*3+:3]),
                 .tr_hold_set         (tr_hold_set[p]),
                 .link_delay          (pd_link_delay),
-                .mul_req_valid       (mul_req_valid[`ATW_MUL_EDIT0 + p]),
-                .mul_req_ready       (mul_req_ready[`ATW_MUL_EDIT0 + p]),
-                .mul_req_a           (mul_req_a[(`ATW_MUL_EDIT0 + p)*`ATW_MUL_A_W +: `ATW_MUL_A_W]),
-                .mul_req_b           (mul_req_b[(`ATW_MUL_EDIT0 + p)*`ATW_MUL_B_W +: `ATW_MUL_B_W]),
-                .mul_req_tag         (mul_req_tag[(`ATW_MUL_EDIT0 + p)*TAGW +: TAGW]),
-                .mul_rsp_valid       (mul_rsp_valid[`ATW_MUL_EDIT0 + p]),
+                .dom_rate_ratio      (dom_rate_ratio),
+                .mul_req_valid       (mul_req_valid[`ATW_MUL_EDIT0+p]),
+                .mul_req_ready       (mul_req_ready[`ATW_MUL_EDIT0+p]),
+                .mul_req_a           (mul_req_a[(`ATW_MUL_EDIT0+p)*`ATW_MUL_A_W+:`ATW_MUL_A_W]),
+                .mul_req_b           (mul_req_b[(`ATW_MUL_EDIT0+p)*`ATW_MUL_B_W+:`ATW_MUL_B_W]),
+                .mul_req_tag         (mul_req_tag[(`ATW_MUL_EDIT0+p)*TAGW+:TAGW]),
+                .mul_rsp_valid       (mul_rsp_valid[`ATW_MUL_EDIT0+p]),
                 .mul_rsp_product     (mul_rsp_product),
                 .mul_rsp_tag         (mul_rsp_tag),
-                .irq_event           (irq_port[p*`ATW_IRQ_W +: `ATW_IRQ_W])
+                .irq_event           (irq_port[p*`ATW_IRQ_W+:`ATW_IRQ_W])
             );
         end
     endgenerate
