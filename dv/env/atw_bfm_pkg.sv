@@ -8,8 +8,15 @@ package atw_bfm_pkg;
   import atw_model_pkg::*;
   import atw_pcap_pkg::*;
 
-  localparam int NP = 4;
-  localparam int ND = 4;
+  // Build size, set by the test runner
+`ifndef ATW_TB_PORTS
+  `define ATW_TB_PORTS 4
+`endif
+`ifndef ATW_TB_DOMAINS
+  `define ATW_TB_DOMAINS 4
+`endif
+  localparam int NP = `ATW_TB_PORTS;
+  localparam int ND = `ATW_TB_DOMAINS;
   localparam int MAC_DELAY = 6;
   localparam atw_fine_t CYCLE_FINE = atw_fine_t'(64'd12_5) * ATW_FINE_PER_NS / 10;
   localparam atw_fine_t PHASE_FINE = atw_fine_t'(`ATW_PHASE_STEP) <<< 16;
@@ -303,6 +310,9 @@ package atw_bfm_pkg;
     int relay_unknown;
     atw_fine_t poisoned[$];
 
+    // Transit frames with this source address are checked by their test
+    logic [47:0] transit_src_mac;
+
     // Domain time checks
     atw_fine_t tod_prev[ND];
     logic [3:0] epoch_prev[ND];
@@ -380,6 +390,7 @@ package atw_bfm_pkg;
       relay_checked = 0;
       relay_failed = 0;
       relay_unknown = 0;
+      transit_src_mac = 0;
       for (int d = 0; d < ND; d++) begin
         tod_prev_valid[d] = 0;
         steps_seen[d] = 0;
@@ -715,7 +726,11 @@ package atw_bfm_pkg;
         if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
         tx_frames[p]++;
         if (tx_frame[p].err) tx_err_frames[p]++;
-        void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
+        // Leave out transit frames that are meant to stay bad (FCS or versionPTP)
+        if (transit_src_mac == 0 || atw_get(tx_frame[p].data, 6, 6) != transit_src_mac ||
+            (atw_fcs_ok(tx_frame[p].data) && atw_parse(tx_frame[p].data).msg.version == `ATW_VERSION_PTP)) begin
+          void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
+        end
         egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
       end
     endfunction
@@ -1004,6 +1019,7 @@ package atw_bfm_pkg;
       atw_msg_t msg;
       logic [15:0] seq;
       parsed = atw_parse(frame);
+      if (transit_src_mac != 0 && parsed.src_mac == transit_src_mac) return;
       if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) begin
         mac_check(p, frame, err);
         return;

@@ -129,6 +129,7 @@ package atw_model_pkg;
     real depart_ns;
     real arrive_ns;
     real extra_ns;
+    real start_byte_ns;
     int id;
 
     function new();
@@ -170,6 +171,7 @@ package atw_model_pkg;
     // Begin a frame at its reference plane departure time
     function void start(atw_wire_frame f);
       f.id = frames++;
+      f.start_byte_ns = byte_ns();
       f.arrive_ns = f.depart_ns + delay_ns + pdv_ns * urand() + f.extra_ns;
       if (f.arrive_ns < free_ns) f.arrive_ns = free_ns;
       if (up && !to_model) stream.push_back(f);
@@ -177,7 +179,12 @@ package atw_model_pkg;
 
     function void finish(atw_wire_frame f);
       f.done = 1;
-      free_ns = f.arrive_ns + real'(f.data.size() + 20) * byte_ns();
+
+      // Time a frame that spans a speed change at the faster rate. The PHY TX
+      // adapter paces the frame itself, and a free time from the slower rate
+      // would hold every later frame back and make its arrival late.
+      free_ns = f.arrive_ns + real'(f.data.size() + 20)
+          * ((f.start_byte_ns < byte_ns()) ? f.start_byte_ns : byte_ns());
       if (up && to_model) void'(mbx.try_put(f));
     endfunction
   endclass
@@ -353,7 +360,7 @@ package atw_model_pkg;
 
     // Send with any pending fault applied; good is cleared for a frame that
     // the receiver must reject
-    task automatic send(atw_msg_t msg, output real depart, output bit good);
+    virtual task automatic send(atw_msg_t msg, output real depart, output bit good);
       atw_bytes_t frame;
       real extra;
       bit bad;
@@ -610,6 +617,8 @@ package atw_model_pkg;
       if (!two_step) begin
         sync_msg.flags[`ATW_FLAG_TWO_STEP] = 1'b0;
         sync_msg.fu_tlv = 1;
+        // Take the origin once the wire is free, because send() waits for it
+        wait_until_ns(tx_wire.free_ns - tx_wire.delay_ns);
         origin = osc.local_fine(now_ns());
         wts = atw_fine_to_wts(origin);
         sync_msg.origin = wts;

@@ -114,6 +114,12 @@ package atw_regs_pkg;
   function automatic logic [15:0] SYNC_FU_NO_MATCH(int d);     return SYNC_REG(d, 'h1C); endfunction
   function automatic logic [15:0] SYNC_RECEIPT_TIMEOUTS(int d); return SYNC_REG(d, 'h20); endfunction
   function automatic logic [15:0] SYNC_SLAVE_PORT(int d);      return SYNC_REG(d, 'h44); endfunction
+  function automatic logic [15:0] SYNC_RATE_RATIO(int d);      return SYNC_REG(d, 'h40); endfunction
+  function automatic logic [15:0] SYNC_ONE_STEP_OPER(int d);   return SYNC_REG(d, 'h4C); endfunction
+  function automatic logic [15:0] SYNC_TX_SYNC(int d);         return SYNC_REG(d, 'h24); endfunction
+  function automatic logic [15:0] SYNC_TX_FU(int d);           return SYNC_REG(d, 'h28); endfunction
+  function automatic logic [15:0] SYNC_REC_MISMATCH(int d);    return SYNC_REG(d, 'h2C); endfunction
+  localparam logic [15:0] SYNC_ONE_STEP_CFG = `ATW_WIN_SYNC + 16'h200;
 
   // BMCA, per domain at 0x80 x d
   function automatic logic [15:0] BMCA_REG(int d, int offset);
@@ -126,6 +132,9 @@ package atw_regs_pkg;
   function automatic logic [15:0] ANN_LOG_INTERVAL(int d);    return BMCA_REG(d, 'h14); endfunction
   function automatic logic [15:0] ANN_RECEIPT_TIMEOUT(int d); return BMCA_REG(d, 'h18); endfunction
   function automatic logic [15:0] ROLE_STATUS(int d);         return BMCA_REG(d, 'h2C); endfunction
+  function automatic logic [15:0] GM_INFO(int d);             return BMCA_REG(d, 'h30); endfunction
+  function automatic logic [15:0] NBR_STATUS(int d);          return BMCA_REG(d, 'h48); endfunction
+  function automatic logic [15:0] SIG_RECEIPT_TIMEOUT(int d); return BMCA_REG(d, 'h4C); endfunction
 
   localparam int ROLE_DISABLED = 0;
   localparam int ROLE_MASTER = 1;
@@ -140,6 +149,7 @@ package atw_regs_pkg;
   localparam logic [15:0] PD_NRR_WINDOW   = `ATW_WIN_PDELAY + 16'h010;
   localparam logic [15:0] PD_GATE         = `ATW_WIN_PDELAY + 16'h024;
   localparam logic [15:0] PD_GATE_LIMIT   = `ATW_WIN_PDELAY + 16'h028;
+  localparam logic [15:0] PD_SELECT       = `ATW_WIN_PDELAY + 16'h02C;
 
   function automatic logic [15:0] PD_PORT(int p, int offset);
     return `ATW_WIN_PDELAY + 16'h100 + 16'(16'h40 * p) + 16'(offset);
@@ -151,6 +161,8 @@ package atw_regs_pkg;
   function automatic logic [15:0] PD_STATUS(int p);          return PD_PORT(p, 'h0C); endfunction
   function automatic logic [15:0] PD_LOST(int p);            return PD_PORT(p, 'h1C); endfunction
   function automatic logic [15:0] PD_MULTI_RESP(int p);      return PD_PORT(p, 'h20); endfunction
+  function automatic logic [15:0] PD_REQ_REPEAT(int p);      return PD_PORT(p, 'h34); endfunction
+  function automatic logic [15:0] PD_PORT_CFG(int p);        return PD_PORT(p, 'h38); endfunction
 
   // Monitor
   function automatic logic [15:0] MAX_TE_LO(int d); return `ATW_WIN_MON + 16'h100 + 16'(8 * d); endfunction

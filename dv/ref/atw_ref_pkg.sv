@@ -1300,12 +1300,30 @@ package atw_ref_pkg;
     int k;
     atw_ivl_t last_delay;
 
+    // Window selector ahead of the gate (PD_SELECT); window 1 turns it off
+    int select_window;
+    bit select_min;
+    atw_ivl_t select_history[$];
+
     function new(int window = 4, int gate_ns = 100, int gate_limit = 4);
       this.window = window;
       this.gate = atw_ivl_t'(gate_ns) <<< 16;
       this.gate_limit = gate_limit;
+      select_window = 1;
+      select_min = 0;
       outliers = 0;
       reset();
+    endfunction
+
+    // Median (lower middle) or minimum of the last select_window delays
+    function atw_ivl_t select(atw_ivl_t delay_value);
+      atw_ivl_t sorted[$];
+      if (select_window <= 1) return delay_value;
+      select_history.push_back(delay_value);
+      while (select_history.size() > select_window) void'(select_history.pop_front());
+      sorted = select_history;
+      sorted.sort();
+      return select_min ? sorted[0] : sorted[(sorted.size() - 1) / 2];
     endfunction
 
     function void reset();
@@ -1316,25 +1334,42 @@ package atw_ref_pkg;
       outliers_in_row = 0;
       have_reference = 0;
       k = 0;
+      select_history.delete();
     endfunction
 
     function bit exchange(atw_fine_t t1, atw_fine_t t2, atw_fine_t t3, atw_fine_t t4);
       atw_ivl_t difference;
       int new_eps;
 
-      // Delay with the ratio published so far
+      atw_ivl_t chosen;
+      atw_ivl_t spread;
+      bit counted;
+      bit spread_far;
+
+      // Delay with the ratio published so far, then the selector
       last_delay = atw_mean_link_delay(t1, t2, t3, t4, ratio_valid ? eps : 0);
+      chosen = select(last_delay);
+      spread = last_delay - chosen;
+      spread_far = gate != 0 && (spread > gate || -spread > gate);
 
       // Outlier gate
-      difference = last_delay - delay;
+      counted = 0;
+      difference = chosen - delay;
       if (delay_valid && gate != 0 && (difference > gate || -difference > gate)) begin
         outliers++;
         outliers_in_row++;
+        counted = 1;
         if (outliers_in_row < gate_limit) return 0;
       end
       outliers_in_row = 0;
-      delay = last_delay;
+      delay = chosen;
       delay_valid = 1;
+
+      // An exchange far from the chosen delay is not used for the ratio
+      if (spread_far) begin
+        if (!counted) outliers++;
+        return 1;
+      end
 
       // Ratio against the reference exchange
       if (!have_reference) begin
@@ -1610,5 +1645,9 @@ package atw_ref_pkg;
       return ATW_SERVO_ADJUSTED;
     endfunction
   endclass
+
+  `include "ref/atw_ref_onestep.svh"
+  `include "ref/atw_ref_monio.svh"
+  `include "ref/atw_ref_robust.svh"
 
 endpackage

@@ -10,6 +10,10 @@ module tb_top;
   import atw_regs_pkg::*;
 
   localparam int MAX_HOPS = 4;
+`ifndef ATW_TB_FIFO_DEPTH
+  `define ATW_TB_FIFO_DEPTH 16
+`endif
+  localparam int FIFO_DEPTH = `ATW_TB_FIFO_DEPTH;
 
   // Compressed message intervals (log2 seconds) and their length in ns
   localparam int LOG_SYNC = -13;
@@ -44,7 +48,7 @@ module tb_top;
     atw_ptp #(
         .NUM_PORTS(NP),
         .NUM_DOMAINS(ND),
-        .FIFO_DEPTH(16)
+        .FIFO_DEPTH(FIFO_DEPTH)
     ) dut (
         .clk(clk[i]),
         .rst_n(dif.rst_n),
@@ -722,9 +726,79 @@ module tb_top;
   `include "tests/step_pending_test.sv"
   `include "tests/two_domains_test.sv"
   `include "tests/two_responders_test.sv"
+  `include "tests/pdelay_select_test.sv"
+  `include "tests/pdelay_one_step_test.sv"
+  `include "tests/monio_common.sv"
+  `include "tests/liar_test.sv"
+  `include "tests/mon_test.sv"
+  `include "tests/io_out_test.sv"
+  `include "tests/io_event_test.sv"
+  `include "tests/gate_test.sv"
+  `include "tests/onestep_chain_test.sv"
+  `include "tests/one_step_sync_test.sv"
+  `include "tests/tc_transit_test.sv"
+  `include "tests/onestep_rollover_test.sv"
+  `include "tests/tx_backpressure_test.sv"
+  `include "tests/robust_monitor.sv"
+  `include "tests/storm_test.sv"
+  `include "tests/chain_4d_test.sv"
+  `include "tests/servo_corners_test.sv"
+  `include "tests/model_findings_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
+
+  // Run each test in a process of its own, so that each compiles into a function of its own
+  bit test_go;
+  bit test_started;
+
+`define ATW_RUN_TEST(name, body) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == name) begin \
+      test_started = 1'b1; \
+      body(); \
+    end \
+  end
+
+  `ATW_RUN_TEST("passthrough", test_passthrough)
+  `ATW_RUN_TEST("pdelay", test_pdelay)
+  `ATW_RUN_TEST("relay", test_relay)
+  `ATW_RUN_TEST("servo_acquire", test_servo_acquire)
+  `ATW_RUN_TEST("chain", test_chain)
+  `ATW_RUN_TEST("resets", test_resets)
+  `ATW_RUN_TEST("speed_change", test_speed_change)
+  `ATW_RUN_TEST("models", test_models)
+  `ATW_RUN_TEST("corpus", test_corpus)
+  `ATW_RUN_TEST("announce_trace", test_announce_trace)
+  `ATW_RUN_TEST("asymmetry", test_asymmetry)
+  `ATW_RUN_TEST("neighbour_restart", test_neighbour_restart)
+  `ATW_RUN_TEST("pdelay_flood", test_pdelay_flood)
+  `ATW_RUN_TEST("pdelay_outlier", test_pdelay_outlier)
+  `ATW_RUN_TEST("step_pending", test_step_pending)
+  `ATW_RUN_TEST("two_domains", test_two_domains)
+  `ATW_RUN_TEST("two_responders", test_two_responders)
+  `ATW_RUN_TEST("pdelay_select", test_pdelay_select)
+  `ATW_RUN_TEST("pdelay_one_step", test_pdelay_one_step)
+  `ATW_RUN_TEST("liar", test_liar)
+  `ATW_RUN_TEST("mon", test_mon)
+  `ATW_RUN_TEST("io_out", test_io_out)
+  `ATW_RUN_TEST("io_event", test_io_event)
+  `ATW_RUN_TEST("gate", test_gate)
+  `ATW_RUN_TEST("onestep_chain", test_onestep_chain)
+  `ATW_RUN_TEST("one_step_sync", test_one_step_sync)
+  `ATW_RUN_TEST("mixed_chain", test_mixed_chain)
+  `ATW_RUN_TEST("tc_transit", test_tc_transit)
+  `ATW_RUN_TEST("onestep_rollover", test_onestep_rollover)
+  `ATW_RUN_TEST("tx_backpressure", test_tx_backpressure)
+  `ATW_RUN_TEST("storm", test_storm)
+  `ATW_RUN_TEST("chain_4d", test_chain_4d)
+  `ATW_RUN_TEST("holdover", test_holdover)
+  `ATW_RUN_TEST("freq_step", test_freq_step)
+  `ATW_RUN_TEST("fu_late", test_fu_late)
+  `ATW_RUN_TEST("restart_mid_pair", test_restart_mid_pair)
+  `ATW_RUN_TEST("pdelay_repeat", test_pdelay_repeat)
+
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "passthrough";
@@ -740,26 +814,9 @@ module tb_top;
     #1ps;
     foreach (inst[i]) inst[i].build_dir = build_dir;
     $display("tb_top: test %s, seed %0d, hops %0d", test_name, seed, hops);
-    case (test_name)
-      "passthrough": test_passthrough();
-      "pdelay": test_pdelay();
-      "relay": test_relay();
-      "servo_acquire": test_servo_acquire();
-      "chain": test_chain();
-      "resets": test_resets();
-      "speed_change": test_speed_change();
-      "models": test_models();
-      "corpus": test_corpus();
-      "announce_trace": test_announce_trace();
-      "asymmetry": test_asymmetry();
-      "neighbour_restart": test_neighbour_restart();
-      "pdelay_flood": test_pdelay_flood();
-      "pdelay_outlier": test_pdelay_outlier();
-      "step_pending": test_step_pending();
-      "two_domains": test_two_domains();
-      "two_responders": test_two_responders();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    test_go = 1'b1;
+    #1ps;
+    if (!test_started) fail($sformatf("unknown test %s", test_name));
   end
 
 endmodule

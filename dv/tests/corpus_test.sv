@@ -34,6 +34,8 @@ task automatic test_corpus();
   string path;
   int port;
   int count;
+  int samples_before;
+  int samples_after_bad;
 
   // Load the corpus
   start_watchdog(4_000_000);
@@ -47,6 +49,7 @@ task automatic test_corpus();
   $display("corpus: %0d frames from %s into port %0d", count, path, port);
   if (count <= 0) fail($sformatf("corpus %s not readable", path));
   foreach (totals[c]) totals[c] = 0;
+  samples_after_bad = 0;
 
   // One instance with quiet neighbours
   build_line(1, 100.0);
@@ -75,6 +78,7 @@ task automatic test_corpus();
     end
     atw_rx_deltas(entries[i].reason, deltas);
     corpus_read_counters(port, counts_before);
+    samples_before = atw_smp_pkg::count(0);
     corpus_send(line, entries[i].frame, entries[i].err);
     wait_ns(line.delay_ns + real'(entries[i].frame.size() + 20) * line.byte_ns());
     wait_cycles(0, CORPUS_SETTLE_CYCLES);
@@ -87,6 +91,13 @@ task automatic test_corpus();
                  counts_after[c], deltas[c]);
       end
       totals[c] += deltas[c];
+    end
+    // No servo sample may follow a frame that fails a check
+    if (entries[i].reason != ATW_RX_OK && atw_smp_pkg::count(0) != samples_before) begin
+      failures++;
+      samples_after_bad++;
+      $display("ERROR: corpus %s (%s): the servo took a sample after it", entries[i].name,
+               atw_rx_reason_name(entries[i].reason));
     end
     reasons[entries[i].reason]++;
     $display("corpus: %0d/%0d %s (%s)", i + 1, count, entries[i].name,
@@ -124,6 +135,8 @@ task automatic test_corpus();
   end
 
   // Report
+  $display("corpus: %0d servo samples taken, %0d after a bad frame", atw_smp_pkg::count(0),
+           samples_after_bad);
   foreach (reasons[r]) $display("corpus: %-10s %0d frames", atw_rx_reason_name(r), reasons[r]);
   finish(1);
 endtask

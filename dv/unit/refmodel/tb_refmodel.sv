@@ -788,6 +788,8 @@ module tb_refmodel;
     capture.close();
   endtask
 
+  `include "unit/refmodel/onestep_checks.svh"
+
   initial begin
     void'($value$plusargs("SEED=%d", seed));
     $display("tb_refmodel: seed %0d", seed);
@@ -803,6 +805,7 @@ module tb_refmodel;
     test_sync();
     test_servo();
     test_pcap();
+    test_onestep_edits();
     $display("tb_refmodel: %0d checks, %0d errors", checks, errors);
     if (errors != 0) begin
       $display("TEST FAILED: %0d of %0d checks", errors, checks);
