@@ -3,6 +3,8 @@
 TEST   ?=
 SEED   ?=
 HOPS   ?=
+ROWS   ?=
+MUTANTS ?=
 JOBS   ?= $(shell nproc)
 BUILD  ?= build
 
@@ -10,11 +12,11 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model mutants synth clean
 
 all: lint elab test
 
-# Lint every shipped size with Verilator and slang
+# Lint every shipped size with Verilator and slang, then check the Verible format
 lint:
 	@set -e; for size in $(SIZES); do \
 	  name=$${size%%:*}; rest=$${size#*:}; \
@@ -26,12 +28,17 @@ lint:
 	  slang -q -Irtl --top atw_ptp -G NUM_PORTS=$$np -G NUM_DOMAINS=$$nd -G FIFO_DEPTH=$$fd \
 	    -Werror $(RTL_FILES); \
 	done
+	@echo "lint: verible-verilog-format --verify on rtl/*.v"
+	@bad=""; for file in rtl/*.v; do \
+	  verible-verilog-format --flagfile=rtl/verible.flags --verify $$file > /dev/null 2>&1 || bad="$$bad $$file"; \
+	done; \
+	if [ -n "$$bad" ]; then echo "lint: not formatted with Verible:$$bad"; exit 1; fi
 	@echo "lint: passed"
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s scripts/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'script scripts/elab.ys; tee -q -o $(BUILD)/elab/stat.txt stat'
 	@echo "elab: passed"
 
 # Run one test (TEST=name) or every registered test
@@ -45,6 +52,18 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Run the mutants whose tests pass against a copy of the tree each
+# Run every mutant against its test, each in a copy of the tree
 mutants:
-	@scripts/mutants_run.py $(BUILD)/mutants
+	@CCACHE_DIR=$(abspath $(BUILD))/ccache JOBS=$(JOBS) ROWS="$(ROWS)" MUTANTS="$(MUTANTS)" \
+	  scripts/mutants_run.py $(BUILD)/mutants
+
+# Synthesize the default build for IHP SG13G2 and time it at the slow corner
+SYNTH_WORK = $(abspath $(BUILD)/synth)
+synth:
+	@mkdir -p $(SYNTH_WORK)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) synth
+	SYN_DIR=$(CURDIR)/syn SYN_RESULTS=$(SYNTH_WORK)/results/ihp-sg13g2/atw_ptp/base \
+	  sta -no_init -exit syn/sta.tcl > $(SYNTH_WORK)/sta.log 2>&1; \
+	  status=$$?; cat $(SYNTH_WORK)/sta.log; exit $$status
+	@echo "synth: cells and area in $(SYNTH_WORK)/reports/ihp-sg13g2/atw_ptp/base/synth_stat.txt"

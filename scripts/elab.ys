@@ -6,4 +6,3 @@ flatten
 opt_clean
 check -assert -noinit
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-tee -o build/elab/stat.txt stat

@@ -32,7 +32,11 @@ UNIT_TEST = {
     "tx_build": "relay", "edit": "relay", "edit_calc": "relay",
     "pdelay": "pdelay", "pdelay_regs": "pdelay", "sync": "relay",
     "sync_regs": "relay", "bmca": "bmca", "bmca_regs": "bmca",
-    "mon": "servo_acquire", "io": "servo_acquire", "io_gen": "servo_acquire",
+    "mon": "mon", "io": "io_out", "io_gen": "gate",
+    "eng_front": "relay", "sync_seq": "relay", "sync_calc": "relay", "sync_relay": "relay",
+    "sync_slave": "relay", "sync_tx": "relay", "pdelay_seq": "pdelay",
+    "pdelay_calc": "pdelay", "pdelay_select": "pdelay_select", "edit_rate": "edit",
+    "edit_regs": "edit", "bmca_rx": "bmca", "bmca_tx": "bmca",
     "fifo": "passthrough", "crc32_16": "passthrough", "rr_arb": "arith",
 }
 
@@ -65,9 +69,17 @@ def candidates():
 
 def main():
     if os.path.exists(TABLE) and "--add" not in sys.argv:
-        sys.exit(f"{TABLE} exists; rows are only added with --add")
-    random.seed(20261220)
-    pool = candidates()
+        sys.exit(f"{TABLE} exists; rows are only added with --add N")
+    count = COUNT
+    if "--add" in sys.argv:
+        count = int(sys.argv[sys.argv.index("--add") + 1])
+    random.seed(20261220 + count)
+    taken = set()
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            taken = {(fields[1], fields[5]) for fields in
+                     (line.rstrip("\n").split("\t") for line in handle if line[:1].isdigit())}
+    pool = [row for row in candidates() if ("rtl/" + row[1], row[3].strip()) not in taken]
     print(f"mutants: {len(pool)} candidate lines")
 
     # Draw half control and half data lines, spreading over the units
@@ -84,20 +96,22 @@ def main():
             by_unit.setdefault(row[0], []).append(row)
         units = sorted(by_unit)
         random.shuffle(units)
-        while len([r for r in picked if r[5] == kind]) < COUNT // 2 and units:
+        share = count // 2 if kind == "control" else count - count // 2
+        while len([r for r in picked if r[5] == kind]) < share and units:
             for unit in list(units):
                 if not by_unit[unit]:
                     units.remove(unit)
                     continue
                 picked.append(by_unit[unit].pop(0))
-                if len([r for r in picked if r[5] == kind]) == COUNT // 2:
+                if len([r for r in picked if r[5] == kind]) == share:
                     break
 
     start = 1
     mode = "a" if os.path.exists(TABLE) else "w"
     if mode == "a":
         with open(TABLE) as handle:
-            start = 1 + sum(1 for line in handle if line[:1].isdigit())
+            start = 1 + max((int(line.split("\t")[0]) for line in handle if line[:1].isdigit()),
+                            default=0)
     with open(TABLE, mode) as handle:
         if mode == "w":
             handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy\n")

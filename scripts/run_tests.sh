@@ -1,143 +1,197 @@
 #!/usr/bin/env bash
-# Build and run the registered tests
-set -u
+# Build and run the tests of dv/tests.list
+set -uo pipefail
+cd "$(dirname "$0")/.."
 
-build=${BUILD:-build}
-jobs=${JOBS:-2}
-list=dv/tests.list
-known=dv/known_issues.list
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
-        --x-assign unique --x-initial unique -O2 -j "$jobs" --build-jobs "$jobs"
-        -CFLAGS -O1)
+TEST=${TEST:-}
+SEED=${SEED:-}
+HOPS=${HOPS:-}
+JOBS=${JOBS:-$(nproc)}
+BUILD=${BUILD:-build}
+LIST=${LIST:-dv/tests.list}
+KNOWN=${KNOWN_LIST:-dv/known_issues.list}
+TIMEOUT=${TIMEOUT:-3600}
+OPT=${OPT:--O1}
 
-# Compile a testbench once per build folder
-compile() {
-    local top=$1 files=$2 dir=$3
-    if [[ -x $dir/V$top ]] && ! find rtl dv -newer "$dir/V$top" -name '*.*v*' | grep -q .; then
-        return 0
+root=$(pwd)
+mkdir -p "$BUILD/logs" "$BUILD/run" "$BUILD/pcap"
+build_abs=$(cd "$BUILD" && pwd)
+
+# Share one compiler cache between builds, sizes and mutant copies
+export CCACHE_DIR=${CCACHE_DIR:-$build_abs/ccache}
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR=1
+objcache=""
+command -v ccache > /dev/null && objcache=ccache
+
+# Sizes of the top-level testbench: ports, domains, FIFO depth
+declare -A SIZE=([default]="4 4 16" [small]="2 1 8" [large]="8 4 64")
+
+# Select the lines to run
+declare -a names configs args
+while read -r name config rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    if [[ -n "$TEST" && " $TEST " != *" $name "* ]]; then
+        continue
     fi
-    echo "build: $top"
-    mkdir -p "$dir"
-    verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" -f "$files" \
-        > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; return 1; }
-}
-
-# Resolve a test line into testbench, folder and plusargs
-resolve() {
-    local target=$1
-    if [[ $target == unit:* ]]; then
-        local unit=${target#unit:}
-        echo "tb_$unit dv/unit/$unit/files.f $build/unit_$unit"
-    else
-        echo "tb_top dv/tb/files.f $build/top"
-    fi
-}
-
-# Run one test and leave its verdict in the log folder
-run_one() {
-    local name=$1 target=$2; shift 2
-    local args=("$@") top files dir seed=1 a
-    read -r top files dir < <(resolve "$target")
-    local log=$build/logs/$name.log
-    for a in "${args[@]}"; do [[ $a == +SEED=* ]] && seed=${a#+SEED=}; done
-    echo "run: $name ${args[*]}"
-    if [[ ! -x $dir/V$top ]]; then
-        echo "build failed" > "$log"
-    else
-        (cd "$dir" && timeout 3000 "./V$top" +verilator+rand+reset+2 \
-            "+verilator+seed+$seed" "+PCAP_DIR=$PWD/../pcap/$name" "${args[@]}") \
-            > "$log" 2>&1
-    fi
-    if grep -qx 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-        echo pass > "$build/logs/$name.verdict"
-    else
-        echo fail > "$build/logs/$name.verdict"
-    fi
-}
-
-mkdir -p "$build/logs"
-rm -f "$build"/logs/*.verdict
-names=()
-lines=()
-
-# Select the tests
-while read -r name target rest; do
-    [[ -z ${name:-} || $name == \#* ]] && continue
-    [[ -n ${TEST:-} && $name != "$TEST" ]] && continue
     names+=("$name")
-    lines+=("$name $target $rest")
-done < "$list"
-if [[ -n ${TEST:-} && ${#names[@]} -eq 0 ]]; then
+    configs+=("$config")
+    args+=("$rest")
+done < "$LIST"
+
+# A test of tb_top that has no line of its own runs at the default size
+if [[ -n "$TEST" && "$TEST" != *" "* && ${#names[@]} -eq 0 ]]; then
     names+=("$TEST")
-    lines+=("$TEST top +TEST=$TEST")
+    configs+=("top")
+    args+=("+TEST=$TEST")
 fi
 
-# Build every testbench the selection needs
-declare -A built
-for line in "${lines[@]}"; do
-    read -r name target rest <<< "$line"
-    read -r top files dir < <(resolve "$target")
-    [[ -n ${built[$dir]:-} ]] && continue
-    built[$dir]=1
-    compile "$top" "$files" "$dir" || echo "build: $top failed"
+# Override the seed and hop count of a single run
+for i in "${!names[@]}"; do
+    if [[ -n "$SEED" ]]; then
+        args[$i]="$(sed -E 's/\+SEED=[0-9]+//' <<< "${args[$i]}") +SEED=$SEED"
+    fi
+    if [[ -n "$HOPS" ]]; then
+        args[$i]="$(sed -E 's/\+HOPS=[0-9]+//' <<< "${args[$i]}") +HOPS=$HOPS"
+    fi
 done
 
-# Run them, as many at a time as there are cores
-running=0
-for line in "${lines[@]}"; do
-    read -r name target rest <<< "$line"
-    args=()
-    for a in $rest; do
-        [[ -n ${SEED:-} && $a == +SEED=* ]] && continue
-        [[ -n ${HOPS:-} && $a == +HOPS=* ]] && continue
-        args+=("$a")
+# Build one configuration into $BUILD/obj/<config>
+build_config() {
+    local config=$1 dir=$BUILD/obj/${1/:/_} top files params=() jobs=$2
+    case "$config" in
+        unit:*)
+            top=tb_${config#unit:}
+            files=dv/unit/${config#unit:}/files.f
+            ;;
+        top|top:*)
+            local size=${config#top}
+            size=${size#:}
+            size=${size:-default}
+            [[ -n "${SIZE[$size]:-}" ]] || { echo "unknown size $size"; return 1; }
+            read -r ports domains depth <<< "${SIZE[$size]}"
+            top=tb_top
+            files=dv/tb/files.f
+            params=(+define+ATW_TB_PORTS=$ports +define+ATW_TB_DOMAINS=$domains
+                    +define+ATW_TB_FIFO_DEPTH=$depth)
+            ;;
+        *)
+            echo "unknown configuration $config"
+            return 1
+            ;;
+    esac
+    mkdir -p "$dir"
+    # Keep one object per generated file, so ccache and make -j see small units
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv -Idv/env \
+        --top-module "$top" -f "$files" "${params[@]}" \
+        -Mdir "$dir" -o sim -j "$jobs" --output-groups 0 \
+        -MAKEFLAGS "-f $root/scripts/tb_opt.mk OBJCACHE=$objcache OPT_FAST=$OPT OPT_SLOW=-O0 OPT_GLOBAL=$OPT"
+}
+
+# Build every configuration, in parallel
+declare -A wanted
+for config in "${configs[@]}"; do wanted[$config]=1; done
+count=${#wanted[@]}
+per_build=$(( JOBS / count ))
+(( per_build < 1 )) && per_build=1
+declare -A build_pid build_ok
+start=$SECONDS
+for config in "${!wanted[@]}"; do
+    log=$BUILD/logs/build_${config/:/_}.log
+    echo "build: $config (log $log)"
+    build_config "$config" "$per_build" > "$log" 2>&1 &
+    build_pid[$config]=$!
+done
+for config in "${!wanted[@]}"; do
+    if wait "${build_pid[$config]}"; then
+        build_ok[$config]=1
+        echo "build: $config done"
+    else
+        build_ok[$config]=0
+        echo "build: $config FAILED, see $BUILD/logs/build_${config/:/_}.log"
+    fi
+done
+echo "build: $count configurations in $(( SECONDS - start )) s"
+
+# Run one test in its own folder
+run_one() {
+    local name=$1 config=$2 plusargs=$3 log=$build_abs/logs/$1.log
+    local dir=$BUILD/run/$name
+    rm -rf "$dir" "$BUILD/pcap/$name"
+    mkdir -p "$dir" "$BUILD/pcap/$name"
+    if [[ "${build_ok[$config]}" != 1 ]]; then
+        echo "build failed for $config" > "$log"
+        return 2
+    fi
+    local binary=$build_abs/obj/${config/:/_}/sim
+    # shellcheck disable=SC2086
+    (cd "$dir" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 $plusargs \
+        +PCAP_DIR="$build_abs/pcap/$name" > "$log" 2>&1)
+    local status=$?
+    (( status == 124 )) && { echo "wall-clock timeout after $TIMEOUT s" >> "$log"; return 3; }
+    (( status == 0 )) && grep -q "^TEST PASSED" "$log" && ! grep -q "TEST FAILED\|%Error" "$log"
+}
+
+is_known() {
+    [[ -f "$KNOWN" ]] && grep -q "^$1 " "$KNOWN"
+}
+
+# Run the tests, JOBS at a time
+passed=0 failed=0 known=0
+declare -A run_pid run_start
+report() {
+    local i=$1 status=$2 name=${names[$1]}
+    local took=$(( SECONDS - run_start[$1] ))
+    if (( status == 0 )); then
+        echo "PASS: $name (${took} s)"
+        passed=$(( passed + 1 ))
+    elif is_known "$name"; then
+        echo "KNOWN: $name (${took} s, listed in $KNOWN)"
+        known=$(( known + 1 ))
+    else
+        local why="see $BUILD/logs/$name.log"
+        (( status == 2 )) && why="build failed, $why"
+        (( status == 3 )) && why="wall-clock timeout, $why"
+        echo "FAIL: $name (${took} s, $why)"
+        failed=$(( failed + 1 ))
+    fi
+}
+running=()
+for i in "${!names[@]}"; do
+    while (( ${#running[@]} >= JOBS )); do
+        wait -n -p done_pid
+        status=$?
+        for k in "${!running[@]}"; do
+            if [[ "${run_pid[${running[$k]}]}" == "$done_pid" ]]; then
+                report "${running[$k]}" "$status"
+                unset 'running[k]'
+            fi
+        done
+        running=("${running[@]}")
     done
-    [[ -n ${SEED:-} ]] && args+=("+SEED=$SEED")
-    [[ -n ${HOPS:-} ]] && args+=("+HOPS=$HOPS")
-    run_one "$name" "$target" "${args[@]}" &
-    running=$((running + 1))
-    if (( running >= jobs )); then
-        wait -n
-        running=$((running - 1))
-    fi
+    echo "run: ${names[$i]} ${configs[$i]} ${args[$i]}"
+    run_start[$i]=$SECONDS
+    run_one "${names[$i]}" "${configs[$i]}" "${args[$i]}" &
+    run_pid[$i]=$!
+    running+=("$i")
 done
-wait
-
-# Report
-passed=0
-failed=0
-known_failed=0
-failures=()
-for name in "${names[@]}"; do
-    log=$build/logs/$name.log
-    grep -E 'max\|TE\||^hop ' "$log" | head -8
-    if [[ $(cat "$build/logs/$name.verdict" 2>/dev/null) == pass ]]; then
-        echo "PASS: $name"
-        passed=$((passed + 1))
-    elif [[ -f $known ]] && grep -q "^$name " "$known"; then
-        echo "KNOWN: $name ($(grep "^$name " "$known" | cut -d' ' -f2-))"
-        known_failed=$((known_failed + 1))
-    else
-        echo "FAIL: $name (log $log)"
-        grep -m5 'TEST FAILED\|%Error\|Assertion\|ERROR' "$log"
-        failed=$((failed + 1))
-        failures+=("$name")
-    fi
+for i in "${running[@]}"; do
+    wait "${run_pid[$i]}"
+    report "$i" $?
 done
 
-# Decode every egress capture when the whole suite ran
-if [[ -z ${TEST:-} ]]; then
-    if dv/scripts/pcap_check.sh "$build/pcap"; then
-        echo "PASS: pcap_decode"
-        passed=$((passed + 1))
+# Decode the captures of a whole suite
+if [[ -z "$TEST" ]]; then
+    echo "run: pcap_check on $BUILD/pcap"
+    if dv/scripts/pcap_check.sh "$BUILD/pcap" > "$BUILD/logs/pcap_check.log" 2>&1; then
+        echo "PASS: pcap_check"
+        passed=$(( passed + 1 ))
     else
-        echo "FAIL: pcap_decode"
-        failed=$((failed + 1))
-        failures+=(pcap_decode)
+        echo "FAIL: pcap_check (see $BUILD/logs/pcap_check.log)"
+        failed=$(( failed + 1 ))
     fi
 fi
 
-(( ${#failures[@]} )) && echo "failed tests: ${failures[*]}"
-echo "known issues: $known_failed failing as listed in $known"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known known"
 (( failed == 0 ))

@@ -1,0 +1,26 @@
+# Atwater-PTP synthesis, default build
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ATW_ROOT := $(abspath $(SYN_DIR)/..)
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export DESIGN_NAME = atw_ptp
+export DESIGN_NICKNAME = atw_ptp
+export PLATFORM = ihp-sg13g2
+
+export VERILOG_FILES = $(addprefix $(ATW_ROOT)/,$(shell cat $(ATW_ROOT)/rtl/atw.f))
+export VERILOG_INCLUDE_DIRS = $(ATW_ROOT)/rtl
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# SRAM macros behind atw_ram_1p and atw_ram_2p, one entry per macro in use
+SRAM_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)

@@ -1,0 +1,16 @@
+# Atwater-PTP constraints, 80 MHz
+
+set clock_period 12.5
+set io_delay [expr {0.3 * $clock_period}]
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay $io_delay -clock clk $inputs
+set_output_delay $io_delay -clock clk [all_outputs]
+
+# Leave the reset net untimed until it is buffered after placement
+set_false_path -from [get_ports rst_n]
+
+# Asynchronous inputs enter through atw_cdc_sync
+set_false_path -from [get_ports {pps_in event_in[*]}]
