@@ -48,7 +48,7 @@ without a test says so.
      - medium-high
      - The divider takes an 80-bit dividend and gives a 48-bit quotient and the
        remainder. Re-alignment uses the remainder.
-     - ``arith`` (divider range); gate test not written yet
+     - ``arith`` (divider range), ``gate``
    * - DR-5
      - Two responders answer one Pdelay_Req. Pairing on sequenceId alone
        combines t2 of one with t3 of the other.
@@ -84,7 +84,7 @@ without a test says so.
      - high
      - A one-step Pdelay_Resp carries t2, with t3 - t2 in correctionField. The
        initiator rebuilds t3.
-     - no test yet
+     - ``mixed_chain``, ``onestep_chain``, ``pdelay_one_step``
    * - DR-10
      - Two domains with equal sequenceIds on one two-step port, or the own
        Pdelay_Req and a Pdelay_Resp with equal sequenceIds, swap their egress
@@ -105,14 +105,14 @@ without a test says so.
      - medium
      - The transit delay line holds the frame until the old field has been
        seen.
-     - no test yet
+     - ``tc_transit``, ``tx_backpressure``
    * - DR-13
      - A liar adds its error to every domain it relays, so comparing Global
        Time with its secondary over the same path flags nothing.
      - high
      - The secondary comes over an independent path. The monitor threshold,
        persistence and the topology are stated.
-     - no test yet
+     - ``liar``
    * - DR-14
      - A neighbour restarts at sequenceId 0 after 40 minutes of Syncs. Every
        new Sync is older than the stored sequenceId in 16-bit order and is
@@ -126,8 +126,9 @@ without a test says so.
        shifts every domain's offsets and every relayed correction.
      - high
      - An outlier gate on the pdelay measurements, before meanLinkDelay and
-       neighborRateRatio are published.
-     - ``pdelay_outlier``
+       neighborRateRatio are published. A median or minimum selector
+       (``PD_SELECT``) sits ahead of the gate.
+     - ``pdelay_outlier``, ``pdelay_select``
    * - DR-16
      - The upstreamTxTime formula of the plan subtracts delayAsymmetry a second
        time, so relayed corrections are too large by the asymmetry.

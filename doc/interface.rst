@@ -471,6 +471,8 @@ IRQ bit      Source
 9            Descriptor dropped (class FIFO full)
 10           Announce receipt timeout
 11           Domain clock stepped
+12           PTSF-unusable raised in any domain
+13           PTSF-syncUncertain raised in any domain
 ============ ===============================================================
 
 Clock registers
@@ -580,7 +582,7 @@ Offset      Name           Access Reset      Fields
                                              REJECT_LIMIT (0 never trips)
 +0x20       STATUS         RO     0          [1:0] state, [4] PTSF-lossSync,
                                              [5] PTSF-unusable,
-                                             [6] syncUncertain
+                                             [6] PTSF-syncUncertain
 +0x24       FREQ_ADJ       RO     0          Adjust last sent, signed
 +0x28       LAST_OFFSET_LO RO     0          Last accepted offset, 2^-16 ns,
                                              bits [31:0]
@@ -593,9 +595,32 @@ Offset      Name           Access Reset      Fields
 =========== ============== ====== ========== ====================================
 
 RC marks a counter, cleared by a write. The state field uses the encoding of
-``ATW_SERVO_*`` (0 free-run, 1 acquire, 2 locked, 3 holdover). PTSF-lossSync
-is the sync engine's flag for the domain. syncUncertain is set in acquire and
-holdover.
+``ATW_SERVO_*`` (0 free-run, 1 acquire, 2 locked, 3 holdover).
+
+The three packet timing signal fail flags of a domain are shown together in
+``STATUS``.
+
+======================= ==========================================================
+Flag                    Meaning
+======================= ==========================================================
+PTSF-lossSync           No PTP timing messages are received. This is the sync
+                        engine's flag (``sync_loss[d]``), set by the Sync receipt
+                        timeout and cleared by the next accepted Sync.
+PTSF-unusable           The timing signal is received but cannot be used. The
+                        servo sets it when ``REJECT_LIMIT`` samples in a row fail
+                        the outlier gate, and when a median is large in the
+                        locked state (an abnormal timestamp). It clears with the
+                        next sample taken into the window.
+PTSF-syncUncertain      The Announce of the upstream clock carries
+                        synchronizationUncertain, bit 6 of flagField octet 1
+                        (byte 7 of the header). This is the BMCA's flag
+                        (``sync_uncertain[d]``) for the recorded grandmaster
+                        information and clears when that information is aged.
+======================= ==========================================================
+
+A rising PTSF-lossSync sets IRQ bit 1 (raised by the sync engine),
+PTSF-unusable IRQ bit 12 and PTSF-syncUncertain IRQ bit 13. The BMCA uses all
+three flags, as "Port roles" describes.
 
 Servo loop
 ^^^^^^^^^^
@@ -629,7 +654,9 @@ gate is not applied, because the loop is meant to move the offset there, and
 this is what lets the servo follow a grandmaster frequency step. PTSF-unusable
 (``unusable[d]``) stays high until the next accepted sample. Keep
 ``LOCK_THRESHOLD`` below ``OUTLIER_GATE``. Otherwise the servo can lock again
-before the integrator has settled, and the gate trips over and over.
+before the integrator has settled, and the gate trips over and over. With
+``REJECT_LIMIT`` 0 the gate never trips, so a grandmaster frequency step larger
+than the gate holds the loop off until you intervene.
 
 An accepted sample replaces the oldest entry of the window, which holds the
 last ``WINDOW`` accepted samples. The median *m* is the entry of rank
@@ -646,8 +673,9 @@ corrected by a clock command STEP whose value is the negated median offset in
 full clock format (signed seconds, nanoseconds and fraction), so a domain clock
 at 0 s reaches a grandmaster at about 1.7e9 s in one step. The servo then counts
 the step, empties its window and waits for samples of the new step epoch. A
-large median in the locked state only returns the servo to acquire, and the
-next large sample is stepped.
+large median in the locked state returns the servo to acquire and raises
+PTSF-unusable, and the next large median is stepped. With a window of 3 or 5 a
+single wild sample does not move the median, so it neither steps nor unlocks.
 
 PI loop. Any other median drives the loop. With *x* the median saturated to the
 range -2^47 to 2^47 - 1, *C* = ``FREQ_CLAMP`` and *I* the integrator of the
@@ -672,6 +700,18 @@ With *T* the Sync interval in cycles, the loop gains per interval are
 covers two oscillators at opposite 100 ppm limits. If you use a longer
 interval, scale ``KP`` and ``KI`` down by the same factor.
 
+The median of a window of 5 lags a moving offset by about two intervals, which
+leaves the default gains lightly damped. Halve ``KP`` and ``KI`` when you set
+``WINDOW`` to 5.
+
+=========================== ================ ========================= ==================================
+Setting (gate 8, lock 5 ns) Frequency step   Intervals to lock again   Make target
+=========================== ================ ========================= ==================================
+``WINDOW`` 3, default gains -90 ppm          21                        ``make test TEST=servo``
+``WINDOW`` 5, gains halved  +90 ppm          41                        ``make test TEST=servo``
+``WINDOW`` 5, default gains +90 ppm          208                       ``make test TEST=servo_full_gain``
+=========================== ================ ========================= ==================================
+
 Lock. A PI sample with \|*m*\| < ``LOCK_THRESHOLD`` x 2^16 advances a run
 counter, and any other PI sample clears it. The counter is also cleared by a
 step, on entry to holdover, by a large median in the locked state and by the
@@ -691,7 +731,9 @@ holdover        a fresh sample arrives with PTSF-lossSync    acquire
                 clear
 =============== ============================================ ===============
 
-Holdover keeps the last adjust in force. Free-run clears the integrator and
+Holdover keeps the last adjust in force and sends no command. On return the
+window is empty, so the first median is the first fresh sample, and the servo
+steps only when that offset is large. Free-run clears the integrator and
 sends FREQ with value 0 once on entry, or when the domain reset ends if it
 entered through a reset, because the clock ignores commands to a domain in
 reset. Every state change of any domain sets IRQ bit 0.
@@ -699,8 +741,8 @@ reset. Every state change of any domain sets IRQ bit 0.
 Sync registers
 ~~~~~~~~~~~~~~
 
-Domain *d* registers are at 0x80 x *d* inside the block. Intervals and
-timeouts count ``clk`` cycles.
+Domain *d* registers are at 0x80 x *d* inside the block, and the port settings
+are at 0x200. Intervals and timeouts count ``clk`` cycles.
 
 =========== ==================== ====== ========== ==================================
 Offset      Name                 Access Reset      Fields
@@ -726,16 +768,124 @@ Offset      Name                 Access Reset      Fields
                                                    [10] grandmaster
 +0x48       LAST_SEQ             RO     0          [15:0] last accepted sequenceId,
                                                    [16] valid
++0x4C       ONE_STEP_OPER        RO     0          [*p*] oneStepTxOper of port *p*
+                                                   in the domain
+0x200       ONE_STEP_CFG         RW     0          [*p*] ONE_STEP_TX, oneStepTransmit
+                                                   of port *p*, [8 + *p*]
+                                                   ONE_STEP_RX, oneStepReceive of
+                                                   port *p*
 =========== ==================== ====== ========== ==================================
+
+Engine front end
+^^^^^^^^^^^^^^^^
+
+The sync and peer delay engines take their work through one front end
+(``atw_eng_front``). It pops descriptors and records from the per-port
+queues, takes requests from the engine's own work sources, and places one
+item at a time in a register that the engine reads. The classes of work are
+record, descriptor and each work source of the engine. The classes are
+granted round robin, and inside the record and descriptor classes the ports
+are granted round robin, so a flood on one class or port cannot hold off
+another.
+
+=================== ====== ================== ===========================================
+Port                Dir    Width              Description
+=================== ====== ================== ===========================================
+``s_desc_valid``    in     NUM_PORTS          Descriptor waiting, per port
+``s_desc_data``     in     NUM_PORTS x DESC_W Descriptor of each port
+``s_desc_ready``    out    NUM_PORTS          Pop, at most one port per cycle
+``s_rec_valid``     in     NUM_PORTS          Record waiting, per port
+``s_rec_data``      in     NUM_PORTS x REC_W  Record of each port
+``s_rec_ready``     out    NUM_PORTS          Pop, at most one port per cycle
+``work_req``        in     NUM_WORK           Work source *k* has work, level
+``m_item_valid``    out    1                  An item is in the register
+``m_item_ready``    in     1                  The engine takes the item
+``m_item_kind``     out    NUM_WORK + 2       One-hot: [0] record, [1] descriptor,
+                                              [2 + *k*] work source *k*
+``m_item_port``     out    log2(NUM_PORTS)    Port of a record or descriptor
+``m_item_desc``     out    DESC_W             Descriptor, when kind bit 1 is set
+``m_item_rec``      out    REC_W              Record, when kind bit 0 is set
+=================== ====== ================== ===========================================
+
+The register is loaded in every cycle in which it is empty or the engine takes
+it, so an engine that is ready in every cycle takes one item per cycle. A
+descriptor or record is popped in the cycle it is loaded. A work item carries
+no data, and the engine reads its own state for the work when it takes it. A
+work source is not loaded while its item is in the register, including the
+cycle in which the engine takes it. An engine whose ``work_req`` is a register
+loaded from its next state is therefore never given a work item it has already
+served. An engine must still treat a work item with nothing to do as a
+one-cycle job.
+
+With *C* = NUM_WORK + 2 classes and *J* the longest time the engine needs from
+taking one item to taking the next, the service bound is:
+
+- a requesting class is loaded before any other class is loaded twice, so it
+  is taken within *C* x *J* cycles of its request,
+- a waiting record or descriptor of one port is taken within NUM_PORTS x *C* x
+  *J* cycles.
+
+Each engine states its own *J*.
 
 Sync engine
 ^^^^^^^^^^^
 
-One engine serves every domain and port and handles one descriptor, record or
-timer event at a time. The slave port of a domain is the lowest-numbered port
-whose role is SLAVE. Sync and Follow_Up are used only when they arrive on the
-slave port of a domain that is not grandmaster. Messages from other ports are
-counted in ``RX_SYNC`` or ``RX_FU`` and otherwise ignored.
+One engine serves every domain and port. Its front end has five classes
+(*C* = 5): records, descriptors, and the work sources Follow_Up relay, Sync
+generation and timers. The engine runs one job at a time.
+
+================= ===============================================================
+Module            Contents
+================= ===============================================================
+atw_sync          Role decode, oneStepTxOper, transmit counts, status words
+atw_eng_front     Item selection for the five classes
+atw_sync_seq      Sequencer: item decode, pairing and sequence rules, commands
+                  to the state modules, sample register
+atw_sync_calc     Pair and relay arithmetic, multiplier requests
+atw_sync_tx       TX request registers of every port
+atw_sync_slave    Per domain: last accepted and pending Sync, receipt, Follow_Up
+                  and grandmaster timers, PTSF-lossSync
+atw_sync_relay    Per domain and port: relay entries and the Sync and Follow_Up
+                  work picks. Per domain: upstream context and rateRatio
+atw_sync_regs     Registers and counters
+atw_sync_offset   Offset sample, two stages
+================= ===============================================================
+
+Every job starts in the cycle its item is taken. With *w* = NUM_PORTS + 2, the
+longest wait for the shared multiplier, the jobs take:
+
+===================================================== =======================
+Job                                                   Cycles to the next item
+===================================================== =======================
+Record                                                1
+Descriptor that starts no pair                        1
+Timer                                                 1
+Sync request                                          1
+Grandmaster Follow_Up                                 1
+Relayed Follow_Up                                     *w* + 11
+Pair (a Follow_Up, or a Sync with twoStepFlag clear)  3 x *w* + 24
+===================================================== =======================
+
+So *J* = 3 x NUM_PORTS + 30 cycles (42 with 4 ports). A work source is served
+within 5 x *J* cycles of its request (210 with 4 ports), and a record or
+descriptor of one port is popped within NUM_PORTS x 5 x *J* cycles (840 with 4
+ports). Inside the Sync generation and Follow_Up relay sources the entries of
+all domains and ports are served round robin, so a due entry is served within
+NUM_DOMAINS x NUM_PORTS services of its source. Timers are served lowest domain
+first, and every timer fires once per deadline.
+
+The work sources and timer flags are registers loaded from the next state, so
+no search over all domains and ports and no deadline compare shares a cycle
+with the job that uses it.
+
+Slave port
+""""""""""
+
+The slave port of a domain is the lowest-numbered port whose role is SLAVE.
+Sync and Follow_Up are used only when they arrive on the slave port of a
+domain that is not grandmaster. Messages from other ports are counted in
+``RX_SYNC`` or ``RX_FU`` and otherwise ignored. One-step and two-step Syncs are
+both received.
 
 Pairing rules on the slave port:
 
@@ -745,11 +895,13 @@ Pairing rules on the slave port:
   particular it does not restart the receipt timer.
 - Any other Sync is accepted. It becomes the last accepted sequenceId and
   sourcePortIdentity, replaces a pending Sync, restarts the receipt timer and
-  clears PTSF-lossSync. A Sync from a new sourcePortIdentity is always accepted.
+  clears PTSF-lossSync. A Sync from a new sourcePortIdentity is always accepted,
+  one-step or two-step.
 - A Follow_Up pairs with the pending Sync when its sequenceId, its
   sourcePortIdentity and its port are equal to the Sync's. Any other Follow_Up
   is counted in ``FU_NO_MATCH``. A Follow_Up that arrives after the next Sync
-  therefore matches nothing.
+  therefore matches nothing, and this holds when that next Sync is one-step,
+  because a one-step Sync leaves no pending Sync.
 - A pending Sync expires when its Follow_Up has not come within
   ``SYNC_INTERVAL`` cycles after the Sync was accepted, and the expiry is
   counted in ``FU_TIMEOUT``. This keeps the Follow_Up of a restarted neighbour,
@@ -760,9 +912,10 @@ Pairing rules on the slave port:
 - The receipt timer also restarts when the slave port appears or changes. When
   it expires, PTSF-lossSync (``sync_loss[d]``) is set, ``RECEIPT_TIMEOUT`` is
   counted, interrupt bit 1 is raised if the flag was clear, and the stored
-  sequenceId, the pending Sync and the relay context are cleared, so a
-  restarted neighbour is accepted by its first Sync. The flag is also cleared
-  while the domain has no slave port or is grandmaster.
+  sequenceId, the pending Sync and the upstream context are cleared, so a
+  restarted neighbour is accepted by its first Sync and no one-step master port
+  relays old information. The flag is also cleared while the domain has no
+  slave port or is grandmaster.
 
 With *n* the neighborRateRatio epsilon and *D* the meanLinkDelay of the slave
 port (2^-16 ns, the low 48 bits used as the multiplier operand), and *c* the
@@ -785,11 +938,21 @@ magnitude, or when the previous sample has not been taken yet. A waiting sample
 is withdrawn (``smp_valid`` falls without ``smp_ready``) in the cycle in which
 its step epoch or domain epoch goes stale.
 
-Relay. When ``RELAY_ENABLE`` is set, accepting a Sync on the slave port posts a
-two-step Sync on every port whose role in the domain is MASTER and whose
-asCapable is set. Each domain and port has its own sequenceId counter, which
-starts at 1 after a core reset. The port's Follow_Up is posted when both its
-Sync's egress record and the received Follow_Up are in, with these fields:
+A pair also publishes the upstream context of the domain: *r* (also on
+``dom_rate_ratio`` and in ``RATE_RATIO``), the preciseOriginTimestamp, the sum
+of the Sync and Follow_Up correctionFields, the other Follow_Up information TLV
+fields and upstreamTxTime. upstreamTxTime is kept as a timestamp, which is
+exact while *D'* is below one second.
+
+Relay
+"""""
+
+When ``RELAY_ENABLE`` is set, accepting a Sync on the slave port posts a Sync
+on every port whose role in the domain is MASTER and whose asCapable is set.
+Each domain and port has its own sequenceId counter, which starts at 1 after a
+core reset. A port with oneStepTxOper clear sends a two-step Sync at once.
+Its Follow_Up is posted when both the Sync's egress record and the upstream
+context of the accepted Sync are in, with these fields:
 
 ========================== =================================================
 Field                      Value
@@ -798,36 +961,87 @@ sequenceId                 the port's own Sync sequenceId
 preciseOriginTimestamp     received
 correctionField            Sync and Follow_Up correctionField + *R* +
                            floor(*R* x *r* / 2^41), where *R* = egress
-                           LocalClock time - Sync LocalClock ingress time
-                           + *D'*
+                           LocalClock time - upstreamTxTime
 cumulativeScaledRateOffset *r*
 other TLV fields           received
 ========================== =================================================
 
-A newer accepted Sync abandons the Follow_Ups of the previous one that have not
-been posted, and their records are then counted in ``REC_MISMATCH``.
+A port with oneStepTxOper set sends a one-step Sync once the upstream context
+of the accepted Sync is in, which is when a one-step Sync has been processed
+or a two-step Sync's Follow_Up has been paired. If the Follow_Up never comes,
+that port sends no Sync for it. The TX request carries:
 
-Grandmaster. While ``is_gm[d]`` is set, a two-step Sync is posted on every
-master port with asCapable set, first in the cycle after ``is_gm[d]`` rises and
-then every ``SYNC_INTERVAL`` cycles. Its Follow_Up carries the whole
-nanoseconds of the record's domain egress timestamp in preciseOriginTimestamp,
-the sub-nanosecond part in correctionField, and zero in the TLV fields.
+========================== =================================================
+Request field              Value
+========================== =================================================
+``ATW_Q_ONE_STEP``         1, with twoStepFlag clear
+``ATW_Q_ORIGIN_NOW``       0
+``ATW_Q_CORR``             Sync and Follow_Up correctionField
+``ATW_Q_REF``              upstreamTxTime (LocalClock)
+``ATW_Q_RATE``             *r*
+body                       received preciseOriginTimestamp,
+                           cumulativeScaledRateOffset *r*, other TLV fields
+                           received
+========================== =================================================
 
-Records. Every Sync request carries the handle {slot, domain, Sync, sync
-engine}, where the 4-bit slot counts the Syncs of that domain and port. A
-record is used only when its handle, sequenceId, port epoch and domain epoch
-match the Sync the port is waiting for. Any other record routed to the engine
-is popped and counted in ``REC_MISMATCH`` of the domain in its handle. The
-engine pops a record within 64 + ``NUM_PORTS`` cycles, the longest job it can
-be busy with plus one cycle for the record of each other port. A port waits for
-the record of its Sync until the next Sync of the domain replaces it.
+The editor then sets correctionField = ``ATW_Q_CORR`` + (departure -
+``ATW_Q_REF``) x (1 + ``ATW_Q_RATE`` x 2^-41), the value a two-step port puts
+in its Follow_Up. oneStepTxOper is taken when the Sync is requested, so a
+change of the setting applies from the next Sync. A newer accepted Sync
+abandons the Syncs and Follow_Ups of the previous one that have not been
+posted, and their records are then counted in ``REC_MISMATCH``.
 
-A port reset drops the port's relay state in every domain, and the pending Sync
-and stored sequenceId of every domain whose last Sync came from that port. A
-domain reset clears the domain's sequence, pending Sync, relay context,
-rateRatio and PTSF-lossSync. A write to ``SYNC_INTERVAL`` takes effect after the
-next grandmaster Sync. You must set ``SYNC_INTERVAL`` in a slave domain as well,
-because it also sets the Follow_Up expiry.
+Grandmaster
+"""""""""""
+
+While ``is_gm[d]`` is set, a Sync is posted on every master port with
+asCapable set, first within the timer service bound after ``is_gm[d]`` rises
+and then every ``SYNC_INTERVAL`` cycles. On a port with oneStepTxOper clear the
+Sync is two-step, and its Follow_Up carries the whole nanoseconds of the
+record's domain egress timestamp in preciseOriginTimestamp, the sub-nanosecond
+part in correctionField, and zero in the TLV fields. On a port with
+oneStepTxOper set the Sync is one-step, with ``ATW_Q_ONE_STEP`` and
+``ATW_Q_ORIGIN_NOW`` set, zero in ``ATW_Q_CORR``, ``ATW_Q_REF``,
+``ATW_Q_RATE`` and the body, so the editor writes the origin from the domain
+clock at departure. No record is waited for and no Follow_Up is sent.
+
+One-step settings
+"""""""""""""""""
+
+oneStepTxOper of port *p* in domain *d* is ``ONE_STEP_TX[p]`` and the
+neighbour's oneStepReceiveCapable flag, which the BMCA takes from the flags of
+the message interval request TLV it receives. ``ONE_STEP_RX[p]`` is this
+port's oneStepReceive setting, which the BMCA sends in that flag. A port
+receives one-step Sync whatever its settings.
+
+====================== ====== ================================ ======================================
+Signal                 Dir    Width                            Description
+====================== ====== ================================ ======================================
+``one_step_rx_cfg``    out    NUM_PORTS                        ``ONE_STEP_RX``, to the BMCA
+``nbr_one_step_rx``    in     NUM_DOMAINS x NUM_PORTS          Neighbour's oneStepReceiveCapable,
+                                                               bit *d* x NUM_PORTS + *p*
+``dom_rate_ratio``     out    NUM_DOMAINS x 32                 rateRatio epsilon per domain, to the
+                                                               editor
+====================== ====== ================================ ======================================
+
+Records and resets
+""""""""""""""""""
+
+Every Sync request carries the handle {slot, domain, Sync, sync engine}, where
+the 4-bit slot counts the Syncs of that domain and port. A record is used only
+when its handle, sequenceId, port epoch and domain epoch match the two-step
+Sync the port is waiting for. Any other record routed to the engine, including
+one of a one-step Sync, is popped and counted in ``REC_MISMATCH`` of the domain
+in its handle. A port waits for the record of its Sync until the next Sync of
+the domain replaces it.
+
+A port reset drops the port's relay state and its waiting TX requests in every
+domain, and the pending Sync and stored sequenceId of every domain whose last
+Sync came from that port. A domain reset clears the domain's sequence, pending
+Sync, upstream context, rateRatio and PTSF-lossSync. A write to
+``SYNC_INTERVAL`` takes effect after the next grandmaster Sync. You must set
+``SYNC_INTERVAL`` in a slave domain as well, because it also sets the
+Follow_Up expiry.
 
 BMCA registers
 ~~~~~~~~~~~~~~
@@ -843,7 +1057,9 @@ Offset      Name                Access Reset      Fields
                                                   grandmaster of the domain),
                                                   [1] SIG_ENABLE, [2] AUTO
                                                   (roles from the data-set
-                                                  comparison)
+                                                  comparison), [3] SIG_REQUIRED
+                                                  (a port needs a gPTP-capable
+                                                  neighbour)
 +0x04       PRIORITY            RW     0xF8F8     [7:0] priority1, [15:8] priority2
 +0x08       CLOCK_QUALITY       RW     0xF8FE4100 [31:24] clockClass,
                                                   [23:16] clockAccuracy,
@@ -870,6 +1086,7 @@ Offset      Name                Access Reset      Fields
 +0x30       GM_INFO             RO     0          [0] valid, [3:1] port it was
                                                   received on, [4] PTSF-lossSync,
                                                   [5] PTSF-unusable,
+                                                  [6] PTSF-syncUncertain,
                                                   [15:8] priority1,
                                                   [23:16] priority2
 +0x34       GM_QUALITY          RO     0          As CLOCK_QUALITY
@@ -877,6 +1094,11 @@ Offset      Name                Access Reset      Fields
 +0x3C       GM_ID_HI            RO     0          grandmasterIdentity [63:32]
 +0x40       GM_STEPS_REMOVED    RO     0          [15:0] stepsRemoved as received
 +0x44       GM_TIME_SOURCE      RO     0          As TIME_SOURCE, as received
++0x48       NBR_STATUS          RO     0          [p] neighbour gPTP-capable,
+                                                  [8+p] neighbour
+                                                  oneStepReceiveCapable,
+                                                  [16+p] port demoted by PTSF
++0x4C       SIG_RECEIPT_TIMEOUT RW     720000000  gPTP-capable receipt timeout
 +0x60       RX_ANNOUNCE         RC     0          Announces received
 +0x64       DISCARD_STEPS       RC     0          Discarded for stepsRemoved
 +0x68       DISCARD_OWN         RC     0          Discarded, sent by this instance
@@ -895,13 +1117,23 @@ clear when nothing is recorded.
 Port roles
 ^^^^^^^^^^
 
-By default the port roles come from external port configuration
-(externalPortConfiguration in IEEE Std 802.1AS-2020). You write ``PORT_ROLE``
-and the ``GM`` flag of each domain. The role in force, which drives the sync
-engine and ``ROLE_STATUS``, is the configured role, except that a port in
-reset, a port whose asCapable is false and every port of a domain in reset are
-disabled. The sync engine therefore sends nothing on such a port. A change of
-any role in force sets IRQ bit 3.
+By default the port roles come from external port configuration. ``AUTO``
+clear is externalPortConfigurationEnabled TRUE of IEEE Std 802.1AS-2020, and
+the field of port *p* in ``PORT_ROLE`` is that port's desiredState. You write
+``PORT_ROLE`` and the ``GM`` flag of each domain. The role in force, which
+drives the sync engine and ``ROLE_STATUS``, is the configured role, with these
+exceptions:
+
+- a port in reset, a port whose asCapable is false and every port of a domain
+  in reset are disabled,
+- with ``SIG_REQUIRED`` set, a port whose neighbour is not gPTP-capable in the
+  domain (``NBR_STATUS``) is disabled,
+- only the lowest-numbered port configured as slave is slave, and any further
+  slave port of the domain is passive.
+
+The sync engine therefore sends nothing on a disabled port. The PTSF flags do
+not change a configured role, so with external configuration you choose
+another slave port yourself. A change of any role in force sets IRQ bit 3.
 
 With ``AUTO`` set the domain chooses its roles and its grandmaster by the
 data-set comparison of IEEE Std 802.1AS-2020, 10.3.5. ``PORT_ROLE`` then only
@@ -915,6 +1147,22 @@ The lowest vector wins. If its system identity is lower than the domain's own
 and this instance is not grandmaster. Every other enabled port is passive when
 its stored vector is lower than the vector this instance would send there, and
 master otherwise.
+
+The choice of the slave port also uses the packet timing signal fail flags.
+Two bits are placed above the vector for the search of the lowest vector, and
+not for the passive and master decision:
+
+1. Demoted. When PTSF-lossSync or PTSF-unusable of the domain rises, the port
+   that is slave at that moment is demoted (``NBR_STATUS`` bit 16 + *p*). A
+   demoted port is not chosen while another stored vector qualifies. The port
+   is restored when it has left the slave role and is chosen again as slave
+   with both flags clear, and when its vector is removed, its port or domain is
+   reset or ``AUTO`` is cleared.
+2. Uncertain. The synchronizationUncertain flag of the stored Announce. A port
+   whose neighbour sends it is chosen only when no port without it qualifies.
+
+A demoted or uncertain port is still chosen when it holds the only qualified
+vector, so the domain keeps the source it has rather than none.
 
 The stored vectors are swept continuously, one port per cycle, and roles
 follow a new Announce within two sweeps of ``NUM_DOMAINS`` x ``NUM_PORTS``
@@ -932,11 +1180,14 @@ Every Announce is counted in ``RX_ANNOUNCE`` and then qualified as IEEE Std
 precedence, when its sourcePortIdentity carries ``CLOCK_ID`` (``DISCARD_OWN``),
 when its stepsRemoved is at or above ``STEPS_REMOVED_LIMIT``
 (``DISCARD_STEPS``), and when its pathTrace contains ``CLOCK_ID``
-(``DISCARD_LOOP``). A qualified Announce on a slave port replaces the recorded
-grandmaster information of its domain, commits its pathTrace slot to the domain
-and restarts the receipt timeout of that port. Every other Announce only
-releases its slot. A descriptor with a stale port epoch is dropped uncounted
-and leaves the slot alone, because the port reset has already freed it.
+(``DISCARD_LOOP``). The loop check uses TR_OWN_ID of the descriptor, which the
+parser sets when any pathTrace entry, stored or not, equals ``CLOCK_ID``. A
+qualified Announce on a slave port replaces the recorded grandmaster
+information of its domain (flagField octet 1 included), commits its pathTrace
+slot to the domain and restarts the receipt timeout of that port. Every other
+Announce only releases its slot. A descriptor with a stale port epoch is
+dropped uncounted and leaves the slot alone, because the port reset has
+already freed it.
 
 The receipt timeout runs on slave ports only (with ``AUTO``, on every port with
 a stored vector, which a timeout removes), once per loss: after
@@ -954,17 +1205,57 @@ Every ``ANN_INTERVAL`` cycles each master port of the domain is sent one
 Announce with its own sequenceId per port and domain. As grandmaster the
 Announce carries ``PRIORITY``, ``CLOCK_QUALITY``, ``TIME_SOURCE``, ``CLOCK_ID``
 and stepsRemoved 0, and its pathTrace is this instance's own clockIdentity. As
-a relay it carries the recorded information with stepsRemoved plus one and the
-committed pathTrace. A relay with no recorded information sends nothing. If
-the received trace overflowed or could not be stored, the relayed Announce has
-no pathTrace TLV. Once its interval has elapsed, an Announce is queued within
-2 x ``NUM_DOMAINS`` x ``NUM_PORTS`` cycles, or later if the port's previous
-Announce request has not yet been taken.
+a relay it carries the recorded information with stepsRemoved plus one, the
+received flagField octet 1 and the committed pathTrace. The relay therefore
+passes synchronizationUncertain on. As grandmaster the octet is
+``TIME_SOURCE`` [31:24], where bit 30 is synchronizationUncertain. A relay with
+no recorded information sends nothing. If the received trace overflowed or
+could not be stored, the relayed Announce has no pathTrace TLV. Once its
+interval has elapsed, an Announce is queued within ``NUM_DOMAINS`` x
+``NUM_PORTS`` cycles, or later if the port's previous Announce request has not
+yet been taken.
 
-With ``SIG_ENABLE`` set, every port not in reset is sent a Signaling message
-with the gPTP-capable TLV (IEEE Std 802.1AS-2020, 10.6.4.4) every
-``SIG_INTERVAL`` cycles, addressed to all ports. Received Signaling messages
-are only counted.
+With ``SIG_ENABLE`` set, every port not in reset is sent two Signaling
+messages every ``SIG_INTERVAL`` cycles, addressed to all ports and with
+consecutive sequenceIds:
+
+1. the gPTP-capable TLV (organizationSubType 4), with
+   logGptpCapableMessageInterval from ``SIG_LOG_INTERVAL``,
+2. the message interval request TLV (organizationSubType 2), with
+   linkDelayInterval, timeSyncInterval and announceInterval of -128 (no
+   change) and the flags below.
+
+When ``one_step_rx_cfg[p]`` changes, an extra message interval request is
+queued on port *p* in every domain with ``SIG_ENABLE`` set.
+
+==== ======================== =====================================================
+Bit  Flag                     Value sent
+==== ======================== =====================================================
+0    computeNeighborRateRatio 1
+1    computeMeanLinkDelay     1
+2    oneStepReceiveCapable    ``one_step_rx_cfg[p]``, the oneStepReceive setting of
+                              the port in the sync engine
+==== ======================== =====================================================
+
+Signaling receipt
+^^^^^^^^^^^^^^^^^
+
+Every Signaling message with a current port and domain epoch is counted in
+``RX_SIGNALING``. One from ``CLOCK_ID`` changes nothing else. For the others,
+per domain and port:
+
+- A gPTP-capable TLV sets neighborGptpCapable and restarts its receipt timeout
+  of ``SIG_RECEIPT_TIMEOUT`` cycles. The reset value is 9 intervals of 1 s, the
+  default gPtpCapableReceiptTimeout. When the timeout expires,
+  neighborGptpCapable and the neighbour's oneStepReceiveCapable are cleared.
+- A message interval request TLV copies its oneStepReceiveCapable flag (bit 2)
+  into ``nbr_one_step_rx[d x NUM_PORTS + p]``.
+
+``nbr_one_step_rx`` is therefore the flag last received from the neighbour in
+that domain and on that port, and it is cleared by a port reset, by a domain
+reset and by the gPTP-capable receipt timeout. ``NBR_STATUS`` shows both bits.
+The sync engine drives ``one_step_rx_cfg`` from its oneStepReceive setting
+and reads ``nbr_one_step_rx`` to form oneStepTxOper.
 
 Peer delay registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -990,6 +1281,9 @@ Offset      Name               Access Reset      Fields
 0x024       PD_GATE            RW     100        Outlier gate, ns; 0 turns it off
 0x028       PD_GATE_LIMIT      RW     4          [7:0] outliers in a row that
                                                  re-seed
+0x02C       PD_SELECT          RW     0x100      [0] MIN (0 median, 1 minimum),
+                                                 [10:8] WINDOW, 1 to 7 (0 acts
+                                                 as 1)
 +0x00       MEAN_LINK_DELAY_LO RO     0          meanLinkDelay, 2^-16 ns, [31:0]
 +0x04       MEAN_LINK_DELAY_HI RO     0          [63:32], latched by reading
                                                  MEAN_LINK_DELAY_LO
@@ -1007,25 +1301,39 @@ Offset      Name               Access Reset      Fields
 +0x20       MULTI_RESP         RC     0          Multiple-responder events
 +0x24       RX_REQ             RC     0          Pdelay_Req received
 +0x28       TX_RESP            RC     0          Pdelay_Resp taken by the port
-+0x2C       OUTLIER            RC     0          Delays outside the gate
++0x2C       OUTLIER            RC     0          Exchanges counted as outliers
 +0x30       REC_MISMATCH       RC     0          Two-step records discarded
 +0x34       REQ_REPEAT         RC     0          Repeated Pdelay_Req ignored
++0x38       PORT_CFG           RW     0          [0] ONE_STEP, answer Pdelay_Req
+                                                 with a one-step Pdelay_Resp
 =========== ================== ====== ========== ====================================
+
+RC marks a counter, cleared by a write. A counter that is cleared in the cycle
+of an increment restarts from the increment.
 
 Peer delay engine
 ^^^^^^^^^^^^^^^^^
 
 One engine runs the initiator and the responder of every port on CMLDS
-(majorSdoId 2, domainNumber 0) and handles one descriptor, record or timer
-event at a time. Every message it sends is two-step. ``ENABLE`` clear stops both
-halves, and descriptors are then dropped.
+(majorSdoId 2, domainNumber 0). It takes its work through the engine front end
+with one work source, the port timers (request, response timeout and pause),
+so its classes are record, descriptor and timer. The engine takes one item in
+every cycle (*J* = 1), and inside the timer class it serves the ports with a
+due timer round robin. Every record, descriptor and timer event of a port is
+therefore taken within 3 x ``NUM_PORTS`` cycles (12 with four ports). A
+completed exchange is handed to a calculator, which forms meanLinkDelay, the
+selected delay and the ratio of one exchange at a time, lowest port first, in
+at most 30 cycles plus the multiplier wait. ``ENABLE`` clear stops both halves,
+and descriptors are then dropped.
 
 Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
 one in the first cycles after the core reset, after its port reset, and after a
-write to ``PD_CFG`` or ``PD_INTERVAL``. The sequenceId grows by one per request.
-The exchange of a request stays open for ``PD_TIMEOUT`` cycles, which must be
-shorter than ``PD_INTERVAL``. Its four times are formed as follows, each
-correctionField taken in 2^-16 ns:
+write to ``PD_CFG`` or ``PD_INTERVAL``. A request that falls due while the
+port's last exchange still waits for the calculator is sent when the
+calculator has taken it. The sequenceId grows by one per request. The exchange
+of a request stays open for ``PD_TIMEOUT`` cycles, which must be shorter than
+``PD_INTERVAL``. Its four times are formed as follows, each correctionField
+taken in 2^-16 ns:
 
 ====== ======================================================================
 Time   Source
@@ -1039,27 +1347,43 @@ t4     LocalClock ingress timestamp of the Pdelay_Resp
 ====== ======================================================================
 
 A Pdelay_Resp belongs to the open exchange when its sequenceId is the
-request's and its requestingPortIdentity is {``CLOCK_ID``, *p* + 1}. A
-Pdelay_Resp_Follow_Up belongs to it when a two-step Pdelay_Resp has been taken
-and the sequenceId, the requestingPortIdentity and the sourcePortIdentity are
-those of that Pdelay_Resp. A Pdelay_Resp_Follow_Up that arrives before its
-Pdelay_Resp is discarded. The record of t1 must carry the handle {slot,
-domain 0, Pdelay_Req, pdelay engine} of the request, its sequenceId and the
-current port epoch.
+request's and its requestingPortIdentity is {``CLOCK_ID``, *p* + 1}. With
+twoStepFlag clear the exchange is complete with that Pdelay_Resp, and no
+Pdelay_Resp_Follow_Up is awaited. A Pdelay_Resp_Follow_Up belongs to the
+exchange when a two-step Pdelay_Resp has been taken and the sequenceId, the
+requestingPortIdentity and the sourcePortIdentity are those of that
+Pdelay_Resp. A Pdelay_Resp_Follow_Up that arrives before its Pdelay_Resp is
+discarded. The record of t1 must carry the handle {slot, domain 0,
+Pdelay_Req, pdelay engine} of the request, its sequenceId and the current
+port epoch.
 
 When all four times are in, with intervals in 2^-16 ns and *n* the published
-epsilon (0 while no ratio is valid):
+epsilon (0 while no ratio is valid), the exchange gives its own delay
 
-  meanLinkDelay = floor(((t4 - t1) + floor((t4 - t1) x *n* / 2^41) - (t3 - t2)) / 2)
+  *d* = floor(((t4 - t1) + floor((t4 - t1) x *n* / 2^41) - (t3 - t2)) / 2)
+
+Selector. The last ``WINDOW`` delays *d* of the port are kept, and the
+selected delay *s* is the entry of rank floor((*k* - 1) / 2) in ascending
+order (median) or of rank 0 (``MIN`` set), where *k* is the number of entries
+held, so a window that is still filling takes its lower middle entry. The
+window holds *d* saturated to 48 bits (about +/-2.1 ms). With ``WINDOW`` 1
+the selector is off and *s* = *d* exactly. The window is emptied by a port
+reset and by a write to ``PD_SELECT``. With ``PD_GATE`` not zero, an exchange whose *d* differs from
+*s* by more than ``PD_GATE`` x 2^16 is counted in ``OUTLIER`` and is not used
+for neighborRateRatio, because its timestamps would spoil the ratio even where
+the median hides its delay.
 
 Outlier gate. Once a delay has been published and ``PD_GATE`` is not zero, a
-new delay that differs from the published one by more than ``PD_GATE`` x 2^16
-is counted in ``OUTLIER`` and rejected, so neither the delay nor the ratio is
-updated. The ``PD_GATE_LIMIT``-th outlier in a row is counted and published,
-which re-seeds the gate. Any published delay clears the count.
+selected delay *s* that differs from the published one by more than
+``PD_GATE`` x 2^16 is counted in ``OUTLIER`` and rejected, so neither the delay
+nor the ratio is updated. The ``PD_GATE_LIMIT``-th outlier in a row is counted
+and published, which re-seeds the gate. Any published delay clears the count.
+An exchange is counted in ``OUTLIER`` at most once. meanLinkDelay is the
+published *s*.
 
-neighborRateRatio. The first published exchange after a port reset becomes the
-reference exchange 0. Every later published exchange *k* gives
+neighborRateRatio. The first published exchange after a port reset that is
+not an outlier of the selector becomes the reference exchange 0. Every later
+such exchange *k* gives
 
   epsilon = floor((dt3 - dt4) x 2^33 / floor(dt4 / 2^8))
 
@@ -1087,25 +1411,29 @@ is not blocked. It follows these conditions one cycle later, and every change
 raises interrupt bit 2.
 
 Responder. Each Pdelay_Req is answered with a Pdelay_Resp that carries the
-whole nanoseconds of the request's LocalClock ingress timestamp in
-requestReceiptTimestamp, the sub-nanosecond part in correctionField, the
-request's sequenceId and sourcePortIdentity as requestingPortIdentity, and
-logMessageInterval 0x7F. When the record of that Pdelay_Resp arrives, a
-Pdelay_Resp_Follow_Up follows with its egress timestamp split the same way. A
-request whose sequenceId and sourcePortIdentity equal those of the request the
-port last answered is ignored and counted in ``REQ_REPEAT``, because two answers
-to one request give two turnarounds that the requester cannot tell apart. A
-request that arrives while the port has not yet taken the previous Pdelay_Resp
-is not answered, and the requester times out.
+request's sequenceId, its sourcePortIdentity as requestingPortIdentity, and
+logMessageInterval 0x7F. With ``ONE_STEP`` clear the Pdelay_Resp is two-step.
+It carries the whole nanoseconds of the request's LocalClock ingress timestamp
+t2 in requestReceiptTimestamp and the sub-nanosecond part in correctionField.
+When the record of that Pdelay_Resp arrives, a Pdelay_Resp_Follow_Up follows
+with its egress timestamp split the same way. With ``ONE_STEP`` set, which is
+taken when the request is answered, the Pdelay_Resp request has ``Q_ONE_STEP``
+set, twoStepFlag clear, requestReceiptTimestamp = t2 in whole nanoseconds,
+``Q_CORR`` = 0, ``Q_REF`` = t2 with its fraction cleared and ``Q_RATE`` = 0, so
+the editor writes correctionField = departure - t2 in whole nanoseconds
+(DR-9). No Pdelay_Resp_Follow_Up is sent, and a record of a one-step
+Pdelay_Resp, if the port pushes one, is popped without a count. A request whose sequenceId and
+sourcePortIdentity equal those of the request the port last answered is
+ignored and counted in ``REQ_REPEAT``, because two answers to one request give
+two turnarounds that the requester cannot tell apart. A request that arrives
+while the port has not yet taken the previous Pdelay_Resp is not answered, and
+the requester times out.
 
-The engine pops a record routed to it within 32 + ``NUM_PORTS`` cycles, the
-longest job it can be busy with plus one cycle for the record of each other
-port (records go ahead of timers and descriptors). A record that does not match
-the request or response the port is waiting for is popped and counted in
-``REC_MISMATCH``. The initiator waits ``PD_TIMEOUT`` cycles for its own record,
-so ``PD_TIMEOUT`` must exceed the time a record can spend in the port and the
-two-step FIFO. Divides wait in a queue of one entry per port and are issued one
-at a time.
+A record that does not match the request or response the port is waiting for
+is popped and counted in ``REC_MISMATCH``. The initiator waits ``PD_TIMEOUT``
+cycles for its own record, so ``PD_TIMEOUT`` must exceed the time a record can
+spend in the port and the two-step FIFO. Divides wait in a queue of one entry
+per port and are issued one at a time.
 
 A port reset clears the port's exchanges, window, results and blocks and keeps
 the registers and counters. The register defaults suit real-time intervals, so
@@ -1529,14 +1857,18 @@ A taken request leaves as one frame at one beat per cycle. The messageType
 follows the line, the header fields come from the request (majorSdoId,
 domainNumber, minorSdoId, flagField, correctionField, sequenceId,
 logMessageInterval), messageTypeSpecific is 0, and controlField is 0 for
-Sync, 2 for Follow_Up and 5 for the others. The twoStepFlag is always set in
-Sync. The body is made from the request as below, frames below 60 bytes are
-padded with zeros, and the editor appends the FCS.
+Sync, 2 for Follow_Up and 5 for the others. The twoStepFlag is set in a Sync
+whose request has ONE_STEP clear, and cleared in a Sync or Pdelay_Resp whose
+request has ONE_STEP set. The body is made from the request as below, frames
+below 60 bytes are padded with zeros, and the editor appends the FCS.
 
 ===================== =========================================================
 Message               Body after the 34-byte header
 ===================== =========================================================
 Sync                  10 zero bytes
+Sync, ONE_STEP        ORIGIN (10 zero bytes when ORIGIN_NOW is set), then the
+                      Follow_Up information TLV as in Follow_Up, so the
+                      messageLength is 76
 Pdelay_Req            20 zero bytes
 Pdelay_Resp, _FU      PD_TS, then PD_REQ_ID
 Follow_Up             ORIGIN, then the Follow_Up information TLV (tlvType 3,
@@ -1555,6 +1887,22 @@ An Announce carries a pathTrace TLV when TR_VALID is set, TR_OVERFLOW is clear
 and TR_LEN is at most 64. The TLV holds the TR_LEN entries of slot TR_SLOT of
 port TR_PORT followed by ``CLOCK_ID``, so TR_LEN 0 gives a TLV with this
 instance alone. Any other Announce has no TLV and a messageLength of 64.
+
+Four request fields are used only by the editor, for a Sync or Pdelay_Resp
+sent one-step.
+
+=============== ==================================================================
+Field           Meaning
+=============== ==================================================================
+ONE_STEP        Send the message one-step. It is ignored on the other lines.
+ORIGIN_NOW      The editor writes originTimestamp from the domain clock of
+                DOM at departure (grandmaster Sync).
+REF             LocalClock timestamp from which the residence is counted.
+                The sync engine sets it so that departure - REF is the
+                residence plus the link delay, and the pdelay engine sets
+                t2 with the fraction cleared.
+RATE            Rate offset applied to the residence (0 for Pdelay_Resp).
+=============== ==================================================================
 
 When TR_LEN is above 0 the builder sets its hold on the slot in the cycle after
 it takes the request, reads the entries in order with up to four in its buffer,
@@ -1582,7 +1930,9 @@ HEADLESS_DROP, even while a local frame is sent. The sideband is taken with the
 Port editor registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-The editor registers are at 0x300 in the port window.
+The editor registers are at 0x300 in the port window. The editor also keeps its
+own copy of ``TX_LAT_1G`` and ``TX_LAT_100M``, taken from the writes to the TSU
+registers.
 
 =========== =============== ====== ===== =====================================
 Offset      Name            Access Reset Fields
@@ -1590,7 +1940,8 @@ Offset      Name            Access Reset Fields
 0x300       TC_CFG          RW     0     [0] end-to-end transparent clock,
                                          [1] peer-to-peer transparent clock
 0x310       EDITED          RW     0     Counter of frames whose
-                                         correctionField was updated
+                                         correctionField was updated (transit
+                                         and one-step)
 0x314       CSUM_UPDATED    RW     0     Counter of UDP checksums updated
 0x318       EDIT_SKIPPED    RW     0     Counter of frames chosen for an edit
                                          but sent unchanged
@@ -1599,17 +1950,79 @@ Offset      Name            Access Reset Fields
 Egress editor
 ~~~~~~~~~~~~~
 
-The editor is an 18-beat delay line in front of PHY TX. It moves only in
-cycles in which ``m_phy_tx_ready`` is high, so a beat that enters it is offered
-on PHY TX after 17 more such cycles, and a frame keeps the beat spacing it
-came with. The editor takes a new frame only while fewer than two frames are
-in the line, which holds back only frames shorter than 18 beats.
+The editor is a delay line in front of PHY TX, 18 beats deep up to 4 ports and
+``NUM_PORTS`` + 14 beats above (22 at 8 ports). It moves only in cycles in
+which ``m_phy_tx_ready`` is high, so a beat that enters it is offered on PHY TX
+after depth - 1 more such cycles, and a frame keeps the beat spacing it came
+with. The editor takes a new frame only while fewer than two frames are in the
+line, which holds back only frames shorter than the line. It never holds the
+line back for an edit.
 
 ``tx_sof`` is high in the cycle in which a ``sof`` beat is accepted on PHY TX,
 and the other ``tx_*`` outputs hold the fields of that frame. ``tx_rec_req`` is
-set for locally built Sync, Pdelay_Resp and Pdelay_Req. ``tx_handle``,
-``tx_seq``, ``tx_dom`` and ``tx_dom_epoch`` come from the request of a local
-frame, and ``tx_sw_req`` and ``tx_sw_tag`` from the sideband of a MAC frame.
+set for locally built Pdelay_Req and for two-step Sync and Pdelay_Resp. A
+one-step Sync or Pdelay_Resp pushes no egress record, because its departure
+time is already in the frame. ``tx_handle``, ``tx_seq``, ``tx_dom`` and
+``tx_dom_epoch`` come from the request of a local frame, and ``tx_sw_req`` and
+``tx_sw_tag`` from the sideband of a MAC frame.
+
+In this section *D* is the LocalClock egress timestamp of the frame, *D*\ :sub:`d`
+its egress timestamp in the domain of DOM, and ratio(*e*) x *R* stands for
+*R* + floor(*R* x *e* / 2^41) in units of 2^-16 ns, so every scaled value is
+rounded down.
+
+=============================== ===================================================
+Local frame                     Edit
+=============================== ===================================================
+Sync, ONE_STEP and ORIGIN_NOW   originTimestamp is the seconds and nanoseconds of
+                                *D*\ :sub:`d`, and correctionField is CORR plus the
+                                fraction of *D*\ :sub:`d`
+Sync or Pdelay_Resp, ONE_STEP   correctionField is CORR + ratio(RATE) x (*D* - REF)
+any other                       none
+=============================== ===================================================
+
+A seconds rollover of either clock between the request and the departure is
+handled like any other value, because both fields are formed from the
+departure time itself.
+
+Rate product
+^^^^^^^^^^^^
+
+The residence *R* = *D* - *A* is counted from an anchor *A*, which is REF for a
+local frame and ``s_mac_tx_ts`` for a transit frame. The editor keeps a running
+value *R*\ :sub:`t` = LocalClock + TX_LAT - *A* for each frame in the line. It
+starts when the ``sof`` beat enters the line, grows by 12.5 ns in every cycle
+until the ``sof`` beat is accepted on PHY TX, and then gains phase x 0.78125 ns
+once the phase is known (at most 3 cycles later), so that it ends equal to *R*.
+The editor asks the multiplier (client ``ATW_MUL_EDIT0`` + *p*) once per frame
+for *e* x *R*\ :sub:`t` and adds *e* x 12.5 ns to the product for every later
+cycle in which *R*\ :sub:`t` grows, and *e* x phase x 0.78125 ns by shift and
+add. The sum is exactly *e* x *R*, so the rounding above is the only one.
+
+A local frame asks for the product when its ``sof`` beat enters the line. A
+transit frame cannot ask before its domain is known, and the domain comes from
+domainNumber, three beats after the UDP checksum. The request is therefore made
+when the domainNumber beat enters the line, and the line depth is chosen for
+that case. With *W* = ``ATW_MUL_EDIT0`` + ``NUM_PORTS`` - 1, the longest
+multiplier wait, the product comes at most *W* + 5 cycles after the
+domainNumber beat was taken, the new correctionField one cycle later and the
+new checksum one cycle after that. The checksum beat reaches the edit stage no
+earlier than depth - 4 cycles after the domainNumber beat, so the depth must be
+at least *W* + 11. The depth above gives one cycle more. A local frame has its
+product at most *W* + 6 cycles after entry, before its ``sof`` beat can leave,
+and its new correctionField is ready at most 8 cycles after the ``sof`` beat is
+accepted, two cycles before the first correctionField beat can reach the edit
+stage.
+
+The running value assumes the nominal LocalClock increment of 12.5 ns
+(``LOCAL_INC`` reset value). With another increment the rate term is wrong by
+*e* times the difference per cycle of waiting. Change ``TX_LAT_1G``,
+``TX_LAT_100M`` or the port speed only while no frame is in the line.
+
+A frame is sent unchanged and counted in EDIT_SKIPPED when, as its ``sof``
+beat enters the line, the LocalClock is neither in the second of *A* nor in the
+next one, or when *R* is outside the signed 48-bit operand range (about
++/-2.1 s).
 
 Transparent clock
 ~~~~~~~~~~~~~~~~~
@@ -1624,30 +2037,24 @@ has versionPTP 2 and is one of these:
 The header is found behind up to two VLAN tags (0x8100 or 0x88A8). UDP means
 IPv4 with IHL 5, MF clear, fragment offset 0 and protocol 17, or IPv6 with Next
 Header 17, and in both cases UDP destination port 319. The new correctionField
-is the old one plus the residence time, plus ``link_delay`` of
-``s_mac_tx_in_port`` for a Sync when the peer-to-peer bit is set, modulo 2^64.
-The residence time is the LocalClock egress timestamp (``tx_ts_local`` with the
-first ``tx_ts_valid`` in the 8 cycles after ``tx_sof``) minus
-``s_mac_tx_ts``, in units of 2^-16 ns. It is not scaled by rateRatio.
+is, modulo 2^64,
+
+  old correctionField + ratio(*e*) x (*D* - ``s_mac_tx_ts``), plus
+  ``link_delay`` of ``s_mac_tx_in_port`` for a Sync when the peer-to-peer bit
+  is set.
+
+*e* is ``dom_rate_ratio`` of the domain whose ``DOM_CFG`` has ENABLE set and
+matches both domainNumber and majorSdoId of the message (the lowest such
+domain). A message of any other domain is given a ratio of 1.
 
 The UDP checksum is updated from the old and new correctionField by the
 incremental rule of RFC 1624, and a result of 0 is sent as 0xFFFF. A checksum
-of 0 is left as 0. The line is long enough that the old correctionField has
-been seen before the checksum leaves and that the new value is ready before
-the first correctionField beat leaves, for every header position above, as long
-as the egress timestamp comes within 8 cycles of ``tx_sof``. A frame whose
-timestamp does not come in time, or whose egress timestamp is neither in the
-second of its ingress timestamp nor in the next one, is sent unchanged and
-counted in EDIT_SKIPPED.
+of 0 is left as 0.
 
 Every edited frame and every locally built frame leaves with a newly computed
 FCS. When an edited frame came in with a wrong FCS, bit 0 of its new FCS is
 inverted, so it still leaves with a wrong FCS. Other MAC frames leave
 unchanged, FCS included.
-
-The editor does not request multiplies. ``mul_req_valid`` is held low, because
-rateRatio-scaled residence and one-step Sync and Pdelay_Resp editing are not
-built yet.
 
 A port reset empties the line. If a PHY TX frame has begun, the beat that is
 offered next on PHY TX becomes the last one, with ``eof`` and ``err`` set and

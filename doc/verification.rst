@@ -34,6 +34,43 @@ every test has its own cycle watchdog. With ``+PD_TRACE`` the testbench prints
 t1 to t4 of every peer delay exchange it models, with the model's
 meanLinkDelay, ratio and *k*.
 
+Test list and build sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each line of dv/tests.list names a run, the build it runs on and its
+plusargs::
+
+   relay_small top:small +TEST=relay +SEED=3
+
+============== ============================================ ====================
+Build          Contents                                     Ports, domains, FIFO
+============== ============================================ ====================
+``top``        tb_top with four ``atw_ptp`` instances       4, 4, 16
+``top:small``  tb_top with four ``atw_ptp`` instances       2, 1, 8
+``top:large``  tb_top with four ``atw_ptp`` instances       8, 4, 64
+``unit:<dir>`` the unit testbench of dv/unit/<dir>           as in that testbench
+============== ============================================ ====================
+
+The size reaches the testbench as the defines ``ATW_TB_PORTS``,
+``ATW_TB_DOMAINS`` and ``ATW_TB_FIFO_DEPTH``, which set ``NP``, ``ND`` and
+``FIFO_DEPTH``. Every test file is compiled into every size, so a test must
+compile for any ``NP`` from 2 to 8 and any ``ND`` from 1 to 4 even where it
+runs at one size only. Size a table by ``NP`` or ``ND`` rather than writing
+four elements. To add a test at another size, you add a line with a new
+name, for example the eight-port pathTrace case::
+
+   trace_large top:large +TEST=announce_trace +SEED=18
+
+``make test TEST=<name>`` runs one line, and ``TEST`` may hold several names
+separated by spaces. A name that has no line runs on ``top`` with
+``+TEST=<name>``. ``SEED`` and ``HOPS`` replace the line's values. Every
+build is compiled once into ``$(BUILD)/obj/<build>``, the runs start as soon
+as the builds finish, ``JOBS`` at a time, and each run has its own folder
+and log in ``$(BUILD)/run/<name>`` and ``$(BUILD)/logs/<name>.log``. A run
+passes when the simulator exits with status 0 and prints ``TEST PASSED``
+and no ``TEST FAILED`` or ``%Error`` line. A wall-clock limit of one hour
+(``TIMEOUT`` in seconds) stops a hung run, which is reported as a failure.
+
 Environment
 -----------
 
@@ -316,6 +353,29 @@ Pdelay_Resp frames on PHY TX must stay within the spacing (flood time / spacing
 + 3), and ``RESP_DROP`` must count at least half of the requests in
 ``RX_REQ``.
 
+pdelay_select (DR-15)
+~~~~~~~~~~~~~~~~~~~~~
+
+The set-up of ``pdelay_outlier`` runs with ``PD_SELECT`` set to a median of
+three. Twice, one Pdelay_Resp is delayed by 1 us on the wire. The median must
+hide it, ``OUTLIER`` must count it once, and ``MEAN_LINK_DELAY`` and ``NRR``
+must equal the model (with the selector of ``atw_pd_port``) and stay within
+2 ns and 25 ppm of the truth. Then ``PD_SELECT`` is set to the minimum of four,
+and three of every four responses are delayed by 40 ns. The published delay
+must equal the model and stay within 2 ns of the true link.
+
+pdelay_one_step (DR-9)
+~~~~~~~~~~~~~~~~~~~~~~
+
+The grandmaster answers port 0 one-step and the link partner answers port 1
+two-step. Both ports must publish ``MEAN_LINK_DELAY`` and ``NRR`` equal to the
+model, with asCapable set. Port 1 is then switched to a one-step responder
+(``PORT_CFG``). In the next 12 intervals the link partner must check at least
+five exchanges against the true link (2.5 ns), and port 1 must build no
+Pdelay_Resp_Follow_Up (``SENT(3)``). Last, one Pdelay_Req is sent twice, 5 us
+apart. ``REQ_REPEAT`` must move by exactly one and every other request must be
+answered.
+
 step_pending (DR-2)
 ~~~~~~~~~~~~~~~~~~~
 
@@ -335,6 +395,354 @@ truncated Announce, both with another trace. Every Announce that leaves port 1
 from 50 us after the round starts must carry the good trace followed by
 ``CLOCK_ID``, at least one per round. The port 0 error counters must move as
 the ingress check of ``atw_ref_pkg`` gives for the two bad frames.
+
+one_step_sync
+~~~~~~~~~~~~~
+
+Instance 0 relays domain 0 from port 0 to port 1 with ``ONE_STEP_TX`` set on
+port 1 and ``ONE_STEP_RX`` on port 0. The testbench watches the Sync and
+Follow_Up requests that port 1 takes from the sync engine. After 40 Syncs the
+link partner sends one message interval request Signaling with
+oneStepReceiveCapable set, and ``ONE_STEP_OPER`` bit 1 must follow within 5
+Sync intervals. From then on every Sync request on port 1 must be one-step with
+twoStepFlag clear, and its ``ATW_Q_CORR``, ``ATW_Q_RATE`` and body must equal the
+relay model of instance 0 (``ATW_Q_REF`` within one LSB of ``atw_upstream_tx_time``).
+The editor formula applied to the request at a random departure 1 to 20 us after
+the upstream ingress must also give the two-step relay correction
+(``atw_relay_corr_spec``) within one LSB. At least 20 requests are checked with
+a two-step grandmaster and 20 more after it switches to one-step. Sequence ids
+must advance by one, and a Follow_Up may only follow a two-step Sync. Last, the
+instance becomes grandmaster with port 0 disabled, and 18 to 21 one-step Sync
+requests with ``ATW_Q_ORIGIN_NOW`` and zero correction, REF, RATE and body must
+reach port 1 in 20 intervals, with ``TX_FU`` unchanged.
+
+sync (unit)
+~~~~~~~~~~~
+
+The unit testbench dv/unit/sync/tb_sync.sv drives ``atw_sync`` alone with 4
+ports and 2 domains (``make test TEST=sync``). A multiplier model accepts at
+random and answers 4 cycles later, the ports take TX requests at random, and
+each two-step Sync gets its egress record 40 cycles after it is taken. Domain
+0 has its slave port on port 0, a two-step master port 1 and a one-step master
+port 2. Domain 1 is grandmaster with a two-step port 1 and a one-step port 3.
+Sixty upstream Syncs arrive 2,500 cycles apart, the first 30 two-step with
+their Follow_Ups and the rest one-step, with random corrections,
+cumulativeScaledRateOffset, meanLinkDelay and neighborRateRatio, while ports 1
+to 3 keep their descriptor queues full of Syncs that the engine must count and
+ignore. Every relayed Follow_Up must equal ``atw_relay_corr_spec`` within one
+LSB, every one-step relay request must pass the checks of ``one_step_sync``,
+every grandmaster Follow_Up must carry the domain egress time of its record,
+every offset sample must equal ``atw_offset_sample``, and ``REC_MISMATCH`` must
+stay zero. The engine and front end checkers are bound in, so the job length
+and the service bound of the interface specification are checked in every
+cycle of the flood.
+
+Monitor and timing I/O tests
+----------------------------
+
+These tests drive the monitor and the timing I/O of instance 0 through the
+registers and the ``pps_in``, ``event_in``, ``periodic_out``, ``gate_start``
+and ``gate_phase`` pins. Their expectations come from the monitor and I/O part
+of the reference model (dv/ref/atw_ref_monio.svh), which is included in
+``atw_ref_pkg``. The testbench records the ``tod_*`` outputs of every domain
+in every cycle, so a start, a 1PPS edge or an event is checked against the
+domain time of the exact cycle that the interface specification names.
+Every pin edge is driven at a random point between 0.5 ns and 5.5 ns after
+a falling ``clk`` edge, so the first rising edge that samples it is known.
+
+liar (DR-13)
+~~~~~~~~~~~~
+
+The grandmaster reaches the instance twice. Domain 0 (Global Time) comes
+through port 0 from an upstream bridge model, and domain 1 (its secondary)
+comes through port 2 from a second sender that shares the grandmaster's
+oscillator, so both domains follow one time base over independent links.
+Oscillators and drift are those of the chain test. The monitor runs at its
+reset values (50 ns, 8 comparisons, one comparison every 9766 cycles) with
+``MON_PRIMARY`` 0 and ``MON_SECONDARY`` 1. After both servos lock and 20 more
+Sync intervals, the comparison is enabled and 2,000 clean Sync intervals
+follow. ``MON_FAULTS`` must stay 0, ``irq`` (bit 4 enabled) must stay low and
+at least 1,990 comparisons must be counted. The bridge model then adds 100 ns
+to the correctionField of every Follow_Up of domain 0. ``irq`` must rise
+within 16 Sync intervals of the first changed Follow_Up, with FAULT and
+ACTIVE set, ``MON_FAULTS`` 1 and ``MON_DIFF`` above 50 ns. The test prints
+the largest difference of the two domains that the testbench measured in the
+clean run and the delay to the flag in Sync intervals.
+
+mon
+~~~
+
+The comparison is checked on the Global Time pair (domains 0 and 1, 50 ns and
+8 comparisons) and on the Working Clock pair (domains 2 and 3, 100 ns and 3
+comparisons, with the secondary ahead), with ``MON_PERIOD`` 2000. The domain
+clocks run free at the same increment and are moved by APB steps, so their
+difference is an exact number of nanoseconds. The testbench finds the
+comparison cycle from ``MON_COMPARES``, and in the middle of every period it
+applies the comparison to the model (``atw_mon_model``) and compares the run,
+ACTIVE, FAULT, ``MON_FAULTS``, ``MON_DIFF`` and IRQ bit 4. The sequence per
+pair is: equal clocks, 10 ns beyond the threshold (the comparison after the
+step is skipped, the fault rises with the last comparison of the run),
+exactly at the threshold (clean, FAULT stays until written), beyond again
+with a step of the other clock inside the run, a reset of the secondary
+domain, ``COMPARE_ENABLE`` cleared for three periods (``MON_COMPARES`` must
+not move) and set again, and back within the threshold.
+
+1PPS is measured on domain 2, loaded 4 us before a whole second so the
+offsets change sign. Every rising edge must give ``PPS_LAST`` equal to the
+offset of the nanoseconds shown two cycles after the edge was driven, and
+``PPS_OFFSET`` the floor of the mean of each full set, for ``PPS_AVG`` 2, 0
+and 3. A step of domain 2 inside a set discards the partial set.
+``PPS_EDGES`` and ``PPS_AVERAGES`` must count every edge and mean, and the
+value taken must lag the pin by 12.5 ns to 25 ns of domain time.
+
+Last, domain 0 locks to the grandmaster, ``MAX_TE`` of every domain is
+cleared and the testbench measures \|domain 0 time - grandmaster time\|
+every 16 cycles. ``MAX_TE(0)`` must be within 1.5 ns of that maximum after 30
+locked Sync intervals, and within 3 ns after a 300 ns jump of the
+grandmaster time. Domains 1 to 3 receive no samples and must read 0.
+
+io_out
+~~~~~~
+
+The four outputs run at once: a 1PPS on domain 0 (period 10^9 ns, 2 us high)
+near 1.7e9 s, 10,007 ns on domain 1 at +80 ppm, the least period (1,000 ns)
+and width (25 ns) on domain 2 at -80 ppm, and 12,345 ns on domain 3 with a
+start time 30 us ahead. Every rising and falling edge must be in the cycle
+that the start rule gives from *T*\ :sub:`c-2`, every start time of the grid
+must produce an edge, and no other edge may appear. The first start after an
+alignment must be the one that the alignment rule gives for a domain time
+between the event and 2,500 cycles later. Domains 1 and 2 are then held in
+reset for 40 cycles, which must change nothing. Domain 1 is stepped inside a
+pulse, domain 2 is stepped back by 10 us and domain 0 is loaded 40 us before
+the next second, and each output must end its pulse and align again. Last,
+output 3 runs with the longest period (2^34 - 1 ns) and a start time one
+period and 40 us back. ``REALIGNS`` must count.
+
+io_event
+~~~~~~~~
+
+Input 0 timestamps domain 0 with ``FILTER`` 0, input 1 domain 1 (near
+1.7e9 s) with 3, input 2 domain 2 with 10, and input 3 the LocalClock with 1.
+Each input receives, three times, a pulse seen by ``FILTER`` sampling edges,
+a pulse between two edges, and pulses of ``FILTER`` + 1 and more edges. Only
+the last two may give events. Every event must carry the time shown two
+cycles after the pin was driven (the filter delay removed), with the input,
+domain, LOCAL and step epoch in ``EVENT_INFO``. The LocalClock expectation is
+domain 3 time plus the difference of the two in one ``SNAPSHOT``. The test
+then checks the epoch after a step, four inputs raised in one cycle (they
+must leave in input order), and 18 events into the 16-deep FIFO
+(``EVENT_DROPS`` 2). The timestamp must lag the pin by 12.5 ns to 25 ns.
+
+gate (DR-4)
+~~~~~~~~~~~
+
+Domain 0 is loaded near 1.7e9 s and every gate uses base time 0. The gate
+cycles are the ends of both ranges of the bridge's scheduler: 31.25 us and
+1 ms on ports 0 and 1 at 1 Gb/s, 250 us and 10 ms on ports 2 and 3 at
+100 Mb/s. The domain is placed 80 us to 100 us before a multiple of 10 ms,
+so every gate starts soon after its alignment. Each ``gate_start`` must be
+high in exactly the cycle of a start time base + *n* x cycle, with
+``gate_phase`` as the start rule gives it, and the first start after an
+alignment must follow the alignment rule. The domain is then stepped by
++37 s and a fraction, and back by less than 10 ms, and 1.2 ms are checked
+after each step. ``GATE_STARTS`` must equal the starts seen on each port.
+
+One-step and transparent-clock tests
+------------------------------------
+
+These tests check the editor's arithmetic on every frame it changes. A
+monitor follows PHY TX and MAC RX of every instance in every cycle and takes
+the ``sof`` cycle, the phase drawn by the PHY adapter and the ``tod_*``
+outputs of that cycle. The departure is then the egress rule applied in
+LocalClock and in domain time, and the expected fields come from the
+one-step part of the reference model (dv/ref/atw_ref_onestep.svh), included
+in ``atw_ref_pkg``:
+
+===================== =====================================================
+Frame                 Expected fields
+===================== =====================================================
+Grandmaster one-step  originTimestamp is the whole nanoseconds of the domain
+Sync                  departure and correctionField its fraction, exactly
+Relayed one-step Sync correctionField as the two-step relay puts it in its
+                      Follow_Up, from the model's Sync ingress time and the
+                      peer delay results in force (any of the last three),
+                      and cumulativeScaledRateOffset equal to the rateRatio
+One-step Pdelay_Resp  requestReceiptTimestamp is the whole nanoseconds of
+                      the request's ingress time, correctionField the
+                      departure minus that value
+Transit frame         correctionField as the transparent-clock rule gives
+                      it, with the rateRatio of the model's last three
+                      accepted Syncs, then the whole frame byte for byte
+                      with the UDP checksum updated by RFC 1624 and a new
+                      FCS (bit 0 inverted for a frame that came with a bad
+                      FCS)
+===================== =====================================================
+
+A correctionField may differ from the model by one LSB (2^-16 ns), and every
+other field must be exact. The link partner sends the gPTP-capable TLV and
+the message interval request TLV with oneStepReceiveCapable in every
+Announce interval, and the instances send theirs with ``SIG_ENABLE``. Once the
+servos are locked, a Sync of the wrong mode fails, and so does a two-step
+Pdelay_Resp where the test asks for one-step responses. Transit frames carry the
+source address 02-54-43-00-00-01 and are checked by their test, not by the
+MAC frame check, and a transit frame that is meant to stay bad (FCS or
+versionPTP) is not written to the capture.
+
+================ =============================================================== =========================================
+Test             Stimulus                                                        Pass criterion
+================ =============================================================== =========================================
+onestep_chain    Four instances, grandmaster model, every Sync and Pdelay_Resp   Locked within 300 Syncs, max\|TE\| at
+                 one-step, oscillators within +/-100 ppm with a drift ramp       hop *n* at most *n* x 15 ns over 100
+                                                                                 Syncs, at least 50 one-step Syncs and 5
+                                                                                 one-step Pdelay_Resp checked per hop,
+                                                                                 peer delay results equal the model
+mixed_chain      As onestep_chain with a two-step grandmaster, hops 1 and 3      As onestep_chain, at least 50 relayed
+                 one-step and hops 2 and 4 two-step, a one-step grandmaster      Follow_Ups checked on each two-step hop,
+                 responder and a two-step partner responder                      ``NRR`` within one step of the model for
+                                                                                 one-step and two-step responders
+tc_transit       Instance 0 slave at about 120 ppm to the grandmaster, transit   Every edit equal to the model, EDITED and
+                 frames into MAC TX of port 1 with ``TC_CFG`` 0 to 3: Sync,      CSUM_UPDATED equal to the model's count,
+                 Delay_Req and Follow_Up in layer 2, IPv4 and IPv6 with 0, 1     EDIT_SKIPPED 0, at least 40 edited frames
+                 and 2 tags, correctionFields whose carries cross 16-bit words,
+                 zero IPv4 checksums, bad FCS, IHL 6, versionPTP 1, UDP port
+                 320 and messages of no enabled domain, 1 us to 150 us residence
+onestep_rollover Instance 0 grandmaster of domain 0 from 2^32 - 8 s, one-step    Every origin exact, at least 4 departures
+                 on port 1 with a 40 ns TX latency, the domain stepped before    within 8 cycles before a boundary and 4
+                 each Sync so that it leaves -4 to +4 cycles from a second       after it, 2 of them with ``tod`` still
+                 boundary                                                        before it
+tx_backpressure  Instance 0 relays a one-step grandmaster in domain 0, is        Every edit equal to the model, at least
+                 one-step grandmaster of domain 1 and passes six transit         1000 stalled beats inside frames, 40
+                 rounds with ``TC_CFG`` 3 and answers the partner one-step,      relayed and 40 grandmaster Syncs, 5
+                 while PHY TX ready of port 1 drops in runs of 1 to 60 cycles    Pdelay_Resp and 100 transit edits
+                 at 0 % to 100 %
+================ =============================================================== =========================================
+
+These five tests have been elaborated with slang at all three sizes, but no
+run has reached its end on the design yet. The edit arithmetic of the model is
+checked in the ``refmodel`` unit test against the example of RFC 1624,
+section 4, against a full recount of the UDP checksum over 200 edited frames,
+and against values worked by hand for the origin split, the Pdelay_Resp
+fields and the rate product.
+
+Robustness tests
+----------------
+
+These tests run in the top-level testbench and share the monitors of
+dv/tests/robust_monitor.sv. The monitors watch the PHY streams of every
+instance and the offset samples that the servo takes, so they need no
+register of the design.
+
+Sample monitor
+~~~~~~~~~~~~~~
+
+The bound module ``atw_smp_mon`` (dv/checkers/atw_smp_mon.sv) sits on the
+sample input of ``atw_servo`` and passes every sample taken (``smp_valid``
+and ``smp_ready`` high) to the testbench with its instance. The testbench
+compares the offset (``ATW_S_OFFSET``) with the time error of the sample's
+domain at that moment, which is the domain time minus the time of the
+domain's grandmaster model. A good sample lies within 50 us of it, even from
+a Sync held for 10 us on the wire. Every Sync, Follow_Up and Pdelay message
+that the storm spoils carries 1 ms more in its correctionField, so a sample
+made from it lies 1 ms below the time error and fails the test. A sample
+that fits neither band fails as well, which is how a Follow_Up paired with
+the wrong Sync is caught. The monitor runs in every test of this section. In
+``corpus`` it checks that no sample is taken after a frame that fails a
+check.
+
+Frame monitors
+~~~~~~~~~~~~~~
+
+=========================== ===================================================
+Monitor                     Rule
+=========================== ===================================================
+Ingress reasons             Every frame on PHY RX is classified by
+                            ``atw_rx_check`` of the reference model, per
+                            instance, port and reason
+Sync pairing                The good Syncs and Follow_Ups of each slave port
+                            drive ``atw_sync_pairing``, which gives the
+                            expected ``DISCARD_STALE`` and ``FU_NO_MATCH``
+Responder pairing           Every Pdelay_Resp must carry the ingress time of
+                            the request it answers, and every
+                            Pdelay_Resp_Follow_Up the egress time of its own
+                            Pdelay_Resp, both exactly. A request is answered
+                            at most once
+Initiator progress          An exchange is complete when one good Pdelay_Resp
+                            and its Pdelay_Resp_Follow_Up reach the port
+Relayed pairs               A relayed Follow_Up must not carry the origin of a
+                            pair that the storm spoiled
+=========================== ===================================================
+
+Tests
+~~~~~
+
+================ ============================================================ =============================================
+Test             Stimulus                                                     Pass criterion
+================ ============================================================ =============================================
+storm            The chain test with ``HOPS`` instances, servo window 3 and   max\|TE\| at each hop in the storm at most
+                 outlier gate 100 ns. After lock, 100 clean Sync intervals,   twice the clean figure of the same run.
+                 then 300 intervals in which the grandmaster and the partner  Every error counter, ``DISCARD_STALE``,
+                 spoil 10 % of their timing frames (FCS, truncation, a wrong  ``FU_NO_MATCH``, ``DISCARD_STEPS``, ``OUTLIER``
+                 version, type, length, domain, sdoId or reserved field,      and ``MULTI_RESP`` of every port moves
+                 a duplicate with another correctionField, an Announce with   exactly as the models give. No mis-paired
+                 stepsRemoved 255), hold 5 % of Syncs for up to 10 us and     time and no spoiled sample. In every window
+                 5 % of Pdelay_Resp for 1 to 10 us                            of 50 intervals each hop relays 25
+                                                                              Follow_Ups and sends 3 Announces, and each
+                                                                              port completes 2 exchanges and answers 2
+                                                                              requests
+chain_4d         Four instances relay domains 0, 1, 20 and 21, each from its  max\|TE\| of every domain at hop *n* at most
+                 own grandmaster model (two near 1.7e9 s, two at an           *n* x 15 ns over 1,000 Sync intervals after
+                 arbitrary time), 10 ns of uniform link-delay noise and MAC   lock, at least 1,000 Follow_Ups relayed per
+                 frames of up to 600 bytes on every port                      domain and hop
+holdover         The grandmaster stops sending for 25 intervals, then         Holdover with PTSF-lossSync in STATUS,
+                 returns                                                      SLAVE_PORT and IRQ bit 1, the adjust kept;
+                                                                              locked again with no servo step, then
+                                                                              max\|TE\| at most 15 ns over 100 intervals
+freq_step        Window 3, gate 100 ns, then the grandmaster frequency steps  Locked again, ``FREQ_ADJ`` moved by 90 ppm
+                 by +90 ppm while locked                                      within 5 %, max\|TE\| at most 15 ns over
+                                                                              100 intervals
+fu_late          Five Follow_Ups sent after the next Sync                     ``FU_NO_MATCH`` moves by exactly 5, no
+                                                                              sample from a wrong pair, max\|TE\| at most
+                                                                              15 ns
+restart_mid_pair Three times, the grandmaster drops a Follow_Up and restarts  ``DISCARD_STALE``, ``FU_TIMEOUT`` and
+                 its count, so the next Sync repeats the sequenceId           ``FU_NO_MATCH`` each move by 3, and the new
+                                                                              Follow_Up is neither relayed nor sampled
+pdelay_repeat    Three times, a Pdelay_Req of the partner is sent again       ``REQ_REPEAT`` moves by 3, no request is
+                 20 us after its answer, followed by a request with the same  answered twice, and the other port's request
+                 sequenceId from another port                                 is answered
+================ ============================================================ =============================================
+
+Mutants
+-------
+
+The table dv/mutants/mutants.tsv holds 30 one-line faults in the RTL, half of
+them in control logic, drawn once by scripts/mutants_draw.py. Each row gives
+the file, the line, the old and the new text and the test that must catch the
+fault. ``make mutants`` first runs every test that the table names on the
+unmutated design, sharing one build per size. It then applies each row to its
+own copy of the tree in ``$(BUILD)/mutants/<id>`` and runs the row's test
+there, ``JOBS`` / 2 rows at a time. The line is found by its text with white
+space ignored, at the copy nearest to the row's line number, so formatting
+and edits elsewhere in the file do not lose it.
+
+=================== =========================================================
+Verdict             Meaning
+=================== =========================================================
+killed              The test fails: a check, an assertion or the cycle
+                    watchdog
+SURVIVED            The test passes with the fault in place
+not run             The test does not pass on the unmutated design, or has
+                    no line in dv/tests.list
+does not build      The copy does not compile; this is not a kill
+wall-clock timeout  No result within three times the unmutated run time (at
+                    least 10 minutes); this is not a kill
+line gone           The old text is no longer in the file
+=================== =========================================================
+
+The table is committed before any run. A row leaves it only if it does not
+build or its line is gone, and later draws only add rows
+(``scripts/mutants_draw.py --add``). A survivor gets a new test or is shown
+equivalent with eqy or mcy, and at most two survivors are waived, each with a
+reason. ``make mutants`` fails unless every row is killed.
 
 Results on the current design
 -----------------------------
@@ -360,24 +768,84 @@ chain_h4       3    pass   max\|TE\| 0.60, 1.02, 0.95 and 1.31 ns at hops 1
                            to 4, 132 relayed Follow_Ups per hop within one
                            LSB
 resets         5    pass   28 relayed Follow_Ups within one LSB
-speed_change   6    fail   The link partner's meanLinkDelay from two of ten
-                           responder exchanges at 100 Mb/s is 3.78 and
-                           3.85 us; 58 of 58 relayed Follow_Ups pass
+speed_change   6    pass   82 of 82 relayed Follow_Ups within one LSB, 10
+                           responder exchanges checked by the link partner
+pdelay_select  61   pass   Each 1 us response counted once in OUTLIER and
+                           hidden by the median; with the minimum,
+                           meanLinkDelay within 0.6 ns of the link
 ============== ==== ====== ==================================================
+
+``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step
+exchanges, port 1 built no Pdelay_Resp_Follow_Up, and one repeated request was
+ignored.
 
 The captures of the relay run pass dv/scripts/pcap_check.sh (173 frames, no
 fault).
 
+The tests of "Robustness tests" were run from a build of this testbench at
+-O0 that included only them, because a full top-level build did not finish
+on the loaded machine. A run took about 10 s of CPU per Sync interval and
+instance, so ``storm`` (about 730 intervals at 4 hops) and ``chain_4d``
+(about 1,350 intervals at 4 hops and 4 domains) need several hours each and
+have no figures yet.
+
+================ ==== ========== ==============================================
+Test             Seed Result     Figures
+================ ==== ========== ==============================================
+pdelay_repeat    36   pass       ``REQ_REPEAT`` +3 for 3 repeated requests, none
+                                 answered twice, the other port's request
+                                 answered every time, 11 of 11 Pdelay_Resp and
+                                 11 of 11 Pdelay_Resp_Follow_Up times exact
+holdover         32   not        Holdover with PTSF-lossSync in STATUS and
+                      finished   SLAVE_PORT, IRQ bit 1 and ``irq`` set,
+                                 ``FREQ_ADJ`` kept at -2354534 for 25
+                                 intervals, time error -1.02 ns at the loss and
+                                 -5.23 ns at the return, locked again after 10
+                                 Syncs with no servo step. The run still
+                                 expected STATUS bit 6 in holdover, which the
+                                 specification no longer gives
+restart_mid_pair 35   pass       ``DISCARD_STALE``, ``FU_TIMEOUT`` and
+                                 ``FU_NO_MATCH`` each +3 for 3 restarts, no
+                                 sample or relay from a mixed pair
+storm            9    stopped    Stopped before lock, to leave the machine to
+                                 the shorter tests
+chain_4d         31   stopped    Stopped before lock, as above
+freq_step        33   not run
+fu_late          34   stopped    Started after the others, stopped at the deadline
+liar             21   not        Stopped before lock, the clean run of 2,000
+                      finished   Sync intervals does not fit the time available
+mon              22   fail       A domain reset of the secondary leaves the run
+                                 and ACTIVE set (run 9 to 12). Thresholds,
+                                 persistence and skips agree with the model.
+                                 Stopped before the 1PPS and max\|TE\| parts
+io_out           23   pass       345 start edges on four outputs, 0 errors
+io_event         24   pass       53 events exact, 21 glitches rejected, lag
+                                 13.3 ns to 18.2 ns behind the pin
+gate             25   pass       138 starts on the grid of base 0 at 1.7e9 s
+                                 (114, 6, 15 and 3 on ports 0 to 3) across two
+                                 steps, ``GATE_STARTS`` equal on every port
+================ ==== ========== ==============================================
+
 Not covered yet
 ---------------
 
-- One-step Sync relay and one-step egress editing, transparent-clock editing of
-  UDP transit frames, and the seconds rollover inside a one-step edit.
-- The faulty-bridge (liar) and storm tests, the BMCA data-set comparison (not
-  built), pathTrace relaying, gate and periodic outputs, event inputs and
-  1PPS.
+- Simulation results of the one-step and transparent-clock tests above. The
+  ``edit`` unit test (``make test TEST=edit``) covers the
+  editor with the TSU, the builder and the arithmetic engine: every frame is
+  compared byte for byte with a frame built by ``atw_ref_pkg``.
+- The BMCA data-set comparison (not built) and pathTrace relaying. The storm
+  spoils frames only on the links of the grandmaster and the partner, not
+  between two instances.
+- The monitor and timing I/O at another domain count, and the gate outputs
+  of ports 4 to 7.
 - The servo is not compared with the double-precision loop model
-  (``atw_servo_model``) at the top level. The offset samples are not visible
-  at the ports, so the bad-frame check relies on the relay pairing and on the
-  time error.
-- Port count other than 4 and domain count other than 4 at the top level.
+  (``atw_servo_model``) at the top level. The sample monitor places each
+  sample within 50 us of the time error, which is enough to tell a spoiled
+  or mis-paired sample but does not check the offset arithmetic.
+- In ``corpus`` the port has no peer delay partner, so it is not asCapable and
+  the servo takes no sample. The sample check there can only fail if that
+  changes.
+- Port count other than 4 and domain count other than 4 at the top level. The
+  ``_small`` and ``_large`` lines of dv/tests.list exist, but those sizes do
+  not compile while a test file gives a fixed number of elements to an array
+  sized by ``NP`` or ``ND``.
