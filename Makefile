@@ -12,7 +12,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test model mutants synth clean
+.PHONY: all lint elab test test-long model mutants synth clean
 
 all: lint elab test
 
@@ -44,6 +44,11 @@ elab:
 # Run one test (TEST=name) or every registered test
 test:
 	@TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
+
+# Run the long tests of dv/tests_long.list, which the suite leaves out
+test-long:
+	@LIST=dv/tests_long.list TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
+	  scripts/run_tests.sh
 
 # Model-check the timestamp pairing rules
 model:

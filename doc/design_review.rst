@@ -70,7 +70,7 @@ without a test says so.
      - high at 5 to 8 ports
      - One Announce at a time streams a store. Parser writes go first through
        a two-entry buffer. The builder prefetches and latches slot and length.
-     - ``trace`` (unit); eight-port top-level test not written yet
+     - ``trace`` (unit), ``trace_large``
    * - DR-8
      - A bad Announce right after a good one overwrites the trace that the
        good one's descriptor will commit.

@@ -396,6 +396,42 @@ from 50 us after the round starts must carry the good trace followed by
 ``CLOCK_ID``, at least one per round. The port 0 error counters must move as
 the ingress check of ``atw_ref_pkg`` gives for the two bad frames.
 
+trace_large (DR-7)
+~~~~~~~~~~~~~~~~~~
+
+This test runs on ``top:large``. Instance 0 has port 0 as slave and ports 1 to
+7 as masters, with a peer delay responder on every port above 1, and
+``ANN_INTERVAL`` is 4000 cycles, so the seven builders ask for the same trace
+at once. The grandmaster sends an Announce every 25 us for the whole test, so
+the parser keeps writing store 0 while the builders read it. After 2 ms every
+port must be asCapable. In six rounds of 200 us the received trace alternates
+between 63 entries and a shorter one with other entries. The testbench decodes
+every Announce on ports 1 to 7, and its pathTrace must equal
+``atw_relayed_trace`` of ``atw_ref_pkg`` for the trace of the round or, for a
+request queued before the change, of the round before. Every master port must
+send at least one Announce with the trace of each round. ``TRACE_UNDERRUN``
+must stay 0 on every port, and no PHY TX frame may end with ``err``.
+
+fifo_brim
+~~~~~~~~~
+
+This test runs as ``fifo_brim_small`` and ``fifo_brim_large``. After 2 ms of
+normal traffic, 48 valid Pdelay_Req frames arrive back to back on port 1, and
+then 24 Sync and Follow_Up pairs back to back on port 0 while the
+grandmaster's own Syncs are paused. The testbench counts the frames of each
+class from its own PHY RX beats. For each burst, the RX_DROP counter of the
+class must equal ``atw_class_drops`` of those frames and the frames the engine
+counts (``RX_REQ``, ``RX_RESP`` and ``RX_RESP_FU`` of the pdelay engine,
+``RX_SYNC`` and ``RX_FU`` of the sync engine). The drop count must be above
+zero, and IRQ bit 9 must be set exactly when it is. Every Pdelay_Resp on port 1
+must name a Pdelay_Req seen on port 1, and its t2 must equal the testbench's
+ingress time of that request within one LSB. Every Pdelay_Resp_Follow_Up must
+carry the testbench's egress time of its Pdelay_Resp within one LSB. Every
+relayed Follow_Up is checked by the relay model as in ``relay``. After the
+bursts, 4 Pdelay_Req spaced by 30 us must each get a checked response
+and follow-up, at least 4 Follow_Ups must be relayed, no further descriptor
+may be dropped and port 1 must still be asCapable.
+
 one_step_sync
 ~~~~~~~~~~~~~
 
@@ -711,6 +747,74 @@ pdelay_repeat    Three times, a Pdelay_Req of the partner is sent again       ``
                  sequenceId from another port                                 is answered
 ================ ============================================================ =============================================
 
+BMCA tests
+----------
+
+These tests run in the top-level testbench with ``AUTO`` set in domain 0,
+except ``bmca_external``. The expected roles and grandmaster information come
+from the data-set comparison of the reference model (dv/ref/atw_ref_bmca.svh).
+For a line of instances the model repeats the comparison of every instance,
+passing each master port's vector to its neighbour, until nothing changes. A
+test polls ``ROLE_STATUS``, ``GM_INFO``, ``GM_ID_LO``, ``GM_ID_HI`` and
+``GM_STEPS_REMOVED`` of every instance until they match the model or the limit
+passes. The Sync receipt timeout is raised to 40 Announce intervals, so the
+roles follow the Announces alone and PTSF-lossSync does not demote a port
+while the grandmaster moves.
+
+================ ============================================================ =============================================
+Test             Stimulus                                                     Pass criterion
+================ ============================================================ =============================================
+bmca_line        ``+HOPS`` instances. A grandmaster model at the head         Every instance matches the model within
+                 (priority1 100), then a second one at the tail               (hops + 6) Announce intervals after each
+                 (priority1 50), then the head one stops, then the tail one   change, and 15 more intervals for the
+                 stops as well                                                last. ``ANN_TIMEOUT`` moves by exactly 1 on
+                                                                              the first instance and 0 on the others when
+                                                                              the head stops
+bmca_rogue       ``STEPS_REMOVED_LIMIT`` 8. On the master port, twice, eight  ``DISCARD_STEPS``, ``DISCARD_OWN`` and
+                 better Announces that fail: stepsRemoved at and above the    ``DISCARD_LOOP`` move exactly as the model
+                 limit, the own clockIdentity at three places in the          qualifies them (4, 4 and 8),
+                 pathTrace, the own sourcePortIdentity, and combinations.     ``RX_ANNOUNCE`` counts them with the head's
+                 Then the same source sends qualified Announces for four      own within one, and the roles do not move.
+                 intervals and stops                                          The qualified source takes the slave role,
+                                                                              and after it stops ``ANN_TIMEOUT`` moves by
+                                                                              exactly 1 and the head grandmaster returns
+bmca_external    Two instances with ``AUTO`` clear. Eight ``PORT_ROLE``       ``ROLE_STATUS`` matches the model within
+                 values on the second instance, then Signaling every 20000    2000 cycles. gPTP-capable is lost between
+                 cycles on both with ``SIG_REQUIRED`` on the second and a     ``SIG_RECEIPT_TIMEOUT`` less one interval
+                 gPTP-capable timeout of 80000 cycles. The first instance     and ``SIG_RECEIPT_TIMEOUT`` after the stop
+                 stops and restarts its Signaling                             (6 us margin), the role of port 0 is then
+                                                                              disabled and returns after the restart
+================ ============================================================ =============================================
+
+Results
+~~~~~~~
+
+The table gives the runs of ``make test TEST=<name>`` with the seed of
+dv/tests.list. ``bmca_line`` was run with ``HOPS=2`` (its line) and with
+``HOPS=1``.
+
+============= ==== ====== =====================================================
+Test          Seed Result Figures
+============= ==== ====== =====================================================
+bmca_line     71   FAIL   Head grandmaster matched after 0.98 ms. With the
+                          better grandmaster at the tail the last instance
+                          stays slave on port 0 with port 1 passive (0x0e,
+                          model 0x09), and with ``HOPS=2`` it stays so even
+                          after the head stops and port 0 only hears the
+                          first instance (priority1 248). ``ANN_TIMEOUT``
+                          moved by 1 and 0 as the model. With no grandmaster
+                          left the first instance is grandmaster after 2.8 ms
+bmca_rogue    72   PASS   ``DISCARD_STEPS`` 6, ``DISCARD_OWN`` 4,
+                          ``DISCARD_LOOP`` 6 as the model, ``RX_ANNOUNCE`` 16,
+                          roles unchanged. The qualified source took port 1
+                          within 0.98 ms, and 0.12 ms after the wait of four
+                          intervals the head grandmaster was back with
+                          ``ANN_TIMEOUT`` moved by 1
+bmca_external 73   PASS   All eight ``PORT_ROLE`` values matched within 50
+                          cycles. gPTP-capable lost 1001.1 us after the stop
+                          (window 744.0 to 1006.0 us), ``RX_SIGNALING`` 9
+============= ==== ====== =====================================================
+
 Mutants
 -------
 
@@ -773,6 +877,15 @@ speed_change   6    pass   82 of 82 relayed Follow_Ups within one LSB, 10
 pdelay_select  61   pass   Each 1 us response counted once in OUTLIER and
                            hidden by the median; with the minimum,
                            meanLinkDelay within 0.6 ns of the link
+trace_large    71   pass   58 Announces on each of ports 1 to 7, every
+                           pathTrace equal to the model, 7 of 7 ports with
+                           the trace of each of 6 rounds, TRACE_UNDERRUN 0,
+                           168 relayed Follow_Ups within one LSB
+fifo_brim      72   fail   No drop at either size: 50 pdelay and 48 sync
+                           descriptors all taken by the engines, so the
+                           overflow count is not exercised. 51 Pdelay_Resp
+                           and 6 Pdelay_Resp_Follow_Up times within one LSB,
+                           recovery checks pass
 ============== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step
@@ -833,7 +946,8 @@ Not covered yet
   ``edit`` unit test (``make test TEST=edit``) covers the
   editor with the TSU, the builder and the arithmetic engine: every frame is
   compared byte for byte with a frame built by ``atw_ref_pkg``.
-- The BMCA data-set comparison (not built) and pathTrace relaying. The storm
+- The PTSF demotion and the uncertain flag of the BMCA, and pathTrace
+  relaying between instances. The storm
   spoils frames only on the links of the grandmaster and the partner, not
   between two instances.
 - The monitor and timing I/O at another domain count, and the gate outputs

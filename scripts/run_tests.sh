@@ -39,6 +39,17 @@ while read -r name config rest; do
     args+=("$rest")
 done < "$LIST"
 
+# A named test may be a line of the long list, which the suite leaves out
+if [[ -n "$TEST" && ${#names[@]} -eq 0 && -f dv/tests_long.list ]]; then
+    while read -r name config rest; do
+        [[ -z "$name" || "$name" == \#* ]] && continue
+        [[ " $TEST " == *" $name "* ]] || continue
+        names+=("$name")
+        configs+=("$config")
+        args+=("$rest")
+    done < dv/tests_long.list
+fi
+
 # A test of tb_top that has no line of its own runs at the default size
 if [[ -n "$TEST" && "$TEST" != *" "* && ${#names[@]} -eq 0 ]]; then
     names+=("$TEST")
@@ -160,15 +171,18 @@ report() {
 running=()
 for i in "${!names[@]}"; do
     while (( ${#running[@]} >= JOBS )); do
+        done_pid=""
         wait -n -p done_pid
         status=$?
-        for k in "${!running[@]}"; do
-            if [[ "${run_pid[${running[$k]}]}" == "$done_pid" ]]; then
-                report "${running[$k]}" "$status"
-                unset 'running[k]'
+        left=()
+        for j in "${running[@]}"; do
+            if [[ "${run_pid[$j]}" == "$done_pid" ]]; then
+                report "$j" "$status"
+            else
+                left+=("$j")
             fi
         done
-        running=("${running[@]}")
+        running=("${left[@]}")
     done
     echo "run: ${names[$i]} ${configs[$i]} ${args[$i]}"
     run_start[$i]=$SECONDS

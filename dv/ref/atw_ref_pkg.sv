@@ -1649,5 +1649,7 @@ package atw_ref_pkg;
   `include "ref/atw_ref_onestep.svh"
   `include "ref/atw_ref_monio.svh"
   `include "ref/atw_ref_robust.svh"
+  `include "ref/atw_ref_bmca.svh"
+  `include "ref/atw_ref_sizes.svh"
 
 endpackage

@@ -744,6 +744,8 @@ module tb_top;
   `include "tests/chain_4d_test.sv"
   `include "tests/servo_corners_test.sv"
   `include "tests/model_findings_test.sv"
+  `include "tests/bmca_top_test.sv"
+  `include "tests/sizes_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -798,6 +800,11 @@ module tb_top;
   `ATW_RUN_TEST("fu_late", test_fu_late)
   `ATW_RUN_TEST("restart_mid_pair", test_restart_mid_pair)
   `ATW_RUN_TEST("pdelay_repeat", test_pdelay_repeat)
+  `ATW_RUN_TEST("bmca_line", test_bmca_line)
+  `ATW_RUN_TEST("bmca_rogue", test_bmca_rogue)
+  `ATW_RUN_TEST("bmca_external", test_bmca_external)
+  `ATW_RUN_TEST("trace_large", test_trace_large)
+  `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
 
 
   initial begin

@@ -35,19 +35,28 @@ Each feature below is exercised by a test that passes in `make test`.
   checks and one counter per rejection reason (`corpus`).
 - Ingress and egress timestamps at 0.78125 ns from the PHY phase, with per-speed
   latency and Sync-only asymmetry (`passthrough`, `asymmetry`).
-- Two-step peer delay on CMLDS, initiator and responder, with neighborRateRatio,
-  an outlier gate, lost-response and multiple-responder handling (`pdelay`,
-  `two_responders`, `pdelay_outlier`).
+- Peer delay on CMLDS, initiator and responder, with neighborRateRatio, a
+  median or minimum selector ahead of an outlier gate, lost-response and
+  multiple-responder handling (`pdelay`, `two_responders`, `pdelay_outlier`,
+  `pdelay_select`). The initiator takes one-step and two-step responders, and
+  a port can answer one-step (`pdelay_one_step`).
 - Two-step Sync relay and grandmaster origination, corrections within one LSB of
   the reference model, sequence rules and receipt timeout (`relay`,
   `neighbour_restart`, `two_domains`).
 - Servo with step by the full offset, PI loop through the shared multiplier,
-  median selector and outlier gate, and step epochs (`servo`,
-  `servo_acquire`, `step_pending`).
-- Announce qualification, external port configuration, data-set comparison and
-  pathTrace relay through the per-port trace store (`bmca`, `trace`,
-  `announce_trace`).
+  median selector and outlier gate, holdover, the PTSF-lossSync,
+  PTSF-unusable and PTSF-syncUncertain flags, and step epochs (`servo`,
+  `servo_full_gain`, `servo_acquire`, `step_pending`).
+- Announce qualification, external port configuration, data-set comparison
+  that demotes a failing source, gPTP-capable and message interval request
+  Signaling with the oneStepReceiveCapable flag, and pathTrace relay through
+  the per-port trace store (`bmca`, `trace`, `announce_trace`).
 - Pdelay_Resp spacing and a bounded turn for waiting MAC frames (`pdelay_flood`).
+- Egress editing of one-step Sync and Pdelay_Resp, including a seconds rollover
+  during the edit, and the transparent clock with rateRatio-scaled residence
+  for layer-2, IPv4 and IPv6 frames with up to two VLAN tags, all exact against
+  the reference model under multiplier load and PHY TX stalls (`edit`, a unit
+  test of the editor, TSU, builder and arithmetic engine).
 - Core, port and domain resets with reset epochs (`resets`).
 - APB4 register map with coherent multi-word reads, interrupts and counters
   (`regs`), and the C header `sw/atw_ptp_regs.h`.
@@ -67,73 +76,91 @@ Each feature below is exercised by a test that passes in `make test`.
 The test command, which CI runs, is:
 
 ```
-make lint elab mutants test
+make lint elab mutants test MUTANTS=unit
 ```
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and on 2/1/8 and 8/4/64 ports, domains and FIFO depth; waivers with reasons are in rtl/lint.vlt |
+| `make lint` | Verilator `-Wall` and slang on the default build and on 2/1/8 and 8/4/64 ports, domains and FIFO depth, then `verible-verilog-format --verify` with rtl/verible.flags on every rtl/*.v file; waivers with reasons are in rtl/lint.vlt |
 | `make elab` | Yosys (read_slang) elaborates the default build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | Every test in dv/tests.list; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
-| `make model` | Rumur on the three pairing models (not part of CI) |
-| `make mutants` | Deliberate one-line faults from dv/mutants/mutants.tsv, each in a copy of the tree, against its test |
+| `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
+| `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
+| `make mutants` | Every row of dv/mutants/mutants.tsv, each in a copy of the tree, against its test; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose test is a unit testbench |
+| `make model` | Rumur on the three pairing models |
+| `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl) |
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Rumur, tshark and
-Python 3 with scapy. `.ci/run` installs the Debian packages and checks that the
-others are present.
+The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
+Rumur, tshark and Python 3 with scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`)
+with OpenSTA for `make synth`. `.ci/run` installs the Debian packages, checks
+that the others are present and runs `make -k`, so every target reports even
+after one fails. `make model`, `make test-long` and `make synth` are not part
+of CI.
+
+All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
+`nproc`). `make test` compiles each build it needs once, in parallel, into
+`$(BUILD)/obj/<build>`, then runs the tests `JOBS` at a time. Every build
+shares one ccache folder (`$(BUILD)/ccache`), which the mutant copies use as
+well. tb_top starts each test from a process of its own, because Verilator
+inlines every task into the process that calls it and a single test process
+became one C++ function of 19.6 MB.
 
 ## Results
 
 Figures from `make test` on the default build (4 ports, 4 domains, FIFO depth
 16), with the compressed timescale of the interface specification (Sync every
 9766 cycles, oscillators within +/-100 ppm with a drift ramp), after lock.
+Each figure is from one seed.
 
 | Measurement | Target | Result | Make target |
 | --- | --- | --- | --- |
-| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.60 / 1.02 / 0.95 / 1.31 ns | `make test TEST=chain HOPS=4 SEED=3` |
-| max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.54 / 1.12 ns | `make test TEST=chain SEED=3` |
-| max\|TE\|, asymmetric links, hop 1 / 2 | 15 / 30 ns | 0.60 / 1.20 ns | `make test TEST=asymmetry` |
+| max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.72 / 1.15 ns | `make test TEST=chain SEED=3` |
+| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.60 / 1.02 / 0.95 / 1.31 ns (before the rewrite of the sync and peer-delay engines; not measured since, see known issues) | `make test TEST=chain HOPS=4 SEED=3` |
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.48 ns | `make test TEST=servo_acquire` |
-| relayed corrections outside one LSB of the reference model | 0 | 0 of 132 per hop | `make test TEST=chain HOPS=4 SEED=3` |
+| relayed corrections outside one LSB of the reference model | 0 | 0 of 132 per hop | `make test TEST=chain SEED=3` |
+| one-step and transit edits different from the reference model (1,204 frames: 354 transit, 244 one-step, 143 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
-| egress frames not decoded by tshark with good checksums and FCS | 0 | 0 of 5,908 (one earlier run) | `make test` (pcap_decode) |
-| pairing models | no violation | none, three models | `make model` |
-| enabled mutants killed | all | 6 of 6 | `make mutants` |
-
-Each figure is from one seed. The storm and faulty-bridge targets are not
-measured yet (see below). Timing at 80 MHz has not been measured: no synthesis
-or layout target exists yet.
+| mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 11 and 0 of 3 | `make test TEST=pdelay_repeat` |
+| pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
+| timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
+| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | not measured | `make test TEST=storm SEED=9` |
+| faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | not measured | `make test TEST=liar` |
+| mutants killed | all | MUTANTS=unit rows in CI, see known issues | `make mutants MUTANTS=unit` |
+| CI time, 8 cores | 10 min | see known issues | `.ci/run` |
 
 ## Known issues
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
 
-- `speed_change` fails: after the switch to 100 Mb/s the link partner sees one
-  exchange of the design's responder with a meanLinkDelay of 5.75 us on a 100 ns
-  link. The cause, design or testbench wire model, is not found yet.
-- One-step Sync and Pdelay_Resp are not built: one-step requests go out
-  two-step, and the editor's multiplier port is tied off. The seconds rollover
-  inside a one-step edit is therefore not tested.
-- Transit transparent-clock residence is added unscaled, not multiplied by the
-  rateRatio.
-- The Pdelay measurements have an outlier gate but no windowed median or minimum
-  selector.
-- The storm test (`TEST=storm`) and the faulty-bridge test (`TEST=liar`) are not
-  written, so the robustness and faulty-bridge targets are not measured.
-- The monitor and the timing I/O (periodic outputs, gate starts, event inputs,
-  1PPS) have no test. Their three mutant rows name `servo_acquire`, which does
-  not exercise them, so they would survive.
-- The top-level mutant rows (24 of 30) are not run in CI, because each needs a
-  full build of the top-level testbench (about 10 minutes). Only the rows of
-  the unit-tested `clk`, `servo` and `bmca` run (`dv/mutants/enabled_tests.list`).
-- No top-level test yet for DR-4 (gate re-alignment), DR-7 at eight ports, DR-9
-  (one-step responder), DR-12 (transit UDP checksum) and DR-13 (liar), nor for
-  two model findings: a neighbour that restarts between a Sync and its
-  Follow_Up, and a repeated Pdelay_Req.
-- The invariant that no timestamp from a bad frame reaches a servo is checked
-  only indirectly, through relay pairing and time error, because offset
-  samples are not visible at the ports.
-- The top level is tested with 4 ports and 4 domains only. The 2-port, 1-domain
-  and 8-port sizes are linted but not simulated.
-- The coverage, formal, synthesis and layout targets do not exist yet.
-- The RTL has not been formatted with Verible.
+- The long tests have no figures yet: `storm` (robustness target), `chain_4d`
+  (four domains, 1,000 intervals per hop), `liar` (faulty-bridge target),
+  `onestep_chain` and `mixed_chain` (one-step and mixed lines of four). They
+  are written and self-checking, but each needs far more than the 25 minutes
+  of wall-clock time that one run was given, so they are in
+  dv/tests_long.list and not in the CI suite.
+- `chain` with `HOPS=4` did not finish within 25 minutes on a loaded machine
+  after the rewrite of the sync and peer-delay engines, so its figure above is
+  the earlier one. The simulation of the top-level testbench is slow (about
+  40 us of simulated time per second for a line of two).
+- CI runs the mutant rows whose test is a unit testbench (`MUTANTS=unit`).
+  The other rows each need a rebuild of the top-level testbench and have not
+  been run. Rows 8, 12, 22 and 28 left the table because their lines are gone
+  after the rewrites and formatting, and rows 31 to 34 were drawn in their
+  place.
+- `fifo_brim_small` and `fifo_brim_large` fail: a wire-rate burst on one port
+  never fills a class FIFO, because the engines take every descriptor within
+  one frame time, so the overflow count is not exercised yet.
+- `bmca_line` fails (see dv/known_issues.list); the other BMCA top-level
+  cases are listed there as well.
+- The CI time is far above the ten-minute aim: the top-level testbench takes
+  about 6 minutes to build on 8 cores and the longest suite tests 15 to 25
+  minutes to run.
+- `make synth` has not finished a run, so the cell count, area and the
+  slow-corner timing at 80 MHz are not measured. A generic-gate count of the
+  sync engine gives about 131 logic levels through one 64-bit adder, which
+  would not meet 12.5 ns without splitting the adder.
+- The sequencer and calculator of the peer-delay engine (rtl/atw_pdelay_seq.v,
+  rtl/atw_pdelay_calc.v) are 821 and 731 lines, above the 600-line split,
+  although their logic without declarations is under 600 lines.
+- The coverage, formal and layout targets do not exist yet.
+- The include files (rtl/*.vh) are not checked by Verible, because it removes
+  the column alignment of their `` `define `` values.
