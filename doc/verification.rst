@@ -895,12 +895,11 @@ ignored.
 The captures of the relay run pass dv/scripts/pcap_check.sh (173 frames, no
 fault).
 
-The tests of "Robustness tests" were run from a build of this testbench at
--O0 that included only them, because a full top-level build did not finish
-on the loaded machine. A run took about 10 s of CPU per Sync interval and
-instance, so ``storm`` (about 730 intervals at 4 hops) and ``chain_4d``
-(about 1,350 intervals at 4 hops and 4 domains) need several hours each and
-have no figures yet.
+The table gives the last run of each test, from ``make test`` on the default
+build unless it says otherwise. ``storm``, ``chain_4d`` and ``liar`` are in
+dv/tests_long.list (``make test-long``) and have not finished a run: each needs
+hundreds to thousands of Sync intervals of a line of instances, and the
+testbench simulates about 40 us per second for a line of two.
 
 ================ ==== ========== ==============================================
 Test             Seed Result     Figures
@@ -909,28 +908,21 @@ pdelay_repeat    36   pass       ``REQ_REPEAT`` +3 for 3 repeated requests, none
                                  answered twice, the other port's request
                                  answered every time, 11 of 11 Pdelay_Resp and
                                  11 of 11 Pdelay_Resp_Follow_Up times exact
-holdover         32   not        Holdover with PTSF-lossSync in STATUS and
-                      finished   SLAVE_PORT, IRQ bit 1 and ``irq`` set,
-                                 ``FREQ_ADJ`` kept at -2354534 for 25
-                                 intervals, time error -1.02 ns at the loss and
-                                 -5.23 ns at the return, locked again after 10
-                                 Syncs with no servo step. The run still
-                                 expected STATUS bit 6 in holdover, which the
-                                 specification no longer gives
+holdover         32   pass       Holdover with PTSF-lossSync in STATUS and
+                                 SLAVE_PORT, IRQ bit 1 and ``irq`` set,
+                                 ``FREQ_ADJ`` kept for 25 intervals, locked
+                                 again with no servo step (844 s)
 restart_mid_pair 35   pass       ``DISCARD_STALE``, ``FU_TIMEOUT`` and
                                  ``FU_NO_MATCH`` each +3 for 3 restarts, no
                                  sample or relay from a mixed pair
-storm            9    stopped    Stopped before lock, to leave the machine to
-                                 the shorter tests
-chain_4d         31   stopped    Stopped before lock, as above
-freq_step        33   not run
-fu_late          34   stopped    Started after the others, stopped at the deadline
-liar             21   not        Stopped before lock, the clean run of 2,000
-                      finished   Sync intervals does not fit the time available
-mon              22   fail       A domain reset of the secondary leaves the run
-                                 and ACTIVE set (run 9 to 12). Thresholds,
-                                 persistence and skips agree with the model.
-                                 Stopped before the 1PPS and max\|TE\| parts
+freq_step        33   pass       +90 ppm grandmaster step while locked (1281 s)
+fu_late          34   pass       Follow_Up after the next Sync (550 s)
+storm            9    not run    Long test, no figure yet
+chain_4d         31   not run    Long test, no figure yet
+liar             21   not run    Long test, stopped by a 1,500 s limit before
+                                 any figure
+mon              22   pass       Thresholds, persistence, skips and the domain
+                                 reset rule agree with the model (385 s)
 io_out           23   pass       345 start edges on four outputs, 0 errors
 io_event         24   pass       53 events exact, 21 glitches rejected, lag
                                  13.3 ns to 18.2 ns behind the pin

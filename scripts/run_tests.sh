@@ -104,13 +104,16 @@ build_config() {
 declare -A wanted
 for config in "${configs[@]}"; do wanted[$config]=1; done
 count=${#wanted[@]}
-per_build=$(( JOBS / count ))
-(( per_build < 1 )) && per_build=1
+# Give each top-level build every job and a unit build two, because the unit
+# builds end within a minute and the top-level builds would otherwise keep
+# their small share to the end
 declare -A build_pid build_ok
 start=$SECONDS
 for config in "${!wanted[@]}"; do
     log=$BUILD/logs/build_${config/:/_}.log
     echo "build: $config (log $log)"
+    per_build=2
+    [[ "$config" == top* ]] && per_build=$JOBS
     build_config "$config" "$per_build" > "$log" 2>&1 &
     build_pid[$config]=$!
 done
