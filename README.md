@@ -114,7 +114,9 @@ Each figure is from one seed.
 | Measurement | Target | Result | Make target |
 | --- | --- | --- | --- |
 | max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.72 / 1.15 ns | `make test TEST=chain SEED=3` |
-| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.60 / 1.02 / 0.95 / 1.31 ns (before the rewrite of the sync and peer-delay engines; not measured since, see known issues) | `make test TEST=chain HOPS=4 SEED=3` |
+| transit frames of every encapsulation, corrections off the model by more than one LSB, checksum or FCS wrong | 0 | 0 of 41 edited (128 sent) | `make test TEST=tc_transit` |
+| one-step grandmaster Syncs released within four cycles of a second boundary with wrong seconds or nanoseconds | 0 | 0 | `make test TEST=onestep_rollover` |
+| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.92 / 1.28 / 1.59 ns | `make test TEST=chain HOPS=4 SEED=3` |
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.48 ns | `make test TEST=servo_acquire` |
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 132 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 354 transit, 244 one-step, 143 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
@@ -137,10 +139,13 @@ Each figure is from one seed.
   are written and self-checking, but each needs far more than the 25 minutes
   of wall-clock time that one run was given, so they are in
   dv/tests_long.list and not in the CI suite.
-- `chain` with `HOPS=4` did not finish within 25 minutes on a loaded machine
-  after the rewrite of the sync and peer-delay engines, so its figure above is
-  the earlier one. The simulation of the top-level testbench is slow (about
-  40 us of simulated time per second for a line of two).
+- `tx_backpressure` fails: its relay scoreboard flags the relayed Follow_Ups
+  of sequenceIds 1 to 5 as coming from Sync/Follow_Up pairs that its model
+  did not accept. Whether the testbench model or the design is at fault is
+  not known yet. The editor under PHY TX stalls is checked by the `edit` unit
+  test, which passes.
+- The simulation of the top-level testbench is slow (about 40 us of simulated
+  time per second for a line of two), which keeps the long tests out of CI.
 - CI runs the mutant rows whose test is a unit testbench (`MUTANTS=unit`).
   The other rows each need a rebuild of the top-level testbench and have not
   been run. Rows 8, 12, 22 and 28 left the table because their lines are gone
@@ -151,9 +156,9 @@ Each figure is from one seed.
   one frame time, so the overflow count is not exercised yet.
 - `bmca_line` fails (see dv/known_issues.list); the other BMCA top-level
   cases are listed there as well.
-- The CI time is far above the ten-minute aim: the top-level testbench takes
-  about 6 minutes to build on 8 cores and the longest suite tests 15 to 25
-  minutes to run.
+- The CI time is far above the ten-minute aim. On 8 cores the three
+  top-level builds and the unit builds took 15 minutes, and the longest suite
+  test (`chain` with `HOPS=4`) 18 minutes.
 - `make synth` has not finished a run, so the cell count, area and the
   slow-corner timing at 80 MHz are not measured. A generic-gate count of the
   sync engine gives about 131 logic levels through one 64-bit adder, which
