@@ -127,7 +127,7 @@ Each figure is from one seed.
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | not measured | `make test TEST=storm SEED=9` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | not measured | `make test TEST=liar` |
 | mutants killed | all | MUTANTS=unit rows in CI, see known issues | `make mutants MUTANTS=unit` |
-| CI time, 8 cores | 10 min | see known issues | `.ci/run` |
+| CI time, 8 cores | 10 min | 48 min (builds 15 min, longest test 18 min) | `.ci/run` |
 
 ## Known issues
 
