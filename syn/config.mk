@@ -15,6 +15,15 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Map each unit with its own ABC run, because one ABC run on the flat design
+# did not finish in an hour
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
+# Use the ABC area script, because the speed script took several minutes per
+# unit and would need hours for the whole design
+export ABC_AREA = 1
+
 # SRAM macros behind atw_ram_1p and atw_ram_2p, one entry per macro in use
 SRAM_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist
 

@@ -1,9 +1,10 @@
 # Atwater-PTP constraints, 80 MHz
 
-set clock_period 12.5
-set io_delay [expr {0.3 * $clock_period}]
+# Keep the name clk_period, because the flow reads the ABC target from this line
+set clk_period 12.5
+set io_delay [expr {0.3 * $clk_period}]
 
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay $io_delay -clock clk $inputs
