@@ -57,18 +57,29 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Run every mutant against its test, each in a copy of the tree
+# Run every mutant against its test from one schemata build of the tree
 mutants:
 	@CCACHE_DIR=$(abspath $(BUILD))/ccache JOBS=$(JOBS) ROWS="$(ROWS)" MUTANTS="$(MUTANTS)" \
 	  scripts/mutants_run.py $(BUILD)/mutants
 
 # Synthesize the default build for IHP SG13G2 and time it at the slow corner
 SYNTH_WORK = $(abspath $(BUILD)/synth)
+SYNTH_RESULTS = $(SYNTH_WORK)/results/ihp-sg13g2/atw_ptp/base
+SYNTH_REPORTS = $(SYNTH_WORK)/reports/ihp-sg13g2/atw_ptp/base
 synth:
 	@mkdir -p $(SYNTH_WORK)
+	@echo "synth: Yosys, log in $(SYNTH_WORK)/logs/ihp-sg13g2/atw_ptp/base/1_2_yosys.log"
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) synth
-	SYN_DIR=$(CURDIR)/syn SYN_RESULTS=$(SYNTH_WORK)/results/ihp-sg13g2/atw_ptp/base \
-	  sta -no_init -exit syn/sta.tcl > $(SYNTH_WORK)/sta.log 2>&1; \
-	  status=$$?; cat $(SYNTH_WORK)/sta.log; exit $$status
-	@echo "synth: cells and area in $(SYNTH_WORK)/reports/ihp-sg13g2/atw_ptp/base/synth_stat.txt"
+	test -s $(SYNTH_RESULTS)/1_2_yosys.v
+	test -s $(SYNTH_REPORTS)/synth_stat.txt
+	@echo "synth: OpenSTA at the slow corner, log in $(SYNTH_REPORTS)/sta.log"
+	SYN_DIR=$(CURDIR)/syn SYN_RESULTS=$(SYNTH_RESULTS) \
+	  sta -no_init -exit syn/sta.tcl > $(SYNTH_REPORTS)/sta.log 2>&1
+	@grep -v "^sta: worst setup slack" $(SYNTH_REPORTS)/sta.log
+	@echo "synth: generic-gate size of each unit before ABC"
+	SYN_RESULTS=$(SYNTH_RESULTS) SYN_REPORTS=$(SYNTH_REPORTS) \
+	  yosys -q -l $(SYNTH_REPORTS)/size.log -c syn/size.tcl
+	syn/size.py $(SYNTH_REPORTS) > $(SYNTH_REPORTS)/size.txt
+	@cat $(SYNTH_REPORTS)/size.txt
+	@grep "^sta: worst setup slack" $(SYNTH_REPORTS)/sta.log

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Draw the mutant table once: 30 one-line faults across the RTL units.
 
-The rows are deliberate test bugs. Each is applied to a copy of the tree by
-scripts/mutants_run.py and must be caught by the test named in its row. The
-table is drawn once and committed before any run; later draws only add rows.
+The rows are deliberate test bugs. scripts/mutants_run.py selects each one by
++MUTANT=<id> in a schemata copy of rtl/, and the test named in its row must
+catch it. The table is drawn once and committed before any run; later draws
+only add rows.
 """
 import os
 import random
@@ -114,8 +115,9 @@ def main():
                             default=0)
     with open(TABLE, mode) as handle:
         if mode == "w":
-            handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy\n")
-            handle.write("# id\tfile\tline\tkind\ttest\told\tnew\n")
+            handle.write("# Deliberate test bugs: one-line RTL faults, each selected by +MUTANT=<id>"
+                         " in a schemata copy, never in rtl/\n")
+            handle.write("# id\tfile\tline\tkind\ttest\told\tnew\twaiver (optional)\n")
         for offset, (unit, name, number, old, new, kind) in enumerate(picked):
             handle.write(f"{start + offset}\trtl/{name}\t{number}\t{kind}\t"
                          f"{UNIT_TEST[unit]}\t{old.strip()}\t{new.strip()}\n")

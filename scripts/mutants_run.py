@@ -1,102 +1,61 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test."""
+"""Run every mutant of the table from one schemata build."""
 import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mutants_schemata  # noqa: E402
+
 TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/tests.list"
-COPY_ITEMS = ("rtl", "dv", "scripts", "Makefile")
+COPY_ITEMS = ("dv", "scripts", "Makefile")
+
+# Leave room for the cycle watchdog, which can take far longer than a passing run
+LIMIT_FLOOR = 1800
 
 
 def rows():
     with open(TABLE) as handle:
         for line in handle:
             if line[:1].isdigit():
-                ident, path, number, kind, test, old, new = line.rstrip("\n").split("\t")
+                fields = line.rstrip("\n").split("\t")
+                ident, path, number, kind, test, old, new = fields[:7]
                 yield ident, path, int(number), kind, test, old, new
 
 
+def waivers():
+    """Rows that may survive: "equivalent: why" or "waived: why" in the eighth column."""
+    found = {}
+    with open(TABLE) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if line[:1].isdigit() and len(fields) > 7 and fields[7].strip():
+                kind, _, reason = fields[7].partition(":")
+                if kind.strip() not in ("equivalent", "waived") or not reason.strip():
+                    sys.exit(f"mutants: row {fields[0]}: eighth column must be 'equivalent: <why>' "
+                             "or 'waived: <why>'")
+                found[fields[0]] = (kind.strip(), reason.strip())
+    return found
+
+
 def test_lines():
-    names = {}
+    lines = {}
     with open(TESTS) as handle:
         for line in handle:
             fields = line.split()
             if fields and not fields[0].startswith("#"):
-                names[fields[0]] = fields[1]
-    return names
+                lines[fields[0]] = (fields[1], " ".join(fields[2:]))
+    return lines
 
 
-def run_suite(tree, build, test, jobs, timeout):
-    """Run one test with the project runner; return PASS, FAIL, BUILD or TIMEOUT."""
-    env = dict(os.environ, TEST=test, BUILD=build, JOBS=str(jobs), TIMEOUT=str(timeout),
-               KNOWN_LIST="/dev/null", SEED="", HOPS="")
-    started = time.time()
-    result = subprocess.run(["scripts/run_tests.sh"], cwd=tree, env=env,
-                            capture_output=True, text=True)
-    took = time.time() - started
-    output = result.stdout + result.stderr
-    if f"PASS: {test} " in output:
-        return "PASS", took
-    if "build failed" in output:
-        return "BUILD", took
-    if "wall-clock timeout" in output:
-        return "TIMEOUT", took
-    return "FAIL", took
-
-
-def run_baseline(root, folder, tests, listed, jobs):
-    """Run every row's test once on the unmutated design, sharing the builds."""
-    make_copy(root, folder)
-    env = dict(os.environ, TEST=" ".join(test for test in tests if test in listed),
-               BUILD="build", JOBS=str(jobs), KNOWN_LIST="/dev/null", SEED="", HOPS="")
-    result = subprocess.run(["scripts/run_tests.sh"], cwd=folder, env=env,
-                            capture_output=True, text=True)
-    output = result.stdout + result.stderr
-    baseline = {}
-    for test in tests:
-        match = re.search(rf"^(PASS|FAIL): {re.escape(test)} \((\d+) s(.*)\)$", output, re.M)
-        if test not in listed:
-            baseline[test] = ("MISSING", 0.0)
-        elif not match:
-            baseline[test] = ("FAIL", 0.0)
-        elif match.group(1) == "PASS":
-            baseline[test] = ("PASS", float(match.group(2)))
-        elif "build failed" in match.group(3):
-            baseline[test] = ("BUILD", 0.0)
-        elif "timeout" in match.group(3):
-            baseline[test] = ("TIMEOUT", 0.0)
-        else:
-            baseline[test] = ("FAIL", float(match.group(2)))
-        print(f"mutants: baseline {test}: {baseline[test][0]} ({baseline[test][1]:.0f} s)", flush=True)
-    return baseline
-
-
-def squeeze(text):
-    return re.sub(r"\s+", "", text)
-
-
-def locate(lines, number, old):
-    """Find the row's line, ignoring white space: at its number, else the nearest copy."""
-    found = [index + 1 for index, text in enumerate(lines) if squeeze(text) == squeeze(old)]
-    if not found:
-        return None
-    return min(found, key=lambda candidate: abs(candidate - number))
-
-
-def mutate(text, old, new):
-    """Apply the row's change to a line that may differ from it in white space only."""
-    if old in text:
-        return text.replace(old, new, 1)
-    indent = text[:len(text) - len(text.lstrip())]
-    return indent + new + "\n"
-
-
-def make_copy(root, copy):
+def make_copy(root, copy, table):
+    """Copy the tree with a schemata rtl/; return the placement of every row."""
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in COPY_ITEMS:
@@ -105,71 +64,215 @@ def make_copy(root, copy):
             shutil.copytree(source, os.path.join(copy, item))
         else:
             shutil.copy(source, copy)
+    return mutants_schemata.build_copy(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), table)
+
+
+def run_baseline(copy, build, tests, listed, jobs):
+    """Build every configuration once and run each test with MUTANT=0."""
+    list_file = os.path.join(build, "baseline.list")
+    with open(list_file, "w") as handle:
+        for test in tests:
+            config, plusargs = listed[test]
+            handle.write(f"{test} {config} {plusargs} +MUTANT=0\n")
+    env = dict(os.environ, TEST=" ".join(tests), BUILD=build, JOBS=str(jobs), LIST=list_file,
+               KNOWN_LIST="/dev/null", SEED="", HOPS="")
+    process = subprocess.Popen([os.path.join(copy, "scripts", "run_tests.sh")], cwd=copy, env=env,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    output = []
+    for line in process.stdout:
+        output.append(line)
+        print(f"mutants: {line.rstrip()}", flush=True)
+    process.wait()
+    output = "".join(output)
+
+    baseline = {}
+    for test in tests:
+        match = re.search(rf"^(PASS|FAIL): {re.escape(test)} \((\d+) s(.*)\)$", output, re.M)
+        if not match:
+            baseline[test] = ("FAIL", 0.0, "no result")
+        elif match.group(1) == "PASS":
+            baseline[test] = ("PASS", float(match.group(2)), "")
+        elif "build failed" in match.group(3):
+            baseline[test] = ("BUILD", 0.0, f"build of {listed[test][0]} failed")
+        elif "timeout" in match.group(3):
+            baseline[test] = ("FAIL", float(match.group(2)), "wall-clock timeout")
+        else:
+            baseline[test] = ("FAIL", float(match.group(2)), first_failure(os.path.join(build, "logs", f"{test}.log")))
+    return baseline
+
+
+def first_failure(log):
+    """The first line that tells why a run failed."""
+    try:
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+    except OSError:
+        return "no log"
+    match = re.search(r"(TEST FAILED.*|%Error.*|^ERROR.*)$", text, re.M)
+    return match.group(1)[:150] if match else ""
+
+
+def run_row(row, test, config, plusargs, build, limit):
+    """Run one of a row's tests with +MUTANT=<id>; return verdict, detail and seconds."""
+    ident = row[0]
+    name = f"mutant_{ident}" if test == row[4] else f"mutant_{ident}_{test}"
+    binary = os.path.join(build, "obj", config.replace(":", "_"), "sim")
+    folder = os.path.join(build, "run", name)
+    log = os.path.join(build, "logs", f"{name}.log")
+    pcap = os.path.join(build, "pcap", name)
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.rmtree(pcap, ignore_errors=True)
+    os.makedirs(folder)
+    os.makedirs(pcap)
+    command = [binary, "+verilator+rand+reset+2"] + plusargs.split() + [f"+PCAP_DIR={pcap}", f"+MUTANT={ident}"]
+    started = time.time()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "not run", f"wall-clock timeout after {limit} s, no verdict", time.time() - started
+    took = time.time() - started
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = re.search(r"^TEST PASSED", text, re.M) and not re.search(r"TEST FAILED|%Error", text)
+    if status == 0 and passed:
+        return "survived", f"{test} passes", took
+    reason = first_failure(log)
+    if "watchdog" in reason:
+        how = "cycle watchdog"
+    elif "Assertion failed" in reason:
+        how = f"assertion, {reason}"
+    elif reason:
+        how = f"test failure, {reason}"
+    elif status == 0:
+        how = "test failure, no TEST PASSED line"
+    else:
+        how = f"simulator exit status {status}"
+    return "killed", how, took
 
 
 def main():
-    build = os.path.abspath(sys.argv[1] if len(sys.argv) > 1 else "build/mutants")
+    build_root = os.path.abspath(sys.argv[1] if len(sys.argv) > 1 else "build/mutants")
     jobs = int(os.environ.get("JOBS", os.cpu_count()))
     root = os.getcwd()
-    os.makedirs(build, exist_ok=True)
-    os.environ.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
+    os.makedirs(build_root, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", os.path.join(build_root, "ccache"))
+    started = time.time()
     listed = test_lines()
+    waived = waivers()
+    if sum(1 for kind, _ in waived.values() if kind == "waived") > 2:
+        print("mutants: more than two rows are waived", flush=True)
+        return 1
     table = list(rows())
     chosen = os.environ.get("ROWS", "").split()
     if chosen:
         table = [row for row in table if row[0] in chosen]
 
-    # With MUTANTS=unit run only the rows whose test has a unit testbench
+    # With MUTANTS=unit keep only the rows whose test is a unit testbench
     if os.environ.get("MUTANTS") == "unit":
-        left = [row for row in table if not listed.get(row[4], "").startswith("unit:")]
-        table = [row for row in table if listed.get(row[4], "").startswith("unit:")]
-        print(f"mutants: MUTANTS=unit, {len(left)} rows of top-level tests are not run: "
-              + " ".join(row[0] for row in left))
+        def unit_only(row):
+            return all(listed.get(test, ("",))[0].startswith("unit:") for test in row[4].split(","))
+        left = [row for row in table if not unit_only(row)]
+        table = [row for row in table if unit_only(row)]
+        print(f"mutants: MUTANTS=unit, rows left out: {' '.join(row[0] for row in left)}", flush=True)
 
-    # Check that every row's test passes on the unmutated design
-    tests = sorted({row[4] for row in table})
-    print(f"mutants: {len(table)} rows, baseline run of {len(tests)} tests")
-    baseline = run_baseline(root, os.path.join(build, "base"), tests, listed, jobs)
+    # Write the schemata copy with every row, so a selection reuses the cached objects
+    copy = os.path.join(build_root, "schemata")
+    build = os.path.join(copy, "build")
+    placed = make_copy(root, copy, list(rows()))
+    os.makedirs(build, exist_ok=True)
+    chosen_ids = {row[0] for row in table}
+    placed = {ident: where for ident, where in placed.items() if ident in chosen_ids}
+    for ident, where in placed.items():
+        if isinstance(where, tuple):
+            print(f"mutants: row {ident} placed in rtl/{where[0]}:{where[1]} ({where[2]})", flush=True)
+        else:
+            print(f"mutants: row {ident} NOT PLACED: {where}", flush=True)
 
-    # Apply and run every row whose test passes
-    def run_row(row):
-        ident, path, number, kind, test, old, new = row
+    # Build once and run every row's tests on the unmutated copy
+    tests = sorted({test for row in table for test in row[4].split(",") if test in listed})
+    print(f"mutants: {len(table)} rows, baseline of {len(tests)} tests with MUTANT=0, JOBS={jobs}",
+          flush=True)
+    baseline = run_baseline(copy, build, tests, listed, jobs) if tests else {}
+    for test in tests:
+        status, took, why = baseline[test]
+        print(f"mutants: baseline {test}: {status} ({took:.0f} s){' ' + why if why else ''}", flush=True)
+    built = time.time()
+
+    # Decide which rows can run
+    results = {}
+    runnable = []
+    for row in table:
+        ident, names = row[0], row[4].split(",")
+        missing = [test for test in names if test not in listed]
+        broken = [test for test in names if test in listed and baseline[test][0] == "BUILD"]
+        failing = [test for test in names if test in listed and baseline[test][0] == "FAIL"]
+        if not isinstance(placed.get(ident), tuple):
+            results[ident] = ("not run", f"not placed in the copy: {placed.get(ident)}", 0.0)
+        elif missing:
+            results[ident] = ("not run", f"{' '.join(missing)} has no line in {TESTS}", 0.0)
+        elif broken:
+            results[ident] = ("not run", baseline[broken[0]][2], 0.0)
+        elif failing:
+            results[ident] = ("baseline fails", f"{failing[0]}: {baseline[failing[0]][2]}", 0.0)
+        else:
+            runnable.extend((row, test) for test in names)
+
+    # Run the rows, longest tests first
+    runnable.sort(key=lambda job: -baseline[job[1]][1])
+
+    def report(row, result):
+        ident, path, test = row[0], row[1], row[4]
+        verdict, detail, took = result
+        if verdict == "survived" and ident in waived:
+            verdict, detail = waived[ident][0], f"survived, {waived[ident][1]}"
+        results[ident] = (verdict, detail, took)
         unit = os.path.basename(path)[len("atw_"):-len(".v")]
-        where = f"row {ident} unit {unit} {path}:{number} [{kind}] {test}"
-        status, _ = baseline[test]
-        if status == "MISSING":
-            return "not run", f"{where}: test {test} is not in {TESTS}"
-        if status != "PASS":
-            return "not run", f"{where}: test {test} does not pass on the unmutated design ({status})"
-        copy = os.path.join(build, ident)
-        make_copy(root, copy)
-        target = os.path.join(copy, path)
-        with open(target) as handle:
-            lines = handle.readlines()
-        line = locate(lines, number, old)
-        if line is None:
-            return "line gone", f"{where}: line gone"
-        moved = f" (now line {line})" if line != number else ""
-        lines[line - 1] = mutate(lines[line - 1], old, new)
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        limit = int(max(600, 3 * baseline[test][1]))
-        verdict, took = run_suite(copy, "build", test, 2, limit)
-        text = {"FAIL": "killed", "PASS": "SURVIVED", "BUILD": "does not build, not killed",
-                "TIMEOUT": f"wall-clock timeout after {limit} s, not killed"}[verdict]
-        if verdict == "FAIL":
-            shutil.rmtree(copy, ignore_errors=True)
-        return text, f"{where}{moved}: {text} ({took:.0f} s)"
+        print(f"mutant {ident} {unit} {test}: {verdict} ({detail}; {took:.0f} s)", flush=True)
 
+    def combine(outcomes):
+        """A row is killed by any of its tests and survives only when every test passes."""
+        took = sum(outcome[2] for outcome in outcomes.values())
+        for verdict in ("killed", "not run"):
+            found = [(test, outcome) for test, outcome in sorted(outcomes.items()) if outcome[0] == verdict]
+            if found:
+                test, outcome = found[0]
+                detail = outcome[1] if len(outcomes) == 1 else f"{test}: {outcome[1]}"
+                return verdict, detail, took
+        return "survived", "; ".join(outcome[1] for outcome in outcomes.values()), took
+
+    for row in table:
+        if row[0] in results:
+            report(row, results[row[0]])
+    pending = {}
+    with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:
+        futures = {}
+        for row, test in runnable:
+            config, plusargs = listed[test]
+            limit = int(max(LIMIT_FLOOR, 3 * baseline[test][1]))
+            futures[pool.submit(run_row, row, test, config, plusargs, build, limit)] = (row, test)
+            pending.setdefault(row[0], {})
+        for future in concurrent.futures.as_completed(futures):
+            row, test = futures[future]
+            pending[row[0]][test] = future.result()
+            if len(pending[row[0]]) == len(row[4].split(",")):
+                report(row, combine(pending[row[0]]))
+
+    # Summarize
     counts = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, jobs // 2)) as pool:
-        for verdict, message in pool.map(run_row, table):
-            counts[verdict] = counts.get(verdict, 0) + 1
-            print(f"mutant {message}", flush=True)
-
+    for verdict, _, _ in results.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
-    print(f"mutants: {summary}")
-    return 0 if table and counts.get("killed", 0) == len(table) else 1
+    finished = time.time()
+    print(f"mutants: {summary} of {len(table)} rows; build and baseline {built - started:.0f} s, "
+          f"rows {finished - built:.0f} s, total {finished - started:.0f} s with JOBS={jobs}", flush=True)
+    good = sum(1 for verdict, _, _ in results.values()
+               if verdict in ("killed", "equivalent", "waived"))
+    return 0 if table and good == len(table) else 1
 
 
 if __name__ == "__main__":

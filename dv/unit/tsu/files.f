@@ -1,0 +1,8 @@
+rtl/atw_fifo.v
+rtl/atw_tsu.v
+rtl/atw_tsu_rx.v
+rtl/atw_tsu_tx.v
+rtl/atw_tsu_add.v
+dv/checkers/atw_fifo_chk.sv
+dv/checkers/atw_tsu_chk.sv
+dv/unit/tsu/tb_tsu.sv
