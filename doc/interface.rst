@@ -1157,7 +1157,11 @@ not for the passive and master decision:
    demoted port is not chosen while another stored vector qualifies. The port
    is restored when it has left the slave role and is chosen again as slave
    with both flags clear, and when its vector is removed, its port or domain is
-   reset or ``AUTO`` is cleared.
+   reset or ``AUTO`` is cleared. The port is not demoted when the rise is the
+   first one of either flag since the chosen grandmasterIdentity changed and
+   PTSF-lossSync is clear, because a locked servo raises PTSF-unusable when it
+   meets the time of a new grandmaster. This instance counts as the previous
+   grandmaster when it had no slave port.
 2. Uncertain. The synchronizationUncertain flag of the stored Announce. A port
    whose neighbour sends it is chosen only when no port without it qualifies.
 

@@ -12,10 +12,15 @@ module atw_bmca_cmp #(
     input wire [NUM_DOMAINS-1:0] dom_rst,
 
     // Own data per domain
-    input wire [         `ATW_CLKID_W-1:0] cfg_clock_id,
-    input wire [      NUM_DOMAINS*112-1:0] own_system,
-    input wire [NUM_DOMAINS*NUM_PORTS-1:0] port_enable,
-    input wire [NUM_DOMAINS*NUM_PORTS-1:0] demote,
+    input wire [                     `ATW_CLKID_W-1:0] cfg_clock_id,
+    input wire [                  NUM_DOMAINS*112-1:0] own_system,
+    input wire [                      NUM_DOMAINS-1:0] cfg_auto,
+    input wire [            NUM_DOMAINS*NUM_PORTS-1:0] port_enable,
+    input wire [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] role,
+
+    // Packet timing signal fail
+    input wire [NUM_DOMAINS-1:0] sync_loss,
+    input wire [NUM_DOMAINS-1:0] servo_unusable,
 
     // Received vectors {synchronizationUncertain, systemIdentity, stepsRemoved, sourcePortIdentity}
     input wire         store_valid,
@@ -27,7 +32,8 @@ module atw_bmca_cmp #(
     // Roles and grandmaster choice from the last complete sweep
     output reg  [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] auto_role,
     output reg  [                      NUM_DOMAINS-1:0] auto_gm,
-    output wire [            NUM_DOMAINS*NUM_PORTS-1:0] stored
+    output wire [            NUM_DOMAINS*NUM_PORTS-1:0] stored,
+    output reg  [            NUM_DOMAINS*NUM_PORTS-1:0] demote
 );
 
     localparam NP = NUM_PORTS;
@@ -40,6 +46,7 @@ module atw_bmca_cmp #(
     localparam SYS_W = 112;
     localparam CW = VW + PW;
     localparam KW = CW + 2;
+    localparam GM_LSB = CW - SYS_W;
     localparam ENTRY_W = (NE > 1) ? $clog2(NE) : 1;
     localparam integer LAST_PORT_INDEX = NP - 1;
     localparam integer LAST_DOM_INDEX = ND - 1;
@@ -49,6 +56,7 @@ module atw_bmca_cmp #(
     integer               d;
     integer               p;
     integer               e;
+    integer               index;
     /* verilator lint_off UNUSEDSIGNAL */
     integer               a;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -81,6 +89,18 @@ module atw_bmca_cmp #(
     reg     [  ND*KW-1:0] best_next;
     reg     [  NE*RW-1:0] auto_role_next;
     reg     [     ND-1:0] auto_gm_next;
+    reg     [     ND-1:0] gm_change;
+
+    // Demotion by the timing signal fail flags
+    wire    [     ND-1:0] ptsf = sync_loss | servo_unusable;
+    reg     [     ND-1:0] ptsf_prev_reg;
+    reg     [     ND-1:0] ptsf_rise;
+    reg     [     ND-1:0] ptsf_excused;
+    reg     [     ND-1:0] new_gm_reg;
+    reg     [     ND-1:0] new_gm_next;
+    reg     [     NE-1:0] demote_next;
+    reg     [     NE-1:0] demote_left_reg;
+    reg     [     NE-1:0] demote_left_next;
 
     // Comparison of the returning entry
     reg     [     KW-1:0] candidate;
@@ -169,6 +189,7 @@ module atw_bmca_cmp #(
         best_next        = best_reg;
         auto_role_next   = auto_role;
         auto_gm_next     = auto_gm;
+        gm_change        = {ND{1'b0}};
         candidate        = {KW{1'b0}};
         run_current      = {KW{1'b0}};
         best_current     = {KW{1'b0}};
@@ -222,6 +243,10 @@ module atw_bmca_cmp #(
                         best_other_next[d] = run_result_valid &&
                                              (run_result[CW-1 -: SYS_W] < own_system[d*SYS_W +: SYS_W]);
                         auto_gm_next[d] = !best_other_next[d];
+                        // Note a move to another grandmaster
+                        gm_change[d] = best_other_next[d] &&
+                                       (!best_other_reg[d] ||
+                                        (run_result[GM_LSB+:64] != best_current[GM_LSB+:64]));
                     end
                 end
             end
@@ -237,33 +262,80 @@ module atw_bmca_cmp #(
         end
     end
 
+    // Demote the slave port of a domain whose timing signal fails. The port is restored only
+    // once it has left the slave role and is chosen again with a good signal, so a short
+    // failure still moves the domain to another source.
+    always @(*) begin
+        demote_next      = demote;
+        demote_left_next = demote_left_reg;
+        new_gm_next      = new_gm_reg;
+        ptsf_rise        = ptsf & ~ptsf_prev_reg;
+        index            = 0;
+
+        for (d = 0; d < ND; d = d + 1) begin
+            // Excuse the first PTSF-unusable after the grandmasterIdentity changes, because a locked
+            // servo raises it when it meets the time of the new grandmaster.
+            ptsf_excused[d] = ptsf_rise[d] && new_gm_reg[d] && !sync_loss[d];
+            if (dom_rst[d] || !cfg_auto[d] || ptsf_rise[d]) begin
+                new_gm_next[d] = 1'b0;
+            end
+            if (gm_change[d] && cfg_auto[d] && !dom_rst[d]) begin
+                new_gm_next[d] = 1'b1;
+            end
+
+            for (p = 0; p < NP; p = p + 1) begin
+                index = d * NP + p;
+                if (port_rst[p] || dom_rst[d] || !cfg_auto[d] || !stored_reg[index]) begin
+                    demote_next[index]      = 1'b0;
+                    demote_left_next[index] = 1'b0;
+                end else if (role[index*RW+:RW] != `ATW_ROLE_SLAVE) begin
+                    demote_left_next[index] = demote[index];
+                end else if (ptsf_rise[d] && !ptsf_excused[d]) begin
+                    demote_next[index]      = 1'b1;
+                    demote_left_next[index] = 1'b0;
+                end else if (!ptsf[d] && demote_left_reg[index]) begin
+                    demote_next[index]      = 1'b0;
+                    demote_left_next[index] = 1'b0;
+                end
+            end
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            stored_reg     <= {NE{1'b0}};
-            sweep_dom_reg  <= {DMW{1'b0}};
-            sweep_port_reg <= {PW{1'b0}};
-            read_valid_reg <= 1'b0;
-            read_dom_reg   <= {DMW{1'b0}};
-            read_port_reg  <= {PW{1'b0}};
-            run_valid_reg  <= {ND{1'b0}};
-            run_best_reg   <= {ND * KW{1'b0}};
-            best_other_reg <= {ND{1'b0}};
-            best_reg       <= {ND * KW{1'b0}};
-            auto_role      <= {NE * RW{1'b0}};
-            auto_gm        <= {ND{1'b1}};
+            stored_reg      <= {NE{1'b0}};
+            sweep_dom_reg   <= {DMW{1'b0}};
+            sweep_port_reg  <= {PW{1'b0}};
+            read_valid_reg  <= 1'b0;
+            read_dom_reg    <= {DMW{1'b0}};
+            read_port_reg   <= {PW{1'b0}};
+            run_valid_reg   <= {ND{1'b0}};
+            run_best_reg    <= {ND * KW{1'b0}};
+            best_other_reg  <= {ND{1'b0}};
+            best_reg        <= {ND * KW{1'b0}};
+            auto_role       <= {NE * RW{1'b0}};
+            auto_gm         <= {ND{1'b1}};
+            ptsf_prev_reg   <= {ND{1'b0}};
+            new_gm_reg      <= {ND{1'b0}};
+            demote          <= {NE{1'b0}};
+            demote_left_reg <= {NE{1'b0}};
         end else begin
-            stored_reg     <= stored_next;
-            sweep_dom_reg  <= sweep_dom_next;
-            sweep_port_reg <= sweep_port_next;
-            read_valid_reg <= !store_valid;
-            read_dom_reg   <= sweep_dom_reg;
-            read_port_reg  <= sweep_port_reg;
-            run_valid_reg  <= run_valid_next;
-            run_best_reg   <= run_best_next;
-            best_other_reg <= best_other_next;
-            best_reg       <= best_next;
-            auto_role      <= auto_role_next;
-            auto_gm        <= auto_gm_next;
+            stored_reg      <= stored_next;
+            sweep_dom_reg   <= sweep_dom_next;
+            sweep_port_reg  <= sweep_port_next;
+            read_valid_reg  <= !store_valid;
+            read_dom_reg    <= sweep_dom_reg;
+            read_port_reg   <= sweep_port_reg;
+            run_valid_reg   <= run_valid_next;
+            run_best_reg    <= run_best_next;
+            best_other_reg  <= best_other_next;
+            best_reg        <= best_next;
+            auto_role       <= auto_role_next;
+            auto_gm         <= auto_gm_next;
+            ptsf_prev_reg   <= ptsf;
+            new_gm_reg      <= new_gm_next;
+            demote          <= demote_next;
+            demote_left_reg <= demote_left_next;
         end
     end
 

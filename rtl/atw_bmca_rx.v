@@ -38,10 +38,8 @@ module atw_bmca_rx #(
     output reg                                          clear_valid,
     output reg  [                                  7:0] clear_entry,
 
-    // Packet timing signal fail
-    input  wire [          NUM_DOMAINS-1:0] sync_loss,
-    input  wire [          NUM_DOMAINS-1:0] servo_unusable,
-    output reg  [NUM_DOMAINS*NUM_PORTS-1:0] demote,
+    // Loss of Sync ages the domain
+    input wire [NUM_DOMAINS-1:0] sync_loss,
 
     // PathTrace commit and release
     output reg                   tr_valid,
@@ -174,9 +172,6 @@ module atw_bmca_rx #(
     reg     [        NE*32-1:0] sig_deadline_next;
     reg     [           NE-1:0] nbr_gptp_next;
     reg     [           NE-1:0] nbr_one_step_next;
-    reg     [           NE-1:0] demote_next;
-    reg     [           NE-1:0] demote_left_reg;
-    reg     [           NE-1:0] demote_left_next;
 
     // Recorded information
     reg     [           ND-1:0] gm_valid_next;
@@ -197,8 +192,6 @@ module atw_bmca_rx #(
     reg     [           ND-1:0] age_reg;
     reg     [           ND-1:0] age_next;
     reg     [           ND-1:0] sync_loss_prev_reg;
-    reg     [           ND-1:0] ptsf_prev_reg;
-    wire    [           ND-1:0] ptsf = sync_loss | servo_unusable;
 
     // Outputs
     reg                         tr_valid_next;
@@ -305,8 +298,6 @@ module atw_bmca_rx #(
         sig_deadline_next   = sig_deadline_reg;
         nbr_gptp_next       = nbr_gptp;
         nbr_one_step_next   = nbr_one_step;
-        demote_next         = demote;
-        demote_left_next    = demote_left_reg;
         gm_valid_next       = gm_valid;
         gm_port_next        = gm_port;
         gm_priority1_next   = gm_priority1;
@@ -496,27 +487,6 @@ module atw_bmca_rx #(
             end
         end
 
-        // Demote the slave port of a domain whose timing signal fails. The port is restored only
-        // once it has left the slave role and is chosen again with a good signal, so a short
-        // failure still moves the domain to another source.
-        for (d = 0; d < ND; d = d + 1) begin
-            for (p = 0; p < NP; p = p + 1) begin
-                e = d * NP + p;
-                if (port_rst[p] || dom_rst[d] || !cfg_auto[d] || !stored[e]) begin
-                    demote_next[e]      = 1'b0;
-                    demote_left_next[e] = 1'b0;
-                end else if (role[e*RW+:RW] != `ATW_ROLE_SLAVE) begin
-                    demote_left_next[e] = demote[e];
-                end else if (ptsf[d] && !ptsf_prev_reg[d]) begin
-                    demote_next[e]      = 1'b1;
-                    demote_left_next[e] = 1'b0;
-                end else if (!ptsf[d] && demote_left_reg[e]) begin
-                    demote_next[e]      = 1'b0;
-                    demote_left_next[e] = 1'b0;
-                end
-            end
-        end
-
         // Age a domain on loss of Sync and on domain reset
         for (d = 0; d < ND; d = d + 1) begin
             if ((sync_loss[d] && !sync_loss_prev_reg[d]) ||
@@ -568,8 +538,6 @@ module atw_bmca_rx #(
             sig_deadline_reg    <= {NE * 32{1'b0}};
             nbr_gptp            <= {NE{1'b0}};
             nbr_one_step        <= {NE{1'b0}};
-            demote              <= {NE{1'b0}};
-            demote_left_reg     <= {NE{1'b0}};
             gm_valid            <= {ND{1'b0}};
             gm_port             <= {ND * PW{1'b0}};
             gm_priority1        <= {ND * 8{1'b0}};
@@ -587,7 +555,6 @@ module atw_bmca_rx #(
             trace_none          <= {ND{1'b0}};
             age_reg             <= {ND{1'b0}};
             sync_loss_prev_reg  <= {ND{1'b0}};
-            ptsf_prev_reg       <= {ND{1'b0}};
             tr_valid            <= 1'b0;
             tr_port             <= {PW{1'b0}};
             tr_slot             <= 3'd0;
@@ -615,8 +582,6 @@ module atw_bmca_rx #(
             sig_deadline_reg   <= sig_deadline_next;
             nbr_gptp           <= nbr_gptp_next;
             nbr_one_step       <= nbr_one_step_next;
-            demote             <= demote_next;
-            demote_left_reg    <= demote_left_next;
             gm_valid           <= gm_valid_next;
             gm_port            <= gm_port_next;
             gm_priority1       <= gm_priority1_next;
@@ -634,7 +599,6 @@ module atw_bmca_rx #(
             trace_none         <= trace_none_next;
             age_reg            <= age_next;
             sync_loss_prev_reg <= sync_loss;
-            ptsf_prev_reg      <= ptsf;
             tr_valid           <= tr_valid_next;
             tr_port            <= tr_port_next;
             tr_slot            <= tr_slot_next;

@@ -179,8 +179,7 @@ module atw_bmca_rx_chk #(
     input logic                               eval_valid_reg,
     input logic                               eval_record,
     input logic [NUM_DOMAINS*NUM_PORTS-1:0]   nbr_gptp,
-    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   nbr_one_step,
-    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   demote
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   nbr_one_step
 );
 
     localparam NP = NUM_PORTS;
@@ -198,11 +197,7 @@ module atw_bmca_rx_chk #(
                 // Port and domain resets forget what the neighbour told
                 a_reset_clears: assert property (@(posedge clk) disable iff (!rst_n)
                     $past(port_rst[p] || dom_rst[d]) |->
-                        !nbr_gptp[d*NP + p] && !nbr_one_step[d*NP + p] && !demote[d*NP + p]);
-
-                // Only a domain that chooses its own roles demotes a port
-                a_demote_auto: assert property (@(posedge clk) disable iff (!rst_n)
-                    demote[d*NP + p] |-> $past(cfg_auto[d]));
+                        !nbr_gptp[d*NP + p] && !nbr_one_step[d*NP + p]);
             end
         end
     endgenerate
@@ -223,6 +218,62 @@ bind atw_bmca_rx atw_bmca_rx_chk #(
     .eval_valid_reg(eval_valid_reg),
     .eval_record   (eval_record),
     .nbr_gptp      (nbr_gptp),
-    .nbr_one_step  (nbr_one_step),
-    .demote        (demote)
+    .nbr_one_step  (nbr_one_step)
+);
+
+module atw_bmca_cmp_chk #(
+    parameter NUM_PORTS   = 4,
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [NUM_PORTS-1:0]               port_rst,
+    input logic [NUM_DOMAINS-1:0]             dom_rst,
+    input logic [NUM_DOMAINS-1:0]             cfg_auto,
+    input logic [NUM_DOMAINS-1:0]             sync_loss,
+    input logic [NUM_DOMAINS-1:0]             ptsf_excused,
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   stored,
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]   demote
+);
+
+    localparam NP = NUM_PORTS;
+    localparam ND = NUM_DOMAINS;
+
+    genvar p;
+    genvar d;
+    generate
+        for (d = 0; d < ND; d = d + 1) begin : g_dom
+            // Loss of Sync always counts against the slave port
+            a_loss_not_excused: assert property (@(posedge clk) disable iff (!rst_n)
+                ptsf_excused[d] |-> !sync_loss[d]);
+
+            for (p = 0; p < NP; p = p + 1) begin : g_port
+                // Resets and a removed vector restore the port
+                a_demote_reset: assert property (@(posedge clk) disable iff (!rst_n)
+                    $past(port_rst[p] || dom_rst[d]) |-> !demote[d*NP + p]);
+                a_demote_stored: assert property (@(posedge clk) disable iff (!rst_n)
+                    demote[d*NP + p] |-> $past(stored[d*NP + p]));
+
+                // Only a domain that chooses its own roles demotes a port
+                a_demote_auto: assert property (@(posedge clk) disable iff (!rst_n)
+                    demote[d*NP + p] |-> $past(cfg_auto[d]));
+            end
+        end
+    endgenerate
+
+endmodule
+
+bind atw_bmca_cmp atw_bmca_cmp_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_bmca_cmp_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .port_rst    (port_rst),
+    .dom_rst     (dom_rst),
+    .cfg_auto    (cfg_auto),
+    .sync_loss   (sync_loss),
+    .ptsf_excused(ptsf_excused),
+    .stored      (stored),
+    .demote      (demote)
 );

@@ -5,6 +5,8 @@
 
 module tb_bmca;
 
+    import atw_ref_pkg::*;
+
     localparam NP = 4;
     localparam ND = 2;
     localparam EW = `ATW_EPOCH_W;
@@ -340,6 +342,46 @@ module tb_bmca;
             fail($sformatf("%s: %0d Announces on port %0d, expected %0d to %0d", what, count, port, min_count, max_count));
     endtask
 
+    // Announce of a grandmaster that sends its own vector
+    function automatic logic [DW-1:0] gm_announce(input int port, input int dom, input logic [7:0] priority1,
+                                                  input logic [63:0] clock_id, input int slot);
+        logic [DW-1:0] desc = announce(port, dom, clock_id, 16'd0, 1, slot, 1, 0, 0);
+        logic [`ATW_BODY_W-1:0] body = desc[`ATW_D_BODY];
+        body[`ATW_B_PRIO1] = priority1;
+        body[`ATW_B_GM_ID] = clock_id;
+        desc[`ATW_D_BODY] = body;
+        return desc;
+    endfunction
+
+    // Vector the model keeps for that Announce
+    function automatic atw_bmca_vec_t gm_vector(input int port, input logic [7:0] priority1,
+                                                input logic [63:0] clock_id);
+        atw_bmca_vec_t v;
+        v.prio1 = priority1;
+        v.quality = 32'h06_21_4E5D;
+        v.prio2 = 8'd101;
+        v.gm_id = clock_id;
+        v.steps = 16'd0;
+        v.src_id = {clock_id, 16'd1};
+        v.rx_port = 16'(port);
+        return v;
+    endfunction
+
+    // Wait up to two sweeps for the roles of domain 0 to match the model, then check the registers
+    task automatic expect_model_roles(input string what, input atw_bmca_node_t node);
+        atw_bmca_result_t expected = atw_bmca_auto(node);
+        logic [31:0] word = atw_bmca_role_word(expected, NP);
+        int waited = 0;
+        while (role[0 +: 2*NP] !== word[2*NP-1:0] && waited < 2 * ND * NP) begin
+            @(negedge clk);
+            waited++;
+        end
+        $display("tb_bmca: %s, roles %b after %0d cycles, model %b (%s)", what, role[0 +: 2*NP], waited,
+                 word[2*NP-1:0], expected.is_gm ? "grandmaster" : $sformatf("slave port %0d", expected.slave_port));
+        expect_reg({what, ": ROLE_STATUS"}, 0, R_ROLE_STATUS, word);
+        expect_equal({what, ": is_gm"}, 64'(is_gm[0]), 64'(expected.is_gm));
+    endtask
+
     logic [31:0] value;
 
     initial begin
@@ -660,6 +702,98 @@ module tb_bmca;
             send_desc(1, announce(1, 0, NEIGHBOR_ID, 16'd1, 1, 4, 2, 0, 0));
             expect_reg("GM_INFO certain", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd0, 2'd0, 3'd1, 1'b1});
             expect_equal("sync_uncertain cleared", 64'(sync_uncertain), 64'b00);
+        end
+
+        // A better grandmaster on a second port takes the slave role while the first is still heard
+        $display("tb_bmca: better grandmaster on a second port");
+        begin
+            localparam [63:0] FIRST_ID = 64'h001B_19FF_FE00_00A0;
+            localparam [63:0] SECOND_ID = 64'h001B_19FF_FE00_00C0;
+            automatic atw_bmca_node_t node = atw_bmca_node_default(OWN_ID, NP);
+            for (int p = 0; p < NP; p++) node.enabled[p] = 1;
+
+            // Start from an empty domain
+            @(negedge clk);
+            dom_rst[0] = 1'b1;
+            dom_epoch[0 +: EW] = dom_epoch[0 +: EW] + 1'b1;
+            repeat (3) @(negedge clk);
+            dom_rst[0] = 1'b0;
+            reg_write_word(0, R_PRIORITY, 32'h0000_F8F8);
+            reg_write_word(0, R_QUALITY, 32'hF8FE_4100);
+            reg_write_word(0, R_ANN_TIMEOUT, 32'd1_000_000);
+            expect_model_roles("no grandmaster heard", node);
+
+            // Settle on the first grandmaster
+            send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+            node.stored_valid[0] = 1;
+            node.stored[0] = gm_vector(0, 8'd100, FIRST_ID);
+            expect_model_roles("first grandmaster", node);
+            send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+            expect_reg("GM_ID_LO of the first grandmaster", 0, R_GM_ID_LO, FIRST_ID[31:0]);
+
+            // Both keep sending, the second one has priority1 50
+            node.stored_valid[1] = 1;
+            node.stored[1] = gm_vector(1, 8'd50, SECOND_ID);
+            for (int k = 0; k < 4; k++) begin
+                send_desc(1, gm_announce(1, 0, 8'd50, SECOND_ID, 2));
+                expect_model_roles($sformatf("second grandmaster, Announce %0d", k), node);
+                send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+                expect_model_roles($sformatf("first grandmaster again, Announce %0d", k), node);
+            end
+            expect_reg("GM_ID_LO of the second grandmaster", 0, R_GM_ID_LO, SECOND_ID[31:0]);
+
+            // Announces of both in the same cycle
+            for (int k = 0; k < 4; k++) begin
+                automatic logic [1:0] taken = 2'b00;
+                @(negedge clk);
+                desc_valid[1:0] = 2'b11;
+                desc_data[0 +: DW] = gm_announce(0, 0, 8'd100, FIRST_ID, 1);
+                desc_data[DW +: DW] = gm_announce(1, 0, 8'd50, SECOND_ID, 2);
+                while (taken != 2'b11) begin
+                    @(posedge clk);
+                    taken = taken | desc_ready[1:0];
+                    @(negedge clk);
+                    desc_valid[1:0] = ~taken;
+                end
+                repeat (4) @(negedge clk);
+                expect_model_roles($sformatf("both at once, round %0d", k), node);
+            end
+
+            // The servo meets the new grandmaster's time, which does not demote the new slave port
+            @(negedge clk);
+            servo_unusable[0] = 1'b1;
+            repeat (5) @(negedge clk);
+            servo_unusable[0] = 1'b0;
+            repeat (2 * ND * NP) @(negedge clk);
+            expect_model_roles("PTSF-unusable after the grandmaster change", node);
+            expect_reg("NBR_STATUS after the grandmaster change", 0, R_NBR_STATUS, 32'h0000_0000);
+
+            // A second PTSF-unusable from the same grandmaster demotes its port
+            send_desc(1, gm_announce(1, 0, 8'd50, SECOND_ID, 2));
+            @(negedge clk);
+            servo_unusable[0] = 1'b1;
+            repeat (5) @(negedge clk);
+            servo_unusable[0] = 1'b0;
+            repeat (2 * ND * NP + NP) @(negedge clk);
+            expect_reg("ROLE_STATUS on a second PTSF-unusable", 0, R_ROLE_STATUS, 32'b01_01_11_10);
+            expect_reg("NBR_STATUS on a second PTSF-unusable", 0, R_NBR_STATUS, 32'h0002_0000);
+
+            // PTSF-lossSync is never excused, even right after a grandmaster change
+            @(negedge clk);
+            sync_loss[0] = 1'b1;
+            repeat (2 * ND * NP + NP) @(negedge clk);
+            expect_reg("ROLE_STATUS on PTSF-lossSync after the change", 0, R_ROLE_STATUS, 32'b01_01_10_01);
+            expect_reg("NBR_STATUS on PTSF-lossSync after the change", 0, R_NBR_STATUS, 32'h0003_0000);
+            sync_loss[0] = 1'b0;
+            repeat (4) @(negedge clk);
+            expect_reg("NBR_STATUS after PTSF-lossSync", 0, R_NBR_STATUS, 32'h0001_0000);
+
+            // Both vectors time out
+            reg_write_word(0, R_ANN_TIMEOUT, 32'd3000);
+            repeat (3200) @(negedge clk);
+            node.stored_valid[0] = 0;
+            node.stored_valid[1] = 0;
+            expect_model_roles("both timed out", node);
         end
 
         // External configuration keeps one slave port per domain
