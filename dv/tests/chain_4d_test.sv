@@ -74,6 +74,10 @@ task automatic test_chain_4d();
              inst[i].osc.drift);
   end
 
+  // Start the monitors before reset release, because the instances answer each
+  // other's Pdelay_Req while the later ones are still being configured
+  robust_watch(hops);
+
   // Every domain relayed on every instance
   power_up(hops);
   for (int i = 0; i < hops; i++) begin
@@ -82,7 +86,6 @@ task automatic test_chain_4d();
     robust_rx_cfg.domain_num[0] = 0;
     for (int d = 1; d < ND; d++) robust_configure_domain(i, d, numbers[d]);
   end
-  robust_watch(hops);
   traffic_end = now_ns() + real'(300 + 20 + CHAIN_4D_SYNCS + 40) * SYNC_NS;
   for (int i = 0; i < hops; i++) begin
     for (int p = 0; p < 2; p++) begin
@@ -111,8 +114,13 @@ task automatic test_chain_4d();
   robust_te_start();
   for (int block = 0; block < CHAIN_4D_SYNCS / 100; block++) begin
     wait_ns(100.0 * SYNC_NS);
-    $display("chain_4d: %0d Sync intervals measured, hop %0d domain 0 max|TE| so far %0.2f ns", 100 * (block + 1),
-             hops, robust_te_max[hops-1][0]);
+    for (int i = 0; i < hops; i++) begin
+      string figures;
+      figures = "";
+      for (int d = 0; d < ND; d++) figures = {figures, $sformatf(" %0.2f", robust_te_max[i][d])};
+      $display("chain_4d: %0d of %0d Sync intervals, hop %0d max|TE| so far per domain%s ns (limit %0.1f ns)",
+               100 * (block + 1), CHAIN_4D_SYNCS, i + 1, figures, 15.0 * real'(i + 1));
+    end
   end
   robust_te_on = 0;
 

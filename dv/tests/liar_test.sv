@@ -165,9 +165,12 @@ task automatic test_liar();
     wait_ns(100.0 * SYNC_NS);
     apb_read(0, R_MON_STATUS, status);
     apb_read(0, R_MON_DIFF, diff);
+    apb_read(0, R_MON_FAULTS, faults);
+    apb_read(0, R_MON_COMPARES, compares);
     polls++;
-    $display("liar: %0d clean Syncs, MON_DIFF %0d ns, run %0d, measured |diff| max %0.2f ns, irq cycle %0d",
-             n + 100, int'(diff), status[31:16], liar_diff_max, liar_irq_cycle);
+    $display("liar: %0d of %0d clean Sync intervals, %0d comparisons, %0d false alarms so far, FAULT %0b, MON_DIFF %0d ns, run %0d, measured |diff| max %0.2f ns, irq cycle %0d",
+             n + 100, CLEAN_SYNCS, compares, faults, status[0], int'(diff), status[31:16], liar_diff_max,
+             liar_irq_cycle);
   end
   apb_read(0, R_MON_FAULTS, faults);
   apb_read(0, R_MON_COMPARES, compares);

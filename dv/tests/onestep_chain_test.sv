@@ -344,6 +344,15 @@ task automatic onestep_line(string label, bit gm_one_step, bit gm_resp_one_step,
   $display("%s: grandmaster Sync %s, responder %s; partner responder %s", label,
            gm_one_step ? "one-step" : "two-step", gm_resp_one_step ? "one-step" : "two-step",
            partner_resp_one_step ? "one-step" : "two-step");
+  // Start the monitors before reset release, because the instances answer each
+  // other's Pdelay_Req while the later ones are still being configured
+  for (int i = 0; i < hops; i++) begin
+    automatic int index = i;
+    fork
+      onestep_monitor(index);
+    join_none
+  end
+
   power_up(hops);
   for (int i = 0; i < hops; i++) begin
     configure(i);
@@ -354,12 +363,6 @@ task automatic onestep_line(string label, bit gm_one_step, bit gm_resp_one_step,
     apb_write(i, BMCA_REG(0, 'h24), ANNOUNCE_CYCLES);
     apb_write(i, BMCA_REG(0, 'h28), 32'(8'(LOG_ANNOUNCE)));
     apb_write(i, BMCA_CFG(0), 32'h2);
-  end
-  for (int i = 0; i < hops; i++) begin
-    automatic int index = i;
-    fork
-      onestep_monitor(index);
-    join_none
   end
   gm.run();
   partner.run();
@@ -376,7 +379,13 @@ task automatic onestep_line(string label, bit gm_one_step, bit gm_resp_one_step,
     inst[i].steps_allowed[0] = inst[i].steps_seen[0];
     inst[i].start_te(15.0 * real'(i + 1));
   end
-  wait_ns(100.0 * SYNC_NS);
+  for (int n = 10; n <= 100; n += 10) begin
+    wait_ns(10.0 * SYNC_NS);
+    for (int i = 0; i < hops; i++) begin
+      $display("%s: %0d of 100 Sync intervals, hop %0d domain 0 max|TE| so far %0.2f ns (limit %0.1f ns, %0d samples)",
+               label, n, i + 1, inst[i].te_max, 15.0 * real'(i + 1), inst[i].te_samples);
+    end
+  end
   for (int i = 0; i < hops; i++) begin
     $display("%s: hop %0d domain 0 max|TE| %0.2f ns (limit %0.1f ns, %0d samples, mean %0.2f ns)",
              label, i + 1, inst[i].te_max, 15.0 * real'(i + 1), inst[i].te_samples,

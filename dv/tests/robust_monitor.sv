@@ -228,6 +228,15 @@ function automatic void robust_tx_frame(int i, int p, atw_bytes_t frame, bit err
     `ATW_MSG_PDELAY_RFU: begin
       key = robust_key(i, p, msg.seq, msg.req_id, msg.src_id);
       robust_rfu_checked++;
+
+      // Pair across a CLOCK_ID write that fell between the Pdelay_Resp and its
+      // follow-up. The Pdelay_Resp then carries the zero identity of reset.
+      if (!robust_resp_t3.exists(key) && inst[i].clock_id_written && msg.src_id == inst[i].port_identity(p) &&
+          robust_resp_t3.exists(robust_key(i, p, msg.seq, msg.req_id, {64'd0, 16'(p + 1)}))) begin
+        key = robust_key(i, p, msg.seq, msg.req_id, {64'd0, 16'(p + 1)});
+        $display("robust: inst%0d port %0d Pdelay_Resp_Follow_Up seq %0d follows a CLOCK_ID write after its Pdelay_Resp",
+                 i, p, msg.seq);
+      end
       if (!robust_resp_t3.exists(key)) begin
         robust_mispaired++;
         inst[i].error($sformatf("port %0d Pdelay_Resp_Follow_Up seq %0d without its Pdelay_Resp", p, msg.seq));

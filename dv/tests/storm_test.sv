@@ -45,7 +45,7 @@ task automatic storm_nodes(int count);
 endtask
 
 // Progress of every engine over one window
-task automatic storm_progress(int count, int window_index);
+task automatic storm_progress(int count, int window_index, real clean_te[MAX_HOPS]);
   int relayed[MAX_HOPS];
   int announces[MAX_HOPS];
   int done[MAX_HOPS][2];
@@ -68,6 +68,9 @@ task automatic storm_progress(int count, int window_index);
              window_index, i + 1, moved_relayed, moved_announces, robust_pd_done[i][0] - done[i][0],
              robust_pd_done[i][1] - done[i][1], robust_resp_out[i][0] - responses[i][0],
              robust_resp_out[i][1] - responses[i][1]);
+    $display("storm: window %0d of %0d, hop %0d storm max|TE| so far %0.2f ns over %0d samples (limit %0.2f ns)",
+             window_index + 1, STORM_SYNCS / STORM_WINDOW_SYNCS, i + 1, inst[i].te_max,
+             inst[i].te_samples, 2.0 * clean_te[i]);
     if (moved_relayed < STORM_MIN_RELAYED) begin
       inst[i].error($sformatf("stalled: %0d Follow_Ups relayed in %0d Sync intervals, at least %0d expected",
                               moved_relayed, STORM_WINDOW_SYNCS, STORM_MIN_RELAYED));
@@ -137,6 +140,10 @@ task automatic test_storm();
              inst[i].osc.drift);
   end
   robust_gm[0] = gm;
+
+  // Start the monitors before reset release, because the instances answer each
+  // other's Pdelay_Req while the later ones are still being configured
+  robust_watch(hops);
   power_up(hops);
   for (int i = 0; i < hops; i++) begin
     configure(i);
@@ -146,7 +153,6 @@ task automatic test_storm();
   robust_rx_cfg.domain_num[0] = 0;
   storm_gm_side.rx_cfg = robust_rx_cfg;
   storm_tail_side.rx_cfg = robust_rx_cfg;
-  robust_watch(hops);
   fork
     robust_follow_poison(gm, hops);
   join_none
@@ -162,7 +168,13 @@ task automatic test_storm();
     inst[i].steps_allowed[0] = inst[i].steps_seen[0];
     inst[i].start_te(15.0 * real'(i + 1));
   end
-  wait_ns(real'(STORM_CLEAN_SYNCS) * SYNC_NS);
+  for (int n = 0; n < STORM_CLEAN_SYNCS; n += STORM_CLEAN_SYNCS / 4) begin
+    wait_ns(real'(STORM_CLEAN_SYNCS / 4) * SYNC_NS);
+    for (int i = 0; i < hops; i++) begin
+      $display("storm: clean %0d of %0d Sync intervals, hop %0d max|TE| so far %0.2f ns over %0d samples",
+               n + STORM_CLEAN_SYNCS / 4, STORM_CLEAN_SYNCS, i + 1, inst[i].te_max, inst[i].te_samples);
+    end
+  end
   for (int i = 0; i < hops; i++) begin
     clean_te[i] = inst[i].te_max;
     $display("storm: hop %0d clean max|TE| %0.2f ns over %0d samples", i + 1, clean_te[i],
@@ -194,7 +206,7 @@ task automatic test_storm();
   for (int i = 0; i < hops; i++) inst[i].start_te(0.0);
   storm_gm_side.active = 1;
   storm_tail_side.active = 1;
-  for (int w = 0; w < STORM_SYNCS / STORM_WINDOW_SYNCS; w++) storm_progress(hops, w);
+  for (int w = 0; w < STORM_SYNCS / STORM_WINDOW_SYNCS; w++) storm_progress(hops, w, clean_te);
   storm_gm_side.active = 0;
   storm_tail_side.active = 0;
   for (int i = 0; i < hops; i++) storm_te[i] = inst[i].te_max;
