@@ -17,3 +17,40 @@
   function automatic int atw_class_drops(int frames, int taken);
     return frames - taken;
   endfunction
+
+  // Longest wait of a port's queued descriptor in its engine front end, in
+  // cycles, or -1 for a class whose engine states no bound. The pdelay engine
+  // has three classes and J = 1, the sync engine five and J = 3 x NUM_PORTS + 30.
+  function automatic longint atw_class_pop_bound(int class_index, int num_ports);
+    case (class_index)
+      `ATW_CLASS_PDELAY: return longint'(3 * num_ports);
+      `ATW_CLASS_SYNC: return longint'(num_ports) * 5 * longint'(3 * num_ports + 30);
+      default: return -1;
+    endcase
+  endfunction
+
+  // Most descriptors one class FIFO can lose for the given push cycles when
+  // every head is taken exactly bound cycles after it reaches the head, the
+  // slowest service the bound allows. A pop in the cycle of a push is taken
+  // to come after it, so the figure stays an upper bound.
+  function automatic int atw_class_drop_bound(longint push[$], int depth, longint bound);
+    int drops;
+    int level;
+    longint head_start;
+    drops = 0;
+    level = 0;
+    head_start = 0;
+    foreach (push[i]) begin
+      while (level > 0 && head_start + bound < push[i]) begin
+        level--;
+        head_start += bound;
+      end
+      if (level == depth) begin
+        drops++;
+      end else begin
+        if (level == 0) head_start = push[i];
+        level++;
+      end
+    end
+    return drops;
+  endfunction

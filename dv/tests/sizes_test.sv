@@ -3,14 +3,6 @@
 // ------------------------------------------------------------------
 // Shared state
 
-int sizes_pdelay_frames[NP];
-int sizes_sync_frames[NP];
-atw_fine_t sizes_req_t2[logic [15:0]];
-logic [79:0] sizes_req_src[logic [15:0]];
-atw_fine_t sizes_resp_t3[logic [15:0]];
-int sizes_resp_checked;
-int sizes_rfu_checked;
-
 logic [63:0] sizes_trace_current[$];
 logic [63:0] sizes_trace_previous[$];
 int sizes_trace_round;
@@ -18,117 +10,6 @@ int sizes_trace_matched[NP];
 int sizes_trace_total[NP];
 int sizes_trace_wrong;
 bit sizes_announce_stop;
-
-// Count the descriptor-making frames of one port from its own PHY RX beats
-task automatic sizes_rx_monitor(int p);
-  atw_beat_t beat;
-  atw_bytes_t bytes;
-  longint last_cycle;
-  longint sof_cycle;
-  int sof_phase;
-  bit in_frame;
-  in_frame = 0;
-  last_cycle = -1;
-  forever begin
-    @(posedge clk[0]);
-    if (inst[0].rx_history[p].size() == 0) continue;
-    beat = inst[0].rx_history[p][$];
-    if (beat.cycle == last_cycle || !beat.valid) continue;
-    last_cycle = beat.cycle;
-    if (beat.sof) begin
-      bytes.delete();
-      in_frame = 1;
-      sof_cycle = beat.cycle;
-      sof_phase = beat.phase;
-    end
-    if (!in_frame) continue;
-    bytes.push_back(beat.data[15:8]);
-    if (!(beat.eof && beat.odd)) bytes.push_back(beat.data[7:0]);
-    if (beat.eof) begin
-      in_frame = 0;
-      if (!beat.err && atw_fcs_ok(bytes)) sizes_rx_frame(p, bytes, sof_cycle, sof_phase);
-    end
-  end
-endtask
-
-function automatic void sizes_rx_frame(int p, atw_bytes_t bytes, longint sof_cycle, int phase);
-  atw_parsed_t parsed;
-  parsed = atw_parse(bytes);
-  if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) return;
-  case (parsed.msg.msg_type)
-    `ATW_MSG_PDELAY_REQ: begin
-      sizes_pdelay_frames[p]++;
-      if (p == 1 && inst[0].local_valid) begin
-        sizes_req_t2[parsed.msg.seq] = inst[0].ingress_ts(p, sof_cycle, phase);
-        sizes_req_src[parsed.msg.seq] = parsed.msg.src_id;
-      end
-    end
-    `ATW_MSG_PDELAY_RESP, `ATW_MSG_PDELAY_RFU: sizes_pdelay_frames[p]++;
-    `ATW_MSG_SYNC, `ATW_MSG_FOLLOW_UP: sizes_sync_frames[p]++;
-    default: ;
-  endcase
-endfunction
-
-// Hold every Pdelay_Resp and Pdelay_Resp_Follow_Up on port 1 to the testbench times
-task automatic sizes_resp_monitor();
-  atw_bytes_t frame;
-  longint cycle;
-  int phase;
-  real edge_ns;
-  real depart_ns;
-  atw_fine_t tod[ND];
-  atw_parsed_t parsed;
-  bit err;
-  forever begin
-    review_next_tx(1, frame, cycle, phase, edge_ns, depart_ns, tod, err);
-    if (err || !atw_fcs_ok(frame)) continue;
-    parsed = atw_parse(frame);
-    if (!parsed.is_ptp) continue;
-    sizes_check_resp(parsed.msg, inst[0].egress_ts(1, cycle, phase));
-  end
-endtask
-
-function automatic void sizes_check_resp(atw_msg_t msg, atw_fine_t egress);
-  atw_fine_t sent;
-  atw_ivl_t diff;
-  logic [15:0] seq;
-  seq = msg.seq;
-  sent = atw_wts_to_fine(msg.origin) + atw_ivl_to_fine(msg.corr);
-  case (msg.msg_type)
-    `ATW_MSG_PDELAY_RESP: begin
-      if (!sizes_req_t2.exists(seq)) begin
-        inst[0].error($sformatf("Pdelay_Resp seq %0d answers no Pdelay_Req seen on port 1", seq));
-        return;
-      end
-      if (msg.req_id != sizes_req_src[seq]) begin
-        inst[0].error($sformatf("Pdelay_Resp seq %0d requestingPortIdentity %h, request from %h", seq,
-                                msg.req_id, sizes_req_src[seq]));
-      end
-      diff = atw_fine_to_ivl(sent - sizes_req_t2[seq]);
-      if (diff < -TOLERANCE_LSB || diff > TOLERANCE_LSB) begin
-        inst[0].error($sformatf("Pdelay_Resp seq %0d t2 %0.5f ns, request ingress %0.5f ns", seq,
-                                fine_to_ns(sent), fine_to_ns(sizes_req_t2[seq])));
-      end
-      sizes_req_t2.delete(seq);
-      sizes_resp_t3[seq] = egress;
-      sizes_resp_checked++;
-    end
-    `ATW_MSG_PDELAY_RFU: begin
-      if (!sizes_resp_t3.exists(seq)) begin
-        inst[0].error($sformatf("Pdelay_Resp_Follow_Up seq %0d without its Pdelay_Resp", seq));
-        return;
-      end
-      diff = atw_fine_to_ivl(sent - sizes_resp_t3[seq]);
-      if (diff < -TOLERANCE_LSB || diff > TOLERANCE_LSB) begin
-        inst[0].error($sformatf("Pdelay_Resp_Follow_Up seq %0d t3 %0.5f ns, Pdelay_Resp egress %0.5f ns",
-                                seq, fine_to_ns(sent), fine_to_ns(sizes_resp_t3[seq])));
-      end
-      sizes_resp_t3.delete(seq);
-      sizes_rfu_checked++;
-    end
-    default: ;
-  endcase
-endfunction
 
 // ------------------------------------------------------------------
 // trace_large
@@ -317,174 +198,564 @@ endfunction
 // ------------------------------------------------------------------
 // fifo_brim
 
-// Read the counters that account for every descriptor of both classes
-task automatic sizes_read_fifo_counters(output logic [31:0] values[8]);
-  apb_read(0, PORT_RX(1, RX_DROP_PDELAY), values[0]);
-  apb_read(0, PD_PORT(1, 'h24), values[1]);
-  apb_read(0, PD_PORT(1, 'h14), values[2]);
-  apb_read(0, PD_PORT(1, 'h18), values[3]);
-  apb_read(0, PORT_RX(0, 'h30), values[4]);
-  apb_read(0, SYNC_RX_SYNC(0), values[5]);
-  apb_read(0, SYNC_RX_FU(0), values[6]);
-  apb_read(0, PD_PORT(1, 'h34), values[7]);
+localparam int BRIM_KIND_REQ = 0;
+localparam int BRIM_KIND_PAIR = 1;
+localparam int BRIM_KIND_ONE_STEP = 2;
+localparam int BRIM_KIND_ANNOUNCE = 3;
+localparam int BRIM_KIND_SIGNALING = 4;
+localparam int BRIM_CLASSES = `ATW_NUM_CLASSES;
+
+atw_node brim_sender[NP];
+logic [15:0] brim_seq[NP];
+longint brim_push[NP * BRIM_CLASSES][$];
+bit brim_in_frame[NP];
+longint brim_last_eof;
+int brim_sof_count;
+atw_fine_t brim_req_t2[NP][logic [15:0]];
+logic [79:0] brim_req_src[NP][logic [15:0]];
+atw_fine_t brim_resp_t3[NP][logic [15:0]];
+int brim_resp_checked[NP];
+int brim_rfu_checked[NP];
+int brim_slave_kinds[$];
+int brim_other_kinds[$];
+int brim_senders_done;
+
+// Counters that account for every descriptor, totals since reset
+typedef struct {
+  longint drop[NP * BRIM_CLASSES];
+  longint pd_taken[NP];
+  longint sync_taken;
+  longint announce_taken;
+} brim_counts_t;
+
+// Record the push cycle of every descriptor-making frame from PHY RX
+task automatic brim_rx_monitor(int p);
+  atw_beat_t beat;
+  atw_bytes_t bytes;
+  longint last_cycle;
+  longint sof_cycle;
+  int sof_phase;
+  last_cycle = -1;
+  brim_in_frame[p] = 0;
+  forever begin
+    @(posedge clk[0]);
+    if (inst[0].rx_history[p].size() == 0) continue;
+    beat = inst[0].rx_history[p][$];
+    if (beat.cycle == last_cycle || !beat.valid) continue;
+    last_cycle = beat.cycle;
+    if (beat.sof) begin
+      bytes.delete();
+      brim_in_frame[p] = 1;
+      brim_sof_count++;
+      sof_cycle = beat.cycle;
+      sof_phase = beat.phase;
+    end
+    if (!brim_in_frame[p]) continue;
+    bytes.push_back(beat.data[15:8]);
+    if (!(beat.eof && beat.odd)) bytes.push_back(beat.data[7:0]);
+    if (beat.eof) begin
+      brim_in_frame[p] = 0;
+      brim_last_eof = beat.cycle;
+      if (!beat.err && atw_fcs_ok(bytes)) brim_rx_frame(p, bytes, sof_cycle, sof_phase, beat.cycle + 2);
+    end
+  end
 endtask
 
-// Send Sync and Follow_Up pairs back to back on the slave port
-task automatic sizes_sync_burst(int pairs);
-  atw_msg_t sync_msg;
+function automatic void brim_rx_frame(int p, atw_bytes_t bytes, longint sof_cycle, int phase, longint push);
+  atw_parsed_t parsed;
+  parsed = atw_parse(bytes);
+  if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) return;
+  case (parsed.msg.msg_type)
+    `ATW_MSG_PDELAY_REQ: begin
+      brim_push[p*BRIM_CLASSES+`ATW_CLASS_PDELAY].push_back(push);
+      if (inst[0].local_valid) begin
+        brim_req_t2[p][parsed.msg.seq] = inst[0].ingress_ts(p, sof_cycle, phase);
+        brim_req_src[p][parsed.msg.seq] = parsed.msg.src_id;
+      end
+    end
+    `ATW_MSG_PDELAY_RESP, `ATW_MSG_PDELAY_RFU: brim_push[p*BRIM_CLASSES+`ATW_CLASS_PDELAY].push_back(push);
+    `ATW_MSG_SYNC, `ATW_MSG_FOLLOW_UP: brim_push[p*BRIM_CLASSES+`ATW_CLASS_SYNC].push_back(push);
+    `ATW_MSG_ANNOUNCE, `ATW_MSG_SIGNALING: brim_push[p*BRIM_CLASSES+`ATW_CLASS_ANNOUNCE].push_back(push);
+    default: ;
+  endcase
+endfunction
+
+// Hold every Pdelay_Resp and Pdelay_Resp_Follow_Up of one port to the testbench times
+task automatic brim_resp_monitor(int p);
+  atw_bytes_t frame;
+  longint cycle;
+  int phase;
+  real edge_ns;
+  real depart_ns;
+  atw_fine_t tod[ND];
+  atw_parsed_t parsed;
+  bit err;
+  forever begin
+    review_next_tx(p, frame, cycle, phase, edge_ns, depart_ns, tod, err);
+    if (err || !atw_fcs_ok(frame)) continue;
+    parsed = atw_parse(frame);
+    if (!parsed.is_ptp) continue;
+    brim_check_resp(p, parsed.msg, inst[0].egress_ts(p, cycle, phase));
+  end
+endtask
+
+function automatic void brim_check_resp(int p, atw_msg_t msg, atw_fine_t egress);
+  atw_fine_t sent;
+  atw_ivl_t diff;
+  logic [15:0] seq;
+  seq = msg.seq;
+  sent = atw_wts_to_fine(msg.origin) + atw_ivl_to_fine(msg.corr);
+  case (msg.msg_type)
+    `ATW_MSG_PDELAY_RESP: begin
+      if (!brim_req_t2[p].exists(seq)) begin
+        inst[0].error($sformatf("port %0d Pdelay_Resp seq %0d answers no Pdelay_Req seen on the port", p, seq));
+        return;
+      end
+      if (msg.req_id != brim_req_src[p][seq]) begin
+        inst[0].error($sformatf("port %0d Pdelay_Resp seq %0d requestingPortIdentity %h, request from %h", p,
+                                seq, msg.req_id, brim_req_src[p][seq]));
+      end
+      diff = atw_fine_to_ivl(sent - brim_req_t2[p][seq]);
+      if (diff < -TOLERANCE_LSB || diff > TOLERANCE_LSB) begin
+        inst[0].error($sformatf("port %0d Pdelay_Resp seq %0d t2 %0.5f ns, request ingress %0.5f ns", p, seq,
+                                fine_to_ns(sent), fine_to_ns(brim_req_t2[p][seq])));
+      end
+      brim_req_t2[p].delete(seq);
+      brim_resp_t3[p][seq] = egress;
+      brim_resp_checked[p]++;
+    end
+    `ATW_MSG_PDELAY_RFU: begin
+      if (!brim_resp_t3[p].exists(seq)) begin
+        inst[0].error($sformatf("port %0d Pdelay_Resp_Follow_Up seq %0d without its Pdelay_Resp", p, seq));
+        return;
+      end
+      diff = atw_fine_to_ivl(sent - brim_resp_t3[p][seq]);
+      if (diff < -TOLERANCE_LSB || diff > TOLERANCE_LSB) begin
+        inst[0].error($sformatf("port %0d Pdelay_Resp_Follow_Up seq %0d t3 %0.5f ns, Pdelay_Resp egress %0.5f ns",
+                                p, seq, fine_to_ns(sent), fine_to_ns(brim_resp_t3[p][seq])));
+      end
+      brim_resp_t3[p].delete(seq);
+      brim_rfu_checked[p]++;
+    end
+    default: ;
+  endcase
+endfunction
+
+// Attach a responding neighbour to every port above 1
+task automatic brim_attach_neighbours(real mean_ns);
+  for (int p = 2; p < NP; p++) begin
+    atw_link side;
+    atw_node node;
+    side = new($sformatf("side%0d", p));
+    side.set_delay(mean_ns, 0.0);
+    side.down.to_model = 1;
+    node = new($sformatf("neighbour%0d", p), 64'h00_1B_19_FF_FE_00_0D_00 | 64'(p));
+    node.rx_wire = side.down;
+    node.tx_wire = side.up;
+    node.link_mean_ns = mean_ns;
+    inst[0].tx_wire[p] = side.down;
+    inst[0].rx_wire[p] = side.up;
+    inst[0].link_up[p] = 1;
+    inst[0].master_port[p] = 1;
+    node.run();
+    brim_sender[p] = node;
+  end
+endtask
+
+// Send one frame of the given kind, or a two-step pair, on PHY RX of port p
+task automatic brim_send(int p, int kind);
+  atw_node node;
+  atw_msg_t msg;
   atw_msg_t follow_up;
   atw_fine_t origin;
   logic [79:0] wts;
   real depart;
-  for (int n = 0; n < pairs; n++) begin
-    gm.sync_seq++;
-    sync_msg = gm.new_msg(`ATW_MSG_SYNC);
-    sync_msg.domain_num = gm.domain_num;
-    sync_msg.seq = gm.sync_seq;
-    sync_msg.log_int = gm.log_sync;
-    gm.send_raw(gm.frame_of(sync_msg), 0, 0.0, depart);
-    origin = gm.osc.local_fine(depart);
-    follow_up = gm.new_msg(`ATW_MSG_FOLLOW_UP);
-    follow_up.domain_num = gm.domain_num;
-    follow_up.seq = gm.sync_seq;
-    follow_up.log_int = gm.log_sync;
-    wts = atw_fine_to_wts(origin);
-    follow_up.origin = wts;
-    follow_up.corr = atw_fine_to_ivl(origin - atw_wts_to_fine(wts));
-    gm.send_raw(gm.frame_of(follow_up), 0, 0.0, depart);
-    gm.good_origins.push_back(atw_wts_to_fine(wts));
-  end
+  node = brim_sender[p];
+  brim_seq[p]++;
+  case (kind)
+    BRIM_KIND_REQ: begin
+      msg = node.new_msg(`ATW_MSG_PDELAY_REQ);
+      msg.seq = brim_seq[p];
+      node.send_raw(node.frame_of(msg), 0, 0.0, depart);
+    end
+    BRIM_KIND_PAIR, BRIM_KIND_ONE_STEP: begin
+      // Use the grandmaster's own sequence on the slave port, so the relay model pairs the burst
+      msg = node.new_msg(`ATW_MSG_SYNC);
+      msg.log_int = gm.log_sync;
+      if (p == 0) begin
+        gm.sync_seq++;
+        msg.seq = gm.sync_seq;
+      end else begin
+        msg.seq = brim_seq[p];
+      end
+      if (kind == BRIM_KIND_ONE_STEP) begin
+        msg.flags[`ATW_FLAG_TWO_STEP] = 1'b0;
+        msg.fu_tlv = 1;
+        wait_until_ns(node.tx_wire.free_ns - node.tx_wire.delay_ns);
+        origin = node.osc.local_fine(now_ns());
+        wts = atw_fine_to_wts(origin);
+        msg.origin = wts;
+        msg.corr = atw_fine_to_ivl(origin - atw_wts_to_fine(wts));
+        node.send_raw(node.frame_of(msg), 0, 0.0, depart);
+      end else begin
+        node.send_raw(node.frame_of(msg), 0, 0.0, depart);
+        origin = node.osc.local_fine(depart);
+        wts = atw_fine_to_wts(origin);
+        follow_up = node.new_msg(`ATW_MSG_FOLLOW_UP);
+        follow_up.seq = msg.seq;
+        follow_up.log_int = gm.log_sync;
+        follow_up.origin = wts;
+        follow_up.corr = atw_fine_to_ivl(origin - atw_wts_to_fine(wts));
+        node.send_raw(node.frame_of(follow_up), 0, 0.0, depart);
+      end
+      if (p == 0) gm.good_origins.push_back(atw_wts_to_fine(wts));
+    end
+    BRIM_KIND_ANNOUNCE: begin
+      msg = node.new_msg(`ATW_MSG_ANNOUNCE);
+      msg.seq = brim_seq[p];
+      msg.log_int = gm.log_announce;
+      msg.flags[3] = 1'b1;
+      msg.utc_offset = 16'd37;
+      msg.prio1 = gm.prio1;
+      msg.quality = gm.quality;
+      msg.prio2 = gm.prio2;
+      msg.gm_id = gm.clock_id;
+      msg.steps = gm.steps_removed;
+      msg.time_source = 8'h20;
+      msg.trace_len = 1;
+      msg.trace[0] = gm.clock_id;
+      node.send_raw(node.frame_of(msg), 0, 0.0, depart);
+    end
+    default: begin
+      msg = node.new_msg(`ATW_MSG_SIGNALING);
+      msg.seq = brim_seq[p];
+      node.send_raw(node.frame_of(msg), 0, 0.0, depart);
+    end
+  endcase
 endtask
 
-// Send valid Pdelay_Req frames on port 1, back to back with gap 0
-task automatic sizes_pdelay_burst(int count, logic [15:0] first_seq, real gap_ns);
-  atw_msg_t req;
-  real depart;
-  for (int n = 0; n < count; n++) begin
-    req = partner.new_msg(`ATW_MSG_PDELAY_REQ);
-    req.seq = first_seq + 16'(n);
-    partner.send_raw(partner.frame_of(req), 0, 0.0, depart);
-    if (gap_ns > 0.0) wait_ns(gap_ns);
+// Send count items back to back on every port at once, each port cycling through its kinds
+task automatic brim_flood(int count, int slave_kinds[$], int other_kinds[$]);
+  brim_slave_kinds = slave_kinds;
+  brim_other_kinds = other_kinds;
+  brim_senders_done = 0;
+  for (int p = 0; p < NP; p++) begin
+    automatic int port = p;
+    fork
+      brim_port_flood(port, count);
+    join_none
   end
+
+  // Count the senders home rather than wait fork, which would also wait for the monitors
+  wait (brim_senders_done == NP);
+endtask
+
+task automatic brim_port_flood(int p, int count);
+  for (int n = 0; n < count; n++) begin
+    if (p == 0) brim_send(p, brim_slave_kinds[n%brim_slave_kinds.size()]);
+    else brim_send(p, brim_other_kinds[n%brim_other_kinds.size()]);
+  end
+  brim_senders_done++;
+endtask
+
+// Read every descriptor counter once no descriptor can still wait in a front end
+task automatic brim_snapshot(output brim_counts_t counts);
+  logic [31:0] value;
+  longint quiet;
+  int sofs;
+  quiet = atw_class_pop_bound(`ATW_CLASS_SYNC, NP) + 8;
+  for (int attempt = 0; attempt < 200; attempt++) begin
+    bit busy;
+    busy = 1;
+    while (busy) begin
+      wait_cycles(0, 1);
+      busy = inst[0].cycle - brim_last_eof < quiet;
+      for (int p = 0; p < NP; p++) if (brim_in_frame[p]) busy = 1;
+    end
+    sofs = brim_sof_count;
+    for (int p = 0; p < NP; p++) begin
+      apb_read(0, PORT_RX(p, RX_DROP_PDELAY), value);
+      counts.drop[p*BRIM_CLASSES+`ATW_CLASS_PDELAY] = value;
+      apb_read(0, PORT_RX(p, 'h30), value);
+      counts.drop[p*BRIM_CLASSES+`ATW_CLASS_SYNC] = value;
+      apb_read(0, PORT_RX(p, 'h34), value);
+      counts.drop[p*BRIM_CLASSES+`ATW_CLASS_ANNOUNCE] = value;
+      counts.pd_taken[p] = 0;
+      apb_read(0, PD_PORT(p, 'h24), value);
+      counts.pd_taken[p] += value;
+      apb_read(0, PD_PORT(p, 'h14), value);
+      counts.pd_taken[p] += value;
+      apb_read(0, PD_PORT(p, 'h18), value);
+      counts.pd_taken[p] += value;
+    end
+    apb_read(0, SYNC_RX_SYNC(0), value);
+    counts.sync_taken = value;
+    apb_read(0, SYNC_RX_FU(0), value);
+    counts.sync_taken += value;
+    apb_read(0, BMCA_REG(0, 'h60), value);
+    counts.announce_taken = value;
+    apb_read(0, BMCA_REG(0, 'h78), value);
+    counts.announce_taken += value;
+    if (brim_sof_count == sofs) return;
+  end
+  inst[0].error("no quiet time on PHY RX for a counter snapshot");
+endtask
+
+function automatic longint brim_frames(int p, int class_index);
+  return longint'(brim_push[p*BRIM_CLASSES+class_index].size());
+endfunction
+
+function automatic longint brim_drops(brim_counts_t counts, int class_index);
+  longint sum;
+  sum = 0;
+  for (int p = 0; p < NP; p++) sum += counts.drop[p*BRIM_CLASSES+class_index];
+  return sum;
+endfunction
+
+// Compare every class with the model: frames equal taken plus dropped, drops within the bound
+task automatic brim_check(string phase, brim_counts_t earlier, brim_counts_t later, longint frames_before[NP * BRIM_CLASSES]);
+  string class_name[BRIM_CLASSES] = '{"pdelay", "sync", "announce"};
+  longint frames;
+  longint taken;
+  longint dropped;
+  longint phase_drops;
+  logic [31:0] irq;
+  phase_drops = 0;
+
+  // Check the pdelay class port by port
+  for (int p = 0; p < NP; p++) begin
+    longint bound;
+    int allowed;
+    int index;
+    index = p * BRIM_CLASSES + `ATW_CLASS_PDELAY;
+    frames = brim_frames(p, `ATW_CLASS_PDELAY);
+    dropped = later.drop[index];
+    bound = atw_class_pop_bound(`ATW_CLASS_PDELAY, NP);
+    allowed = atw_class_drop_bound(brim_push[index], `ATW_CLASS_FIFO_DEPTH, bound);
+    phase_drops += dropped - earlier.drop[index];
+    $display("fifo_brim: %s, port %0d pdelay, %0d frames (+%0d), taken %0d (+%0d), RX_DROP_PDELAY %0d (+%0d), model at most %0d",
+             phase, p, frames, frames - frames_before[index], later.pd_taken[p], later.pd_taken[p] - earlier.pd_taken[p],
+             dropped, dropped - earlier.drop[index], allowed);
+    if (dropped != longint'(atw_class_drops(int'(frames), int'(later.pd_taken[p])))) begin
+      inst[0].error($sformatf("%s: port %0d RX_DROP_PDELAY %0d, %0d frames less %0d taken", phase, p, dropped,
+                              frames, later.pd_taken[p]));
+    end
+    if (dropped > allowed) begin
+      inst[0].error($sformatf("%s: port %0d lost %0d pdelay descriptors, the %0d-cycle bound allows %0d", phase,
+                              p, dropped, bound, allowed));
+    end
+  end
+
+  // Check the sync and announce classes over all ports, their engines count per domain
+  for (int c = `ATW_CLASS_SYNC; c < BRIM_CLASSES; c++) begin
+    longint added;
+    frames = 0;
+    added = 0;
+    for (int p = 0; p < NP; p++) begin
+      frames += brim_frames(p, c);
+      added += brim_frames(p, c) - frames_before[p*BRIM_CLASSES+c];
+    end
+    taken = (c == `ATW_CLASS_SYNC) ? later.sync_taken : later.announce_taken;
+    dropped = brim_drops(later, c);
+    phase_drops += dropped - brim_drops(earlier, c);
+    $display("fifo_brim: %s, %s class, %0d frames (+%0d), taken %0d (+%0d), dropped %0d (+%0d)", phase,
+             class_name[c], frames, added, taken,
+             taken - ((c == `ATW_CLASS_SYNC) ? earlier.sync_taken : earlier.announce_taken), dropped,
+             dropped - brim_drops(earlier, c));
+    if (dropped != longint'(atw_class_drops(int'(frames), int'(taken)))) begin
+      inst[0].error($sformatf("%s: %s class dropped %0d, %0d frames less %0d taken", phase, class_name[c],
+                              dropped, frames, taken));
+    end
+    for (int p = 0; p < NP; p++) begin
+      longint bound;
+      int allowed;
+      int index;
+      index = p * BRIM_CLASSES + c;
+      bound = atw_class_pop_bound(c, NP);
+      if (bound < 0) continue;
+      allowed = atw_class_drop_bound(brim_push[index], `ATW_CLASS_FIFO_DEPTH, bound);
+      if (brim_frames(p, c) != frames_before[index]) begin
+        $display("fifo_brim: %s, port %0d %s, RX_DROP %0d, model at most %0d with the %0d-cycle bound", phase, p,
+                 class_name[c], later.drop[index], allowed, bound);
+      end
+      if (later.drop[index] > allowed) begin
+        inst[0].error($sformatf("%s: port %0d lost %0d %s descriptors, the %0d-cycle bound allows %0d", phase, p,
+                                later.drop[index], class_name[c], bound, allowed));
+      end
+    end
+  end
+
+  // Check that IRQ bit 9 follows the drops of the phase
+  apb_read(0, IRQ_STATUS, irq);
+  $display("fifo_brim: %s, %0d descriptors dropped in the phase, IRQ bit 9 %0d", phase, phase_drops, irq[9]);
+  if (irq[9] != (phase_drops != 0)) inst[0].error($sformatf("%s: IRQ bit 9 is %0d with %0d drops", phase, irq[9], phase_drops));
+endtask
+
+// Run one burst phase between two snapshots
+task automatic brim_phase(string phase, int count, int slave_kinds[$], int other_kinds[$], ref brim_counts_t counts);
+  brim_counts_t earlier;
+  longint frames_before[NP * BRIM_CLASSES];
+  earlier = counts;
+  for (int k = 0; k < NP * BRIM_CLASSES; k++) frames_before[k] = longint'(brim_push[k].size());
+  apb_write(0, IRQ_STATUS, 32'h0000_0200);
+  $display("fifo_brim: %s, %0d items back to back on each of %0d ports", phase, count, NP);
+  brim_flood(count, slave_kinds, other_kinds);
+  wait_ns(60_000.0);
+  brim_snapshot(counts);
+  brim_check(phase, earlier, counts, frames_before);
 endtask
 
 task automatic test_fifo_brim();
-  localparam int REQ_BURST = 48;
-  localparam int SYNC_PAIRS = 24;
+  localparam int BURST = 48;
   localparam int RECOVERY_REQS = 4;
-  logic [31:0] start_count[8];
-  logic [31:0] end_count[8];
+  brim_counts_t counts;
+  brim_counts_t earlier;
+  longint frames_before[NP * BRIM_CLASSES];
+  int dropped_after;
+  int resp_total;
   logic [31:0] irq;
+  logic [31:0] role;
   logic [31:0] status;
-  int frames_before;
-  int frames;
-  int taken;
-  int dropped;
-  int resp_before;
-  int rfu_before;
+  int resp_before[NP];
+  int rfu_before[NP];
   int relay_before;
-  int syncs_before;
+  int req_kinds[$];
+  int sync_kinds[$];
+  int announce_kinds[$];
+  int mixed_kinds[$];
   start_watchdog(2_000_000);
   hops = 1;
   build_line(1, 100.0);
+  brim_sender[0] = gm;
+  brim_sender[1] = partner;
+  brim_attach_neighbours(100.0);
   partner.initiate_pdelay = 0;
-  sizes_resp_checked = 0;
-  sizes_rfu_checked = 0;
+  brim_last_eof = 0;
+  brim_sof_count = 0;
+  dropped_after = 0;
   for (int p = 0; p < NP; p++) begin
-    sizes_pdelay_frames[p] = 0;
-    sizes_sync_frames[p] = 0;
+    brim_seq[p] = 16'd7000;
+    brim_resp_checked[p] = 0;
+    brim_rfu_checked[p] = 0;
   end
-  $display("fifo_brim: %0d ports, %0d domains, FIFO_DEPTH %0d, class FIFO depth %0d", NP, ND,
-           FIFO_DEPTH, `ATW_CLASS_FIFO_DEPTH);
+  $display("fifo_brim: %0d ports, %0d domains, FIFO_DEPTH %0d, class FIFO depth %0d", NP, ND, FIFO_DEPTH,
+           `ATW_CLASS_FIFO_DEPTH);
+  $display("fifo_brim: pop bounds %0d cycles (pdelay) and %0d cycles (sync), none stated for announce",
+           atw_class_pop_bound(`ATW_CLASS_PDELAY, NP), atw_class_pop_bound(`ATW_CLASS_SYNC, NP));
+
+  // Configure port 0 slave and every other port master
   power_up(1);
   configure(0);
+  role = ROLE_SLAVE;
+  for (int p = 1; p < NP; p++) role |= ROLE_MASTER << (2 * p);
+  for (int p = 2; p < NP; p++) begin
+    apb_write(0, PORT_REG(p, TX_SRC_MAC_LO), {inst[0].clock_id[31:24], 8'h00, 8'h10, 8'(p)});
+    apb_write(0, PORT_REG(p, TX_SRC_MAC_HI), 32'h0002);
+  end
+  apb_write(0, PORT_ROLE(0), role);
   apb_write(0, PD_TIMEOUT, 10000);
   apb_write(0, PD_INTERVAL, 20000);
   gm.run();
   partner.run();
-  for (int p = 0; p < 2; p++) begin
+  for (int p = 0; p < NP; p++) begin
     automatic int port = p;
     fork
-      sizes_rx_monitor(port);
+      brim_rx_monitor(port);
+      brim_resp_monitor(port);
     join_none
   end
-  fork
-    sizes_resp_monitor();
-  join_none
 
   // Settle peer delay and the relay
   wait_ns(2.0e6);
-  apb_read(0, PD_STATUS(1), status);
-  if (!status[0]) inst[0].error("port 1 not asCapable before the bursts");
-  $display("fifo_brim: settled, %0d Pdelay_Resp checked, %0d Follow_Ups relayed", sizes_resp_checked,
-           inst[0].relay_checked);
-
-  // Burst Pdelay_Req on port 1
-  apb_write(0, IRQ_STATUS, 32'h0000_0200);
-  sizes_read_fifo_counters(start_count);
-  frames_before = sizes_pdelay_frames[1];
-  $display("fifo_brim: %0d Pdelay_Req back to back on port 1", REQ_BURST);
-  sizes_pdelay_burst(REQ_BURST, 16'd7000, 0.0);
-  wait_ns(50_000.0);
-  sizes_read_fifo_counters(end_count);
-  apb_read(0, IRQ_STATUS, irq);
-  frames = sizes_pdelay_frames[1] - frames_before;
-  taken = int'(end_count[1] - start_count[1]) + int'(end_count[2] - start_count[2]) + int'(end_count[3] - start_count[3]);
-  dropped = int'(end_count[0] - start_count[0]);
-  $display("fifo_brim: pdelay class, %0d frames, engine took %0d (RX_REQ +%0d, RX_RESP +%0d, RX_RESP_FU +%0d), RX_DROP_PDELAY +%0d, REQ_REPEAT +%0d, IRQ bit 9 %0d",
-           frames, taken, end_count[1] - start_count[1], end_count[2] - start_count[2], end_count[3] - start_count[3], dropped,
-           end_count[7] - start_count[7], irq[9]);
-  if (dropped != atw_class_drops(frames, taken)) begin
-    inst[0].error($sformatf("RX_DROP_PDELAY +%0d, %0d frames less %0d taken gives %0d", dropped, frames,
-                            taken, atw_class_drops(frames, taken)));
+  for (int p = 0; p < NP; p++) begin
+    apb_read(0, PD_STATUS(p), status);
+    if (!status[0]) inst[0].error($sformatf("port %0d not asCapable before the bursts", p));
   end
-  if (dropped == 0) inst[0].error("the Pdelay_Req burst never filled the pdelay FIFO");
-  if (irq[9] != (dropped != 0)) inst[0].error($sformatf("IRQ bit 9 is %0d with %0d drops", irq[9], dropped));
+  $display("fifo_brim: settled, %0d Follow_Ups relayed", inst[0].relay_checked);
 
-  // Burst Sync and Follow_Up on port 0 with the grandmaster paused
+  // Pause the grandmaster so that only the bursts reach port 0
   gm.enabled = 0;
   wait_ns(20_000.0);
-  apb_write(0, IRQ_STATUS, 32'h0000_0200);
-  sizes_read_fifo_counters(start_count);
-  frames_before = sizes_sync_frames[0];
-  $display("fifo_brim: %0d Sync and Follow_Up pairs back to back on port 0", SYNC_PAIRS);
-  sizes_sync_burst(SYNC_PAIRS);
-  wait_ns(30_000.0);
-  sizes_read_fifo_counters(end_count);
-  apb_read(0, IRQ_STATUS, irq);
-  gm.enabled = 1;
-  frames = sizes_sync_frames[0] - frames_before;
-  taken = int'(end_count[5] - start_count[5]) + int'(end_count[6] - start_count[6]);
-  dropped = int'(end_count[4] - start_count[4]);
-  $display("fifo_brim: sync class, %0d frames, engine took %0d (RX_SYNC +%0d, RX_FU +%0d), RX_DROP_SYNC +%0d, IRQ bit 9 %0d",
-           frames, taken, end_count[5] - start_count[5], end_count[6] - start_count[6], dropped, irq[9]);
-  if (dropped != atw_class_drops(frames, taken)) begin
-    inst[0].error($sformatf("RX_DROP_SYNC +%0d, %0d frames less %0d taken gives %0d", dropped, frames,
-                            taken, atw_class_drops(frames, taken)));
-  end
-  if (dropped == 0) inst[0].error("the Sync burst never filled the sync FIFO");
-  if (irq[9] != (dropped != 0)) inst[0].error($sformatf("IRQ bit 9 is %0d with %0d drops", irq[9], dropped));
+  brim_snapshot(counts);
 
-  // Check that both engines recover
-  resp_before = sizes_resp_checked;
-  rfu_before = sizes_rfu_checked;
+  // Flood each class on every port at once, then all classes together
+  req_kinds = '{BRIM_KIND_REQ};
+  sync_kinds = '{BRIM_KIND_PAIR, BRIM_KIND_PAIR, BRIM_KIND_ONE_STEP, BRIM_KIND_ONE_STEP};
+  announce_kinds = '{BRIM_KIND_ANNOUNCE, BRIM_KIND_SIGNALING};
+  mixed_kinds = '{BRIM_KIND_REQ, BRIM_KIND_PAIR, BRIM_KIND_ANNOUNCE, BRIM_KIND_ONE_STEP, BRIM_KIND_SIGNALING};
+  brim_phase("pdelay flood", BURST, req_kinds, req_kinds, counts);
+  brim_phase("sync flood", BURST, sync_kinds, sync_kinds, counts);
+  brim_phase("announce flood", BURST, announce_kinds, announce_kinds, counts);
+  brim_phase("mixed flood", BURST, sync_kinds, mixed_kinds, counts);
+  gm.enabled = 1;
+
+  // Check that every port answers spaced requests and the relay resumes
   relay_before = inst[0].relay_checked;
-  syncs_before = partner.syncs_seen;
-  sizes_read_fifo_counters(start_count);
-  sizes_pdelay_burst(RECOVERY_REQS, 16'd8000, 30_000.0);
+  for (int p = 0; p < NP; p++) begin
+    resp_before[p] = brim_resp_checked[p];
+    rfu_before[p] = brim_rfu_checked[p];
+  end
+  earlier = counts;
+  for (int k = 0; k < NP * BRIM_CLASSES; k++) frames_before[k] = longint'(brim_push[k].size());
+  apb_write(0, IRQ_STATUS, 32'h0000_0200);
+  $display("fifo_brim: recovery, %0d Pdelay_Req spaced by 30 us on each port, grandmaster resumed", RECOVERY_REQS);
+  for (int n = 0; n < RECOVERY_REQS; n++) begin
+    for (int p = 0; p < NP; p++) begin
+      automatic int port = p;
+      fork
+        brim_send(port, BRIM_KIND_REQ);
+      join_none
+    end
+    wait_ns(30_000.0);
+  end
   wait_ns(8.0 * SYNC_NS);
-  sizes_read_fifo_counters(end_count);
-  $display("fifo_brim: recovery, %0d of %0d spaced Pdelay_Req answered with Resp and %0d with Follow_Up, %0d Follow_Ups relayed, %0d Syncs at the partner",
-           sizes_resp_checked - resp_before, RECOVERY_REQS, sizes_rfu_checked - rfu_before,
-           inst[0].relay_checked - relay_before, partner.syncs_seen - syncs_before);
-  if (sizes_resp_checked - resp_before < RECOVERY_REQS) inst[0].error("spaced Pdelay_Req left unanswered after the burst");
-  if (sizes_rfu_checked - rfu_before < RECOVERY_REQS) inst[0].error("Pdelay_Resp_Follow_Up missing after the burst");
-  if (inst[0].relay_checked - relay_before < 4) inst[0].error("the relay did not resume after the Sync burst");
-  if (end_count[0] != start_count[0] || end_count[4] != start_count[4]) inst[0].error("descriptors dropped at the normal rate after the bursts");
-  apb_read(0, PD_STATUS(1), status);
-  if (!status[0]) inst[0].error("port 1 not asCapable after the bursts");
-  $display("fifo_brim: %0d Pdelay_Resp and %0d Pdelay_Resp_Follow_Up checked in all", sizes_resp_checked,
-           sizes_rfu_checked);
-  if (sizes_resp_checked == 0 || sizes_rfu_checked == 0) inst[0].error("no Pdelay_Resp checked");
+  brim_snapshot(counts);
+  brim_check("recovery", earlier, counts, frames_before);
+  for (int k = 0; k < NP * BRIM_CLASSES; k++) if (counts.drop[k] != earlier.drop[k]) dropped_after++;
+  if (dropped_after != 0) inst[0].error("descriptors dropped at the normal rate after the bursts");
+  for (int p = 0; p < NP; p++) begin
+    $display("fifo_brim: recovery, port %0d answered %0d of %0d spaced Pdelay_Req, %0d Pdelay_Resp_Follow_Up", p,
+             brim_resp_checked[p] - resp_before[p], RECOVERY_REQS, brim_rfu_checked[p] - rfu_before[p]);
+    if (brim_resp_checked[p] - resp_before[p] < RECOVERY_REQS) inst[0].error($sformatf("port %0d left spaced Pdelay_Req unanswered after the bursts", p));
+    if (brim_rfu_checked[p] - rfu_before[p] < RECOVERY_REQS) inst[0].error($sformatf("port %0d sent too few Pdelay_Resp_Follow_Up after the bursts", p));
+    apb_read(0, PD_STATUS(p), status);
+    if (!status[0]) inst[0].error($sformatf("port %0d not asCapable after the bursts", p));
+  end
+  $display("fifo_brim: recovery, %0d Follow_Ups relayed on %0d master ports, %0d relayed in all, %0d failed",
+           inst[0].relay_checked - relay_before, NP - 1, inst[0].relay_checked, inst[0].relay_failed);
+  if (inst[0].relay_checked - relay_before < 4 * (NP - 1)) inst[0].error("the relay did not resume after the bursts");
+
+  // Stop the pdelay engine, which is the one stall the interface states, and flood every port
+  apb_write(0, PD_CFG, 0);
+  wait_ns(20_000.0);
+  earlier = counts;
+  for (int k = 0; k < NP * BRIM_CLASSES; k++) frames_before[k] = longint'(brim_push[k].size());
+  resp_total = 0;
+  for (int p = 0; p < NP; p++) resp_total += brim_resp_checked[p];
+  apb_write(0, IRQ_STATUS, 32'h0000_0200);
+  $display("fifo_brim: ENABLE clear, %0d Pdelay_Req back to back on each of %0d ports", BURST, NP);
+  brim_flood(BURST, req_kinds, req_kinds);
+  wait_ns(60_000.0);
+  brim_snapshot(counts);
+  apb_read(0, IRQ_STATUS, irq);
+  for (int p = 0; p < NP; p++) begin
+    int index;
+    index = p * BRIM_CLASSES + `ATW_CLASS_PDELAY;
+    $display("fifo_brim: ENABLE clear, port %0d, %0d pdelay frames, taken +%0d, RX_DROP_PDELAY +%0d", p,
+             brim_push[index].size() - frames_before[index], counts.pd_taken[p] - earlier.pd_taken[p],
+             counts.drop[index] - earlier.drop[index]);
+  end
+  $display("fifo_brim: ENABLE clear, IRQ bit 9 %0d", irq[9]);
+  for (int p = 0; p < NP; p++) resp_total -= brim_resp_checked[p];
+  if (resp_total != 0) inst[0].error($sformatf("%0d Pdelay_Resp sent while ENABLE was clear", -resp_total));
+
+  // Forget the requests that arrived while stopped, so a late answer to any of them fails
+  for (int p = 0; p < NP; p++) begin
+    brim_req_t2[p].delete();
+    brim_req_src[p].delete();
+  end
+  apb_write(0, PD_CFG, 1);
+  wait_ns(100_000.0);
+  $display("fifo_brim: ENABLE set again, no answer to a request of the stopped engine");
   finish(1);
 endtask
