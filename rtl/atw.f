@@ -8,6 +8,8 @@ rtl/atw_ram_2p.v
 rtl/atw_cdc_sync.v
 rtl/atw_crc32_16.v
 rtl/atw_rr_arb.v
+rtl/atw_pick_lowest.v
+rtl/atw_interval_step.v
 rtl/atw_eng_front.v
 rtl/atw_regs.v
 rtl/atw_bmca_regs.v
@@ -20,7 +22,11 @@ rtl/atw_clk_dom.v
 rtl/atw_arith.v
 rtl/atw_mon.v
 rtl/atw_pdelay.v
+rtl/atw_pdelay_txreq.v
+rtl/atw_pdelay_init.v
+rtl/atw_pdelay_resp.v
 rtl/atw_pdelay_seq.v
+rtl/atw_pdelay_store.v
 rtl/atw_pdelay_calc.v
 rtl/atw_pdelay_select.v
 rtl/atw_pdelay_regs.v

@@ -143,31 +143,7 @@ module atw_pdelay_calc #(
     reg                                spread_far_reg;
     reg                                spread_far_next;
 
-    // Published results and rate reference per port
-    reg         [              NP-1:0] delay_valid_reg;
-    reg         [              NP-1:0] delay_valid_next;
-    reg         [              NP-1:0] nrr_valid_reg;
-    reg         [              NP-1:0] nrr_valid_next;
-    reg         [              IW-1:0] delay_reg        [0:NP-1];
-    reg         [              IW-1:0] delay_next       [0:NP-1];
-    reg         [              RW-1:0] nrr_reg          [0:NP-1];
-    reg         [              RW-1:0] nrr_next         [0:NP-1];
-    reg         [                 7:0] gate_count_reg   [0:NP-1];
-    reg         [                 7:0] gate_count_next  [0:NP-1];
-    reg         [              NP-1:0] ref_valid_reg;
-    reg         [              NP-1:0] ref_valid_next;
-    reg         [                 7:0] ref_count_reg    [0:NP-1];
-    reg         [                 7:0] ref_count_next   [0:NP-1];
-    reg         [              WW-1:0] ref_t3_reg       [0:NP-1];
-    reg         [              WW-1:0] ref_t3_next      [0:NP-1];
-    reg         [              CW-1:0] ref_t3_corr_reg  [0:NP-1];
-    reg         [              CW-1:0] ref_t3_corr_next [0:NP-1];
-    reg         [              TW-1:0] ref_t4_reg       [0:NP-1];
-    reg         [              TW-1:0] ref_t4_next      [0:NP-1];
-    reg         [              NP-1:0] outlier_reg;
-    reg         [              NP-1:0] outlier_next;
-
-    // Arithmetic requests and the divide queue
+    // Multiply request
     reg                                mul_valid_reg;
     reg                                mul_valid_next;
     reg         [    `ATW_MUL_A_W-1:0] mul_a_reg;
@@ -176,49 +152,33 @@ module atw_pdelay_calc #(
     reg         [    `ATW_MUL_B_W-1:0] mul_b_next;
     reg         [`ATW_ARITH_TAG_W-1:0] mul_tag_reg;
     reg         [`ATW_ARITH_TAG_W-1:0] mul_tag_next;
-    reg                                div_valid_reg;
-    reg                                div_valid_next;
-    reg                                div_busy_reg;
-    reg                                div_busy_next;
-    reg         [    `ATW_DIV_N_W-1:0] div_num_reg;
-    reg         [    `ATW_DIV_N_W-1:0] div_num_next;
-    reg         [    `ATW_DIV_D_W-1:0] div_den_reg;
-    reg         [    `ATW_DIV_D_W-1:0] div_den_next;
-    reg         [`ATW_ARITH_TAG_W-1:0] div_tag_reg;
-    reg         [`ATW_ARITH_TAG_W-1:0] div_tag_next;
-    reg         [              NP-1:0] div_pend_reg;
-    reg         [              NP-1:0] div_pend_next;
-    reg         [    `ATW_DIV_N_W-1:0] div_pend_num_reg [0:NP-1];
-    reg         [    `ATW_DIV_N_W-1:0] div_pend_num_next[0:NP-1];
-    reg         [    `ATW_DIV_D_W-1:0] div_pend_den_reg [0:NP-1];
-    reg         [    `ATW_DIV_D_W-1:0] div_pend_den_next[0:NP-1];
 
     // Helpers
-    reg         [    PORT_INDEX_W-1:0] pend_pick;
-    reg                                pend_any;
-    reg         [    PORT_INDEX_W-1:0] div_pick;
-    reg                                div_any;
+    wire        [    PORT_INDEX_W-1:0] pend_pick;
+    wire                               pend_any;
     reg         [              PW-1:0] port_wide;
-    reg         [              PW-1:0] div_pick_wide;
-    wire        [    PORT_INDEX_W-1:0] div_port;
     wire                               job_live;
     wire signed [              IW-1:0] gate_limit;
     wire                               push_valid;
     wire                               sel_valid;
     wire signed [              IW-1:0] sel_value;
     wire        [              NP-1:0] select_clear;
+    wire                               rate_fit;
+
+    // State of the job port
+    wire                               job_held;
+    wire                               job_delay_valid;
+    wire signed [              IW-1:0] job_delay;
+    wire        [              RW-1:0] job_nrr;
+    wire                               job_ref_valid;
+    wire        [              WW-1:0] job_ref_t3;
+    wire        [              CW-1:0] job_ref_t3_corr;
+    wire        [              TW-1:0] job_ref_t4;
 
     function automatic [EW-1:0] epoch_of;
         input [PORT_INDEX_W-1:0] index;
         begin
             epoch_of = port_epoch[index*EW+:EW];
-        end
-    endfunction
-
-    function automatic [7:0] count_up;
-        input [7:0] value;
-        begin
-            count_up = value + {7'd0, ~&value};
         end
     endfunction
 
@@ -254,35 +214,25 @@ module atw_pdelay_calc #(
         end
     endfunction
 
-    // Pick the lowest waiting exchange and the lowest queued divide
-    always @(*) begin : pick
-        integer p;
+    // Pick the lowest waiting exchange
+    atw_pick_lowest #(
+        .N      (NP),
+        .INDEX_W(PORT_INDEX_W)
+    ) u_pend_pick (
+        .request(done_pend),
+        .found  (pend_any),
+        .index  (pend_pick)
+    );
 
-        pend_any  = 1'b0;
-        pend_pick = {PORT_INDEX_W{1'b0}};
-        div_any   = 1'b0;
-        div_pick  = {PORT_INDEX_W{1'b0}};
-        for (p = NP - 1; p >= 0; p = p - 1) begin
-            if (done_pend[p]) begin
-                pend_any  = 1'b1;
-                pend_pick = p[PORT_INDEX_W-1:0];
-            end
-            if (div_pend_reg[p]) begin
-                div_any  = 1'b1;
-                div_pick = p[PORT_INDEX_W-1:0];
-            end
-        end
-        port_wide                       = {PW{1'b0}};
-        port_wide[PORT_INDEX_W-1:0]     = port_reg;
-        div_pick_wide                   = {PW{1'b0}};
-        div_pick_wide[PORT_INDEX_W-1:0] = div_pick;
+    always @(*) begin
+        port_wide                   = {PW{1'b0}};
+        port_wide[PORT_INDEX_W-1:0] = port_reg;
     end
 
     assign done_take      = (state_reg == C_IDLE) && pend_any;
     assign done_take_port = pend_pick;
     assign job_live       = (epoch_reg == epoch_of(port_reg)) && !port_rst[port_reg];
     assign gate_limit     = {{(IW - 48) {1'b0}}, cfg_gate, 16'd0};
-    assign div_port       = div_tag_reg[PORT_INDEX_W-1:0];
 
     // Window selector ahead of the gate
     assign push_valid     = (state_reg == C_SEL_PUSH);
@@ -403,7 +353,7 @@ module atw_pdelay_calc #(
                 if (!mul_valid_reg) begin
                     mul_valid_next = 1'b1;
                     mul_a_next     = ivl_a_reg[`ATW_MUL_A_W-1:0];
-                    mul_b_next     = nrr_valid_reg[port_reg] ? nrr_reg[port_reg] : {RW{1'b0}};
+                    mul_b_next     = job_nrr;
                     mul_tag_next   = {1'b0, epoch_reg, port_wide};
                     state_next     = C_MUL_WAIT;
                 end
@@ -434,13 +384,13 @@ module atw_pdelay_calc #(
             end
 
             C_CHECK: begin
-                delta_next  = chosen_reg - $signed(delay_reg[port_reg]);
+                delta_next  = chosen_reg - job_delay;
                 spread_next = mean_reg - chosen_reg;
                 state_next  = C_COMPARE;
             end
 
             C_COMPARE: begin
-                reject_next = (cfg_gate != 32'd0) && delay_valid_reg[port_reg]
+                reject_next = (cfg_gate != 32'd0) && job_delay_valid
                     && ((delta_reg > gate_limit) || (delta_reg < -gate_limit));
                 spread_far_next = (cfg_gate != 32'd0)
                     && ((spread_reg > gate_limit) || (spread_reg < -gate_limit));
@@ -449,9 +399,7 @@ module atw_pdelay_calc #(
 
             C_GATE: begin
                 state_next = C_IDLE;
-                if (job_live && !(reject_reg && (count_up(
-                        gate_count_reg[port_reg]
-                    ) < cfg_gate_limit)) && !spread_far_reg && ref_valid_reg[port_reg]) begin
+                if (job_live && !job_held && !spread_far_reg && job_ref_valid) begin
                     state_next = C_NRR_PARTS;
                 end
             end
@@ -462,8 +410,8 @@ module atw_pdelay_calc #(
                     t3_reg[`ATW_WTS_SEC],
                     t3_reg[`ATW_WTS_NS],
                     16'd0,
-                    ref_t3_reg[port_reg][`ATW_WTS_SEC],
-                    ref_t3_reg[port_reg][`ATW_WTS_NS],
+                    job_ref_t3[`ATW_WTS_SEC],
+                    job_ref_t3[`ATW_WTS_NS],
                     16'd0
                 );
                 parts_b_next = time_parts(
@@ -472,13 +420,13 @@ module atw_pdelay_calc #(
                         2'b00, t4_reg[`ATW_TS_NS]
                     },
                     t4_reg[`ATW_TS_FRAC],
-                    ref_t4_reg[port_reg][`ATW_TS_SEC],
+                    job_ref_t4[`ATW_TS_SEC],
                     {
-                        2'b00, ref_t4_reg[port_reg][`ATW_TS_NS]
+                        2'b00, job_ref_t4[`ATW_TS_NS]
                     },
-                    ref_t4_reg[port_reg][`ATW_TS_FRAC]
+                    job_ref_t4[`ATW_TS_FRAC]
                 );
-                corr_diff_next = widen_corr(t3_corr_reg) - widen_corr(ref_t3_corr_reg[port_reg]);
+                corr_diff_next = widen_corr(t3_corr_reg) - widen_corr(job_ref_t3_corr);
                 state_next = C_NRR_SECONDS;
             end
 
@@ -508,168 +456,75 @@ module atw_pdelay_calc #(
         endcase
     end
 
-    // Publish, keep the rate reference and queue the divides
-    always @(*) begin : result_next
-        integer p;
-        reg     here;
-        reg     rate_fit;
+    // Reject a ratio that does not fit or a reference interval out of range
+    assign rate_fit = !ivl_b_reg[IW-1] && (ivl_b_reg[IW-1:8] != 56'd0) && (ivl_b_reg[IW-1:56] == 8'd0)
+        && ((diff_reg[IW-1:46] == 18'd0) || (&diff_reg[IW-1:46]));
 
-        delay_valid_next = delay_valid_reg;
-        nrr_valid_next   = nrr_valid_reg;
-        ref_valid_next   = ref_valid_reg;
-        outlier_next     = {NP{1'b0}};
-        div_pend_next    = div_pend_reg;
-        div_valid_next   = div_valid_reg;
-        div_busy_next    = div_busy_reg;
-        div_num_next     = div_num_reg;
-        div_den_next     = div_den_reg;
-        div_tag_next     = div_tag_reg;
-
-        // Issue one queued divide at a time
-        if (div_valid_reg && div_req_ready) begin
-            div_valid_next = 1'b0;
-        end
-        if (!div_busy_reg && div_any) begin
-            div_valid_next = 1'b1;
-            div_busy_next  = 1'b1;
-            div_num_next   = div_pend_num_reg[div_pick];
-            div_den_next   = div_pend_den_reg[div_pick];
-            div_tag_next   = {1'b1, epoch_of(div_pick), div_pick_wide};
-        end
-        if (div_busy_reg && div_rsp_valid && (div_rsp_tag == div_tag_reg)) begin
-            div_busy_next = 1'b0;
-        end
-
-        // Reject a ratio that does not fit or a reference interval out of range
-        rate_fit = !ivl_b_reg[IW-1] && (ivl_b_reg[IW-1:8] != 56'd0) && (ivl_b_reg[IW-1:56] == 8'd0)
-            && ((diff_reg[IW-1:46] == 18'd0) || (&diff_reg[IW-1:46]));
-
-        for (p = 0; p < NP; p = p + 1) begin
-            here                 = (port_reg == p[PORT_INDEX_W-1:0]);
-            delay_next[p]        = delay_reg[p];
-            nrr_next[p]          = nrr_reg[p];
-            gate_count_next[p]   = gate_count_reg[p];
-            ref_count_next[p]    = ref_count_reg[p];
-            ref_t3_next[p]       = ref_t3_reg[p];
-            ref_t3_corr_next[p]  = ref_t3_corr_reg[p];
-            ref_t4_next[p]       = ref_t4_reg[p];
-            div_pend_num_next[p] = div_pend_num_reg[p];
-            div_pend_den_next[p] = div_pend_den_reg[p];
-
-            if (!div_busy_reg && div_any && (div_pick == p[PORT_INDEX_W-1:0])) begin
-                div_pend_next[p] = 1'b0;
-            end
-
-            // Store a returned rate ratio
-            if (div_busy_reg && div_rsp_valid && (div_rsp_tag == div_tag_reg) && (div_port == p[PORT_INDEX_W-1:0])
-                && (div_tag_reg[PW+:EW] == epoch_of(
-                    p[PORT_INDEX_W-1:0]
-                )) && !port_rst[p] && !div_rsp_ovf &&
-                    ((div_rsp_quot[47:31] == 17'd0) || (&div_rsp_quot[47:31]))) begin
-                nrr_next[p]       = div_rsp_quot[RW-1:0];
-                nrr_valid_next[p] = 1'b1;
-            end
-
-            // Gate the chosen delay
-            if ((state_reg == C_GATE) && here && job_live) begin
-                if (reject_reg && (count_up(gate_count_reg[p]) < cfg_gate_limit)) begin
-                    gate_count_next[p] = count_up(gate_count_reg[p]);
-                    outlier_next[p]    = 1'b1;
-                end else begin
-                    // Publish, or re-seed after too many rejections in a row
-                    outlier_next[p]     = reject_reg || spread_far_reg;
-                    gate_count_next[p]  = 8'd0;
-                    delay_next[p]       = chosen_reg;
-                    delay_valid_next[p] = 1'b1;
-                    if (!spread_far_reg && !ref_valid_reg[p]) begin
-                        ref_valid_next[p]   = 1'b1;
-                        ref_count_next[p]   = 8'd0;
-                        ref_t3_next[p]      = t3_reg;
-                        ref_t3_corr_next[p] = t3_corr_reg;
-                        ref_t4_next[p]      = t4_reg;
-                    end
-                end
-            end
-
-            // Move the reference once the window is full
-            if ((state_reg == C_NRR_PARTS) && here) begin
-                ref_count_next[p] = ref_count_reg[p] + 8'd1;
-                if (ref_count_reg[p] + 8'd1 >= cfg_nrr_window) begin
-                    ref_count_next[p]   = 8'd0;
-                    ref_t3_next[p]      = t3_reg;
-                    ref_t3_corr_next[p] = t3_corr_reg;
-                    ref_t4_next[p]      = t4_reg;
-                end
-            end
-
-            // Queue epsilon = (dt3 - dt4) x 2^41 / dt4 with dt4 taken in 2^-8 ns
-            if ((state_reg == C_DIV_REQ) && here && job_live && rate_fit) begin
-                div_pend_next[p]     = 1'b1;
-                div_pend_num_next[p] = {diff_reg[46:0], 33'd0};
-                div_pend_den_next[p] = ivl_b_reg[55:8];
-            end
-
-            // Clear a port held in reset
-            if (port_rst[p]) begin
-                delay_valid_next[p] = 1'b0;
-                nrr_valid_next[p]   = 1'b0;
-                ref_valid_next[p]   = 1'b0;
-                div_pend_next[p]    = 1'b0;
-                delay_next[p]       = {IW{1'b0}};
-                nrr_next[p]         = {RW{1'b0}};
-                gate_count_next[p]  = 8'd0;
-                ref_count_next[p]   = 8'd0;
-            end
-        end
-    end
+    // Queue epsilon = (dt3 - dt4) x 2^41 / dt4 with dt4 taken in 2^-8 ns
+    atw_pdelay_store #(
+        .NUM_PORTS   (NP),
+        .PORT_INDEX_W(PORT_INDEX_W)
+    ) u_store (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .port_epoch     (port_epoch),
+        .cfg_nrr_window (cfg_nrr_window),
+        .cfg_gate_limit (cfg_gate_limit),
+        .job_port       (port_reg),
+        .job_gate       ((state_reg == C_GATE) && job_live),
+        .job_reject     (reject_reg),
+        .job_spread_far (spread_far_reg),
+        .job_chosen     (chosen_reg),
+        .job_ref_step   (state_reg == C_NRR_PARTS),
+        .job_t3         (t3_reg),
+        .job_t3_corr    (t3_corr_reg),
+        .job_t4         (t4_reg),
+        .job_div        ((state_reg == C_DIV_REQ) && job_live && rate_fit),
+        .job_div_num    ({diff_reg[46:0], 33'd0}),
+        .job_div_den    (ivl_b_reg[55:8]),
+        .job_held       (job_held),
+        .job_delay_valid(job_delay_valid),
+        .job_delay      (job_delay),
+        .job_nrr        (job_nrr),
+        .job_ref_valid  (job_ref_valid),
+        .job_ref_t3     (job_ref_t3),
+        .job_ref_t3_corr(job_ref_t3_corr),
+        .job_ref_t4     (job_ref_t4),
+        .div_req_valid  (div_req_valid),
+        .div_req_ready  (div_req_ready),
+        .div_req_num    (div_req_num),
+        .div_req_den    (div_req_den),
+        .div_req_tag    (div_req_tag),
+        .div_rsp_valid  (div_rsp_valid),
+        .div_rsp_quot   (div_rsp_quot),
+        .div_rsp_ovf    (div_rsp_ovf),
+        .div_rsp_tag    (div_rsp_tag),
+        .delay_valid    (delay_valid),
+        .nrr_valid      (nrr_valid),
+        .delay_value    (delay_value),
+        .nrr_value      (nrr_value),
+        .gate_count     (gate_count),
+        .outlier_inc    (outlier_inc)
+    );
 
     // Control registers
     always @(posedge clk) begin : control_registers
-        integer p;
-
         if (!rst_n) begin
-            state_reg       <= C_IDLE;
-            port_reg        <= {PORT_INDEX_W{1'b0}};
-            epoch_reg       <= {EW{1'b0}};
-            delay_valid_reg <= {NP{1'b0}};
-            nrr_valid_reg   <= {NP{1'b0}};
-            ref_valid_reg   <= {NP{1'b0}};
-            outlier_reg     <= {NP{1'b0}};
-            mul_valid_reg   <= 1'b0;
-            div_valid_reg   <= 1'b0;
-            div_busy_reg    <= 1'b0;
-            div_pend_reg    <= {NP{1'b0}};
-            for (p = 0; p < NP; p = p + 1) begin
-                delay_reg[p]      <= {IW{1'b0}};
-                nrr_reg[p]        <= {RW{1'b0}};
-                gate_count_reg[p] <= 8'd0;
-                ref_count_reg[p]  <= 8'd0;
-            end
+            state_reg     <= C_IDLE;
+            port_reg      <= {PORT_INDEX_W{1'b0}};
+            epoch_reg     <= {EW{1'b0}};
+            mul_valid_reg <= 1'b0;
         end else begin
-            state_reg       <= state_next;
-            port_reg        <= port_next;
-            epoch_reg       <= epoch_next;
-            delay_valid_reg <= delay_valid_next;
-            nrr_valid_reg   <= nrr_valid_next;
-            ref_valid_reg   <= ref_valid_next;
-            outlier_reg     <= outlier_next;
-            mul_valid_reg   <= mul_valid_next;
-            div_valid_reg   <= div_valid_next;
-            div_busy_reg    <= div_busy_next;
-            div_pend_reg    <= div_pend_next;
-            for (p = 0; p < NP; p = p + 1) begin
-                delay_reg[p]      <= delay_next[p];
-                nrr_reg[p]        <= nrr_next[p];
-                gate_count_reg[p] <= gate_count_next[p];
-                ref_count_reg[p]  <= ref_count_next[p];
-            end
+            state_reg     <= state_next;
+            port_reg      <= port_next;
+            epoch_reg     <= epoch_next;
+            mul_valid_reg <= mul_valid_next;
         end
     end
 
     // Datapath without reset
     always @(posedge clk) begin : datapath_registers
-        integer p;
-
         t1_reg         <= t1_next;
         t2_reg         <= t2_next;
         t2_corr_reg    <= t2_corr_next;
@@ -694,38 +549,11 @@ module atw_pdelay_calc #(
         mul_a_reg      <= mul_a_next;
         mul_b_reg      <= mul_b_next;
         mul_tag_reg    <= mul_tag_next;
-        div_num_reg    <= div_num_next;
-        div_den_reg    <= div_den_next;
-        div_tag_reg    <= div_tag_next;
-        for (p = 0; p < NP; p = p + 1) begin
-            ref_t3_reg[p]       <= ref_t3_next[p];
-            ref_t3_corr_reg[p]  <= ref_t3_corr_next[p];
-            ref_t4_reg[p]       <= ref_t4_next[p];
-            div_pend_num_reg[p] <= div_pend_num_next[p];
-            div_pend_den_reg[p] <= div_pend_den_next[p];
-        end
     end
 
-    // Drive the outputs
-    genvar g;
-    generate
-        for (g = 0; g < NP; g = g + 1) begin : g_out
-            assign delay_value[g*IW+:IW] = delay_reg[g];
-            assign nrr_value[g*RW+:RW]   = nrr_valid_reg[g] ? nrr_reg[g] : {RW{1'b0}};
-            assign gate_count[g*8+:8]    = gate_count_reg[g];
-        end
-    endgenerate
-
-    assign delay_valid   = delay_valid_reg;
-    assign nrr_valid     = nrr_valid_reg;
-    assign outlier_inc   = outlier_reg;
     assign mul_req_valid = mul_valid_reg;
     assign mul_req_a     = mul_a_reg;
     assign mul_req_b     = mul_b_reg;
     assign mul_req_tag   = mul_tag_reg;
-    assign div_req_valid = div_valid_reg;
-    assign div_req_num   = div_num_reg;
-    assign div_req_den   = div_den_reg;
-    assign div_req_tag   = div_tag_reg;
 
 endmodule

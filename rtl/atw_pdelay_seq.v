@@ -72,152 +72,19 @@ module atw_pdelay_seq #(
     localparam NP = NUM_PORTS;
     localparam PW = `ATW_PORT_W;
     localparam EW = `ATW_EPOCH_W;
-    localparam QW = `ATW_TXREQ_W;
     localparam TW = `ATW_TS_W;
     localparam WW = `ATW_WTS_W;
-    localparam IW = `ATW_IVL_W;
     localparam IDW = `ATW_PORTID_W;
-    localparam CW = 48;
 
     // Item kinds
     localparam KIND_REC = 0;
     localparam KIND_DESC = 1;
     localparam KIND_TIMER = 2;
 
-    // Counters
-    localparam CNT_TX_REQ = 0;
-    localparam CNT_RX_RESP = 1;
-    localparam CNT_RX_RESP_FU = 2;
-    localparam CNT_LOST = 3;
-    localparam CNT_MULTI_RESP = 4;
-    localparam CNT_RX_REQ = 5;
-    localparam CNT_TX_RESP = 6;
-    localparam CNT_REC_MISMATCH = 8;
-    localparam CNT_REQ_REPEAT = 9;
-
-    // Cycle counter for the deadlines
-    reg  [             31:0] now_reg;
-
-    // Initiator exchange per port
-    reg  [           NP-1:0] ex_open_reg;
-    reg  [           NP-1:0] ex_open_next;
-    reg  [           NP-1:0] ex_done_reg;
-    reg  [           NP-1:0] ex_done_next;
-    reg  [           NP-1:0] have_t1_reg;
-    reg  [           NP-1:0] have_t1_next;
-    reg  [           NP-1:0] have_resp_reg;
-    reg  [           NP-1:0] have_resp_next;
-    reg  [           NP-1:0] have_fu_reg;
-    reg  [           NP-1:0] have_fu_next;
-    reg  [           NP-1:0] two_step_reg;
-    reg  [           NP-1:0] two_step_next;
-    reg  [           NP-1:0] pend_reg;
-    reg  [           NP-1:0] pend_next;
-    reg  [             15:0] ex_seq_reg        [0:NP-1];
-    reg  [             15:0] ex_seq_next       [0:NP-1];
-    reg  [              3:0] ex_slot_reg       [0:NP-1];
-    reg  [              3:0] ex_slot_next      [0:NP-1];
-    reg  [           TW-1:0] t1_reg            [0:NP-1];
-    reg  [           TW-1:0] t1_next           [0:NP-1];
-    reg  [           TW-1:0] t4_reg            [0:NP-1];
-    reg  [           TW-1:0] t4_next           [0:NP-1];
-    reg  [           WW-1:0] t2_reg            [0:NP-1];
-    reg  [           WW-1:0] t2_next           [0:NP-1];
-    reg  [           CW-1:0] t2_corr_reg       [0:NP-1];
-    reg  [           CW-1:0] t2_corr_next      [0:NP-1];
-    reg  [           WW-1:0] t3_reg            [0:NP-1];
-    reg  [           WW-1:0] t3_next           [0:NP-1];
-    reg  [           CW-1:0] t3_corr_reg       [0:NP-1];
-    reg  [           CW-1:0] t3_corr_next      [0:NP-1];
-    reg  [          IDW-1:0] resp_id_reg       [0:NP-1];
-    reg  [          IDW-1:0] resp_id_next      [0:NP-1];
-
-    // Health per port
-    reg  [              7:0] lost_reg          [0:NP-1];
-    reg  [              7:0] lost_next         [0:NP-1];
-    reg  [              7:0] multi_reg         [0:NP-1];
-    reg  [              7:0] multi_next        [0:NP-1];
-    reg  [           NP-1:0] blocked_reg;
-    reg  [           NP-1:0] blocked_next;
-    reg  [           NP-1:0] paused_reg;
-    reg  [           NP-1:0] paused_next;
-    reg  [           NP-1:0] capable_reg;
-    reg  [           NP-1:0] capable_next;
-
-    // Deadlines per port
-    reg  [             31:0] req_at_reg        [0:NP-1];
-    reg  [             31:0] req_at_next       [0:NP-1];
-    reg  [             31:0] timeout_at_reg    [0:NP-1];
-    reg  [             31:0] timeout_at_next   [0:NP-1];
-    reg  [             31:0] pause_at_reg      [0:NP-1];
-    reg  [             31:0] pause_at_next     [0:NP-1];
-
-    // Responder per port
-    reg  [           NP-1:0] rsp_wait_reg;
-    reg  [           NP-1:0] rsp_wait_next;
-    reg  [           NP-1:0] rsp_answered_reg;
-    reg  [           NP-1:0] rsp_answered_next;
-    reg  [           NP-1:0] rsp_one_step_reg;
-    reg  [           NP-1:0] rsp_one_step_next;
-    reg  [             15:0] rsp_seq_reg       [0:NP-1];
-    reg  [             15:0] rsp_seq_next      [0:NP-1];
-    reg  [              3:0] rsp_slot_reg      [0:NP-1];
-    reg  [              3:0] rsp_slot_next     [0:NP-1];
-    reg  [          IDW-1:0] rsp_req_id_reg    [0:NP-1];
-    reg  [          IDW-1:0] rsp_req_id_next   [0:NP-1];
-    reg  [           TW-1:0] rsp_ts_reg        [0:NP-1];
-    reg  [           TW-1:0] rsp_ts_next       [0:NP-1];
-    reg  [           EW-1:0] rsp_epoch_reg     [0:NP-1];
-    reg  [           EW-1:0] rsp_epoch_next    [0:NP-1];
-
-    // Follow-up request fields per port
-    reg  [             15:0] rfu_seq_reg       [0:NP-1];
-    reg  [             15:0] rfu_seq_next      [0:NP-1];
-    reg  [              3:0] rfu_slot_reg      [0:NP-1];
-    reg  [              3:0] rfu_slot_next     [0:NP-1];
-    reg  [          IDW-1:0] rfu_req_id_reg    [0:NP-1];
-    reg  [          IDW-1:0] rfu_req_id_next   [0:NP-1];
-    reg  [           TW-1:0] rfu_ts_reg        [0:NP-1];
-    reg  [           TW-1:0] rfu_ts_next       [0:NP-1];
-    reg  [           EW-1:0] rfu_epoch_reg     [0:NP-1];
-    reg  [           EW-1:0] rfu_epoch_next    [0:NP-1];
-
-    // Pdelay_Req request fields per port
-    reg  [           EW-1:0] req_epoch_reg     [0:NP-1];
-    reg  [           EW-1:0] req_epoch_next    [0:NP-1];
-    reg  [              7:0] req_log_reg       [0:NP-1];
-    reg  [              7:0] req_log_next      [0:NP-1];
-
-    // Request valid flags
-    reg  [           NP-1:0] req_valid_reg;
-    reg  [           NP-1:0] req_valid_next;
-    reg  [           NP-1:0] resp_valid_reg;
-    reg  [           NP-1:0] resp_valid_next;
-    reg  [           NP-1:0] rfu_valid_reg;
-    reg  [           NP-1:0] rfu_valid_next;
-
-    // Events
-    reg  [   NP*NUM_CNT-1:0] count_reg;
-    reg  [   NP*NUM_CNT-1:0] count_next;
-    reg                      irq_capable_reg;
-    reg                      irq_multi_reg;
-    reg                      irq_multi_next;
-
-    // Timer scan
-    reg  [           NP-1:0] timeout_due;
-    reg  [           NP-1:0] pause_due;
-    reg  [           NP-1:0] req_due;
-    wire [           NP-1:0] timer_due;
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [           NP-1:0] timer_grant;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [ PORT_INDEX_W-1:0] timer_port;
-    wire                     timer_any;
-    wire                     timer_take;
-
     // Item decode
-    wire                     take_rec;
-    wire                     take_desc;
+    wire                     timer_item;
+    wire                     rec_take;
+    wire                     desc_take;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`ATW_HANDLE_W-1:0] rec_handle;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -243,105 +110,16 @@ module atw_pdelay_seq #(
     wire [          IDW-1:0] own_id;
     wire [           EW-1:0] item_epoch;
 
-    function automatic [EW-1:0] epoch_of;
-        input [PORT_INDEX_W-1:0] index;
-        begin
-            epoch_of = port_epoch[index*EW+:EW];
-        end
-    endfunction
-
-    function automatic [7:0] count_up;
-        input [7:0] value;
-        begin
-            count_up = value + {7'd0, ~&value};
-        end
-    endfunction
-
-    function automatic due;
-        input [31:0] now_value;
-        input [31:0] deadline;
-        /* verilator lint_off UNUSEDSIGNAL */
-        reg [31:0] distance;
-        /* verilator lint_on UNUSEDSIGNAL */
-        begin
-            // Compare in wrapped order, a deadline is at most 2^31 cycles ahead
-            distance = now_value - deadline;
-            due      = ~distance[31];
-        end
-    endfunction
-
-    function automatic [QW-1:0] tx_request;
-        input [3:0] msg_type;
-        input [3:0] slot;
-        input [15:0] seq;
-        input [15:0] flags;
-        input [63:0] corr;
-        input [7:0] log_interval;
-        input [EW-1:0] epoch;
-        input [WW-1:0] body_ts;
-        input [IDW-1:0] body_id;
-        reg [QW-1:0] word;
-        begin
-            word                    = {QW{1'b0}};
-            word[`ATW_Q_HANDLE]     = {slot, 2'd0, msg_type, `ATW_ENG_PDELAY};
-            word[`ATW_Q_TYPE]       = msg_type;
-            word[`ATW_Q_MAJOR_SDO]  = `ATW_SDO_CMLDS;
-            word[`ATW_Q_SEQ]        = seq;
-            word[`ATW_Q_FLAGS]      = flags;
-            word[`ATW_Q_CORR]       = corr;
-            word[`ATW_Q_LOG_INT]    = log_interval;
-            word[`ATW_Q_PORT_EPOCH] = epoch;
-            word[`ATW_Q_BODY]       = {{(`ATW_BODY_W - 160) {1'b0}}, body_id, body_ts};
-            tx_request              = word;
-        end
-    endfunction
-
-    // Whole nanoseconds of a timestamp in the wire format
-    function automatic [WW-1:0] whole_ns;
-        /* verilator lint_off UNUSEDSIGNAL */
-        input [TW-1:0] ts;
-        /* verilator lint_on UNUSEDSIGNAL */
-        begin
-            whole_ns = {ts[`ATW_TS_SEC], 2'b00, ts[`ATW_TS_NS]};
-        end
-    endfunction
-
-    // Scan the deadlines of every port
-    always @(*) begin : timer_scan
-        integer p;
-
-        for (p = 0; p < NP; p = p + 1) begin
-            // Hold the timers of a port in reset, or they would fire every cycle
-            timeout_due[p] = !port_rst[p] && ex_open_reg[p] && due(now_reg, timeout_at_reg[p]);
-            pause_due[p] = !port_rst[p] && paused_reg[p] && due(now_reg, pause_at_reg[p]);
-
-            // Hold a new request while the last exchange waits for the calculator
-            req_due[p] = !port_rst[p] && cfg_enable && !paused_reg[p] && !pend_reg[p] &&
-                due(now_reg, req_at_reg[p]);
-        end
-    end
-
-    assign timer_due  = timeout_due | pause_due | req_due;
-    assign timer_req  = timer_any;
-    assign timer_take = s_item_valid && s_item_kind[KIND_TIMER] && timer_any;
-
-    atw_rr_arb #(
-        .N      (NP),
-        .INDEX_W(PORT_INDEX_W)
-    ) u_timer_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (timer_due),
-        .advance    (timer_take),
-        .grant      (timer_grant),
-        .grant_index(timer_port),
-        .grant_valid(timer_any)
-    );
+    // Initiator and responder
+    wire [           NP-1:0] init_rec_hit;
+    wire [   NP*NUM_CNT-1:0] init_count_inc;
+    wire [   NP*NUM_CNT-1:0] resp_count_inc;
 
     // Decode the item
-    assign take_rec = s_item_valid && s_item_kind[KIND_REC];
-    assign take_desc = s_item_valid && s_item_kind[KIND_DESC];
-    assign item_epoch = epoch_of(s_item_port);
+    assign timer_item = s_item_valid && s_item_kind[KIND_TIMER];
+    assign rec_take = s_item_valid && s_item_kind[KIND_REC];
+    assign desc_take = s_item_valid && s_item_kind[KIND_DESC] && desc_live;
+    assign item_epoch = port_epoch[s_item_port*EW+:EW];
 
     assign rec_handle = s_item_rec[`ATW_R_HANDLE];
     assign rec_ts = s_item_rec[`ATW_R_TS_LOCAL];
@@ -370,452 +148,98 @@ module atw_pdelay_seq #(
 
     assign own_id = {cfg_clock_id, {13'd0, item_port_wide} + 16'd1};
 
-    // Next state of every port
-    always @(*) begin : port_next
-        integer p;
-        reg     item_here;
-        reg     timer_here;
-        reg     complete;
-        reg     one_step_rec;
-        reg     id_match;
+    atw_pdelay_init #(
+        .NUM_PORTS   (NP),
+        .NUM_CNT     (NUM_CNT),
+        .PORT_INDEX_W(PORT_INDEX_W)
+    ) u_init (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .port_rst        (port_rst),
+        .port_epoch      (port_epoch),
+        .cfg_enable      (cfg_enable),
+        .cfg_interval    (cfg_interval),
+        .cfg_log_interval(cfg_log_interval),
+        .cfg_timeout     (cfg_timeout),
+        .cfg_allowed_lost(cfg_allowed_lost),
+        .cfg_multi_limit (cfg_multi_limit),
+        .cfg_pause       (cfg_pause),
+        .cfg_delay_thresh(cfg_delay_thresh),
+        .interval_write  (interval_write),
+        .item_port       (s_item_port),
+        .timer_item      (timer_item),
+        .timer_req       (timer_req),
+        .rec_take        (rec_take),
+        .rec_live        (rec_live),
+        .rec_is_req      (rec_is_req),
+        .rec_slot        (rec_handle[`ATW_H_SLOT]),
+        .rec_seq         (s_item_rec[`ATW_R_SEQ]),
+        .rec_ts          (rec_ts),
+        .rec_hit         (init_rec_hit),
+        .desc_take       (desc_take),
+        .desc_type       (desc_type),
+        .desc_seq        (desc_seq),
+        .desc_two_step   (desc_flags[`ATW_FLAG_TWO_STEP]),
+        .desc_corr       (desc_corr[47:0]),
+        .desc_src_id     (desc_src_id),
+        .desc_own_id     (desc_body_id == own_id),
+        .desc_ts         (desc_ts),
+        .desc_body_ts    (desc_body_ts),
+        .m_req_valid     (m_req_valid),
+        .m_req_data      (m_req_data),
+        .m_req_ready     (m_req_ready),
+        .done_pend       (done_pend),
+        .done_take       (done_take),
+        .done_take_port  (done_take_port),
+        .done_t1         (done_t1),
+        .done_t2         (done_t2),
+        .done_t2_corr    (done_t2_corr),
+        .done_t3         (done_t3),
+        .done_t3_corr    (done_t3_corr),
+        .done_t4         (done_t4),
+        .delay_valid     (delay_valid),
+        .nrr_valid       (nrr_valid),
+        .delay_value     (delay_value),
+        .as_capable      (as_capable),
+        .port_health     (port_health),
+        .count_inc       (init_count_inc),
+        .irq_as_capable  (irq_as_capable),
+        .irq_multi_resp  (irq_multi_resp)
+    );
 
-        count_next        = {NP * NUM_CNT{1'b0}};
-        irq_multi_next    = 1'b0;
-        ex_open_next      = ex_open_reg;
-        ex_done_next      = ex_done_reg;
-        have_t1_next      = have_t1_reg;
-        have_resp_next    = have_resp_reg;
-        have_fu_next      = have_fu_reg;
-        two_step_next     = two_step_reg;
-        pend_next         = pend_reg;
-        blocked_next      = blocked_reg;
-        paused_next       = paused_reg;
-        rsp_wait_next     = rsp_wait_reg;
-        rsp_answered_next = rsp_answered_reg;
-        rsp_one_step_next = rsp_one_step_reg;
-        req_valid_next    = req_valid_reg;
-        resp_valid_next   = resp_valid_reg;
-        rfu_valid_next    = rfu_valid_reg;
+    atw_pdelay_resp #(
+        .NUM_PORTS   (NP),
+        .NUM_CNT     (NUM_CNT),
+        .PORT_INDEX_W(PORT_INDEX_W)
+    ) u_resp (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .port_rst    (port_rst),
+        .cfg_one_step(cfg_one_step),
+        .item_port   (s_item_port),
+        .item_epoch  (item_epoch),
+        .rec_take    (rec_take),
+        .rec_live    (rec_live),
+        .rec_is_resp (rec_is_resp),
+        .rec_slot    (rec_handle[`ATW_H_SLOT]),
+        .rec_seq     (s_item_rec[`ATW_R_SEQ]),
+        .rec_ts      (rec_ts),
+        .init_rec_hit(init_rec_hit),
+        .desc_take   (desc_take),
+        .desc_type   (desc_type),
+        .desc_seq    (desc_seq),
+        .desc_src_id (desc_src_id),
+        .desc_ts     (desc_ts),
+        .m_resp_valid(m_resp_valid),
+        .m_resp_data (m_resp_data),
+        .m_resp_ready(m_resp_ready),
+        .m_rfu_valid (m_rfu_valid),
+        .m_rfu_data  (m_rfu_data),
+        .m_rfu_ready (m_rfu_ready),
+        .count_inc   (resp_count_inc)
+    );
 
-        for (p = 0; p < NP; p = p + 1) begin
-            ex_seq_next[p] = ex_seq_reg[p];
-            ex_slot_next[p] = ex_slot_reg[p];
-            t1_next[p] = t1_reg[p];
-            t2_next[p] = t2_reg[p];
-            t2_corr_next[p] = t2_corr_reg[p];
-            t3_next[p] = t3_reg[p];
-            t3_corr_next[p] = t3_corr_reg[p];
-            t4_next[p] = t4_reg[p];
-            resp_id_next[p] = resp_id_reg[p];
-            lost_next[p] = lost_reg[p];
-            multi_next[p] = multi_reg[p];
-            req_at_next[p] = req_at_reg[p];
-            timeout_at_next[p] = timeout_at_reg[p];
-            pause_at_next[p] = pause_at_reg[p];
-            rsp_seq_next[p] = rsp_seq_reg[p];
-            rsp_slot_next[p] = rsp_slot_reg[p];
-            rsp_req_id_next[p] = rsp_req_id_reg[p];
-            rsp_ts_next[p] = rsp_ts_reg[p];
-            rsp_epoch_next[p] = rsp_epoch_reg[p];
-            rfu_seq_next[p] = rfu_seq_reg[p];
-            rfu_slot_next[p] = rfu_slot_reg[p];
-            rfu_req_id_next[p] = rfu_req_id_reg[p];
-            rfu_ts_next[p] = rfu_ts_reg[p];
-            rfu_epoch_next[p] = rfu_epoch_reg[p];
-            req_epoch_next[p] = req_epoch_reg[p];
-            req_log_next[p] = req_log_reg[p];
-
-            item_here = (s_item_port == p[PORT_INDEX_W-1:0]);
-            timer_here = timer_take && (timer_port == p[PORT_INDEX_W-1:0]);
-            complete = 1'b0;
-
-            // A one-step Pdelay_Resp needs no record, so one that comes is dropped uncounted
-            one_step_rec = rec_live && rec_is_resp && rsp_one_step_reg[p]
-                && (rec_handle[`ATW_H_SLOT] == rsp_slot_reg[p])
-                && (s_item_rec[`ATW_R_SEQ] == rsp_seq_reg[p]);
-            id_match = (desc_seq == ex_seq_reg[p]) && (desc_body_id == own_id);
-
-            // Drop requests once taken
-            if (req_valid_reg[p] && m_req_ready[p]) begin
-                req_valid_next[p]                = 1'b0;
-                count_next[p*NUM_CNT+CNT_TX_REQ] = 1'b1;
-            end
-            if (resp_valid_reg[p] && m_resp_ready[p]) begin
-                resp_valid_next[p]                = 1'b0;
-                count_next[p*NUM_CNT+CNT_TX_RESP] = 1'b1;
-            end
-            if (rfu_valid_reg[p] && m_rfu_ready[p]) begin
-                rfu_valid_next[p] = 1'b0;
-            end
-
-            // Two-step record
-            if (take_rec && item_here) begin
-                if (rec_live && rec_is_req && ex_open_reg[p] && !have_t1_reg[p]
-                    && (rec_handle[`ATW_H_SLOT] == ex_slot_reg[p])
-                    && (s_item_rec[`ATW_R_SEQ] == ex_seq_reg[p])) begin
-                    t1_next[p]      = rec_ts;
-                    have_t1_next[p] = 1'b1;
-                    complete        = have_resp_reg[p] && have_fu_reg[p];
-                end else if (rec_live && rec_is_resp && rsp_wait_reg[p]
-                             && (rec_handle[`ATW_H_SLOT] == rsp_slot_reg[p])
-                             && (s_item_rec[`ATW_R_SEQ] == rsp_seq_reg[p])) begin
-                    rsp_wait_next[p] = 1'b0;
-                    if (!rfu_valid_reg[p]) begin
-                        rfu_valid_next[p]  = 1'b1;
-                        rfu_seq_next[p]    = rsp_seq_reg[p];
-                        rfu_slot_next[p]   = rsp_slot_reg[p];
-                        rfu_req_id_next[p] = rsp_req_id_reg[p];
-                        rfu_ts_next[p]     = rec_ts;
-                        rfu_epoch_next[p]  = item_epoch;
-                    end
-                end else if (!one_step_rec) begin
-                    count_next[p*NUM_CNT+CNT_REC_MISMATCH] = 1'b1;
-                end
-            end
-
-            // Descriptor
-            if (take_desc && item_here && desc_live) begin
-                case (desc_type)
-                    `ATW_MSG_PDELAY_REQ: begin
-                        count_next[p*NUM_CNT+CNT_RX_REQ] = 1'b1;
-                        if (rsp_answered_reg[p] && (desc_seq == rsp_seq_reg[p])
-                            && (desc_src_id == rsp_req_id_reg[p])) begin
-                            count_next[p*NUM_CNT+CNT_REQ_REPEAT] = 1'b1;
-                        end else if (!resp_valid_reg[p]) begin
-                            rsp_answered_next[p] = 1'b1;
-                            rsp_wait_next[p]     = !cfg_one_step[p];
-                            rsp_one_step_next[p] = cfg_one_step[p];
-                            rsp_seq_next[p]      = desc_seq;
-                            rsp_slot_next[p]     = rsp_slot_reg[p] + 4'd1;
-                            rsp_req_id_next[p]   = desc_src_id;
-                            rsp_ts_next[p]       = desc_ts;
-                            rsp_epoch_next[p]    = item_epoch;
-                            resp_valid_next[p]   = 1'b1;
-                        end
-                    end
-
-                    `ATW_MSG_PDELAY_RESP: begin
-                        count_next[p*NUM_CNT+CNT_RX_RESP] = 1'b1;
-                        if ((ex_open_reg[p] || ex_done_reg[p]) && id_match && have_resp_reg[p]) begin
-                            // Abandon an exchange that a second responder answered
-                            ex_open_next[p]                      = 1'b0;
-                            ex_done_next[p]                      = 1'b0;
-                            multi_next[p]                        = count_up(multi_reg[p]);
-                            count_next[p*NUM_CNT+CNT_MULTI_RESP] = 1'b1;
-                            irq_multi_next                       = 1'b1;
-                            if (count_up(multi_reg[p]) >= cfg_multi_limit) begin
-                                blocked_next[p]  = 1'b1;
-                                paused_next[p]   = 1'b1;
-                                pause_at_next[p] = now_reg + cfg_pause;
-                            end
-                        end else if (ex_open_reg[p] && id_match) begin
-                            have_resp_next[p] = 1'b1;
-                            t4_next[p]        = desc_ts;
-                            t2_next[p]        = desc_body_ts;
-                            resp_id_next[p]   = desc_src_id;
-                            two_step_next[p]  = desc_flags[`ATW_FLAG_TWO_STEP];
-                            if (desc_flags[`ATW_FLAG_TWO_STEP]) begin
-                                t2_corr_next[p] = desc_corr[CW-1:0];
-                            end else begin
-                                // Rebuild t3 of a one-step responder from t2 and the turnaround
-                                t2_corr_next[p] = {CW{1'b0}};
-                                t3_next[p]      = desc_body_ts;
-                                t3_corr_next[p] = desc_corr[CW-1:0];
-                                have_fu_next[p] = 1'b1;
-                                complete        = have_t1_reg[p];
-                            end
-                        end
-                    end
-
-                    `ATW_MSG_PDELAY_RFU: begin
-                        count_next[p*NUM_CNT+CNT_RX_RESP_FU] = 1'b1;
-                        if (ex_open_reg[p] && id_match && have_resp_reg[p] && two_step_reg[p]
-                            && !have_fu_reg[p] && (desc_src_id == resp_id_reg[p])) begin
-                            have_fu_next[p] = 1'b1;
-                            t3_next[p]      = desc_body_ts;
-                            t3_corr_next[p] = desc_corr[CW-1:0];
-                            complete        = have_t1_reg[p];
-                        end
-                    end
-
-                    default: begin
-                    end
-                endcase
-            end
-
-            // Timer event
-            if (timer_here) begin
-                if (timeout_due[p]) begin
-                    ex_open_next[p]                = 1'b0;
-                    ex_done_next[p]                = 1'b0;
-                    lost_next[p]                   = count_up(lost_reg[p]);
-                    count_next[p*NUM_CNT+CNT_LOST] = 1'b1;
-                end else if (pause_due[p]) begin
-                    paused_next[p] = 1'b0;
-                    multi_next[p]  = 8'd0;
-                    req_at_next[p] = now_reg;
-                end else begin
-                    // Keep the request grid unless it fell a whole interval behind
-                    req_at_next[p] = req_at_reg[p] + cfg_interval;
-                    if (due(now_reg, req_at_reg[p] + cfg_interval)) begin
-                        req_at_next[p] = now_reg + cfg_interval;
-                    end
-                    if (!req_valid_reg[p]) begin
-                        ex_open_next[p]    = 1'b1;
-                        ex_done_next[p]    = 1'b0;
-                        have_t1_next[p]    = 1'b0;
-                        have_resp_next[p]  = 1'b0;
-                        have_fu_next[p]    = 1'b0;
-                        ex_seq_next[p]     = ex_seq_reg[p] + 16'd1;
-                        ex_slot_next[p]    = ex_slot_reg[p] + 4'd1;
-                        timeout_at_next[p] = now_reg + cfg_timeout;
-                        req_epoch_next[p]  = epoch_of(p[PORT_INDEX_W-1:0]);
-                        req_log_next[p]    = cfg_log_interval;
-                        req_valid_next[p]  = 1'b1;
-                    end
-                end
-            end
-
-            // Hand a completed exchange to the calculator
-            if (complete) begin
-                ex_open_next[p] = 1'b0;
-                ex_done_next[p] = 1'b1;
-                pend_next[p]    = 1'b1;
-                lost_next[p]    = 8'd0;
-                multi_next[p]   = 8'd0;
-                if (!paused_reg[p]) begin
-                    blocked_next[p] = 1'b0;
-                end
-            end
-            if (done_take && (done_take_port == p[PORT_INDEX_W-1:0])) begin
-                pend_next[p] = 1'b0;
-            end
-
-            // Restart the request timers when the interval is rewritten
-            if (interval_write) begin
-                req_at_next[p] = now_reg + 32'd1;
-            end
-
-            // Clear a port held in reset
-            if (port_rst[p]) begin
-                ex_open_next[p]      = 1'b0;
-                ex_done_next[p]      = 1'b0;
-                have_t1_next[p]      = 1'b0;
-                have_resp_next[p]    = 1'b0;
-                have_fu_next[p]      = 1'b0;
-                pend_next[p]         = 1'b0;
-                lost_next[p]         = 8'd0;
-                multi_next[p]        = 8'd0;
-                blocked_next[p]      = 1'b0;
-                paused_next[p]       = 1'b0;
-                rsp_wait_next[p]     = 1'b0;
-                rsp_answered_next[p] = 1'b0;
-                req_valid_next[p]    = 1'b0;
-                resp_valid_next[p]   = 1'b0;
-                rfu_valid_next[p]    = 1'b0;
-                req_at_next[p]       = now_reg + 32'd1;
-            end
-        end
-    end
-
-    // Decide asCapable
-    always @(*) begin : capable_decide
-        integer p;
-
-        for (p = 0; p < NP; p = p + 1) begin
-            capable_next[p] = cfg_enable && delay_valid[p] && nrr_valid[p] && !blocked_reg[p]
-                && !port_rst[p] && (lost_reg[p] < cfg_allowed_lost)
-                && ($signed(delay_value[p*IW+:IW]) <= $signed({16'd0, cfg_delay_thresh, 16'd0}));
-        end
-    end
-
-    // Control registers
-    always @(posedge clk) begin : control_registers
-        integer p;
-
-        if (!rst_n) begin
-            now_reg          <= 32'd0;
-            ex_open_reg      <= {NP{1'b0}};
-            ex_done_reg      <= {NP{1'b0}};
-            have_t1_reg      <= {NP{1'b0}};
-            have_resp_reg    <= {NP{1'b0}};
-            have_fu_reg      <= {NP{1'b0}};
-            two_step_reg     <= {NP{1'b0}};
-            pend_reg         <= {NP{1'b0}};
-            blocked_reg      <= {NP{1'b0}};
-            paused_reg       <= {NP{1'b0}};
-            capable_reg      <= {NP{1'b0}};
-            rsp_wait_reg     <= {NP{1'b0}};
-            rsp_answered_reg <= {NP{1'b0}};
-            rsp_one_step_reg <= {NP{1'b0}};
-            req_valid_reg    <= {NP{1'b0}};
-            resp_valid_reg   <= {NP{1'b0}};
-            rfu_valid_reg    <= {NP{1'b0}};
-            count_reg        <= {NP * NUM_CNT{1'b0}};
-            irq_capable_reg  <= 1'b0;
-            irq_multi_reg    <= 1'b0;
-            for (p = 0; p < NP; p = p + 1) begin
-                ex_seq_reg[p]     <= 16'd0;
-                ex_slot_reg[p]    <= 4'd0;
-                rsp_slot_reg[p]   <= 4'd0;
-                lost_reg[p]       <= 8'd0;
-                multi_reg[p]      <= 8'd0;
-                req_at_reg[p]     <= 32'd1;
-                timeout_at_reg[p] <= 32'd0;
-                pause_at_reg[p]   <= 32'd0;
-            end
-        end else begin
-            now_reg          <= now_reg + 32'd1;
-            ex_open_reg      <= ex_open_next;
-            ex_done_reg      <= ex_done_next;
-            have_t1_reg      <= have_t1_next;
-            have_resp_reg    <= have_resp_next;
-            have_fu_reg      <= have_fu_next;
-            two_step_reg     <= two_step_next;
-            pend_reg         <= pend_next;
-            blocked_reg      <= blocked_next;
-            paused_reg       <= paused_next;
-            capable_reg      <= capable_next;
-            rsp_wait_reg     <= rsp_wait_next;
-            rsp_answered_reg <= rsp_answered_next;
-            rsp_one_step_reg <= rsp_one_step_next;
-            req_valid_reg    <= req_valid_next;
-            resp_valid_reg   <= resp_valid_next;
-            rfu_valid_reg    <= rfu_valid_next;
-            count_reg        <= count_next;
-            irq_capable_reg  <= capable_reg != capable_next;
-            irq_multi_reg    <= irq_multi_next;
-            for (p = 0; p < NP; p = p + 1) begin
-                ex_seq_reg[p]     <= ex_seq_next[p];
-                ex_slot_reg[p]    <= ex_slot_next[p];
-                rsp_slot_reg[p]   <= rsp_slot_next[p];
-                lost_reg[p]       <= lost_next[p];
-                multi_reg[p]      <= multi_next[p];
-                req_at_reg[p]     <= req_at_next[p];
-                timeout_at_reg[p] <= timeout_at_next[p];
-                pause_at_reg[p]   <= pause_at_next[p];
-            end
-        end
-    end
-
-    // Datapath without reset
-    always @(posedge clk) begin : datapath_registers
-        integer p;
-
-        for (p = 0; p < NP; p = p + 1) begin
-            t1_reg[p]         <= t1_next[p];
-            t2_reg[p]         <= t2_next[p];
-            t2_corr_reg[p]    <= t2_corr_next[p];
-            t3_reg[p]         <= t3_next[p];
-            t3_corr_reg[p]    <= t3_corr_next[p];
-            t4_reg[p]         <= t4_next[p];
-            resp_id_reg[p]    <= resp_id_next[p];
-            rsp_seq_reg[p]    <= rsp_seq_next[p];
-            rsp_req_id_reg[p] <= rsp_req_id_next[p];
-            rsp_ts_reg[p]     <= rsp_ts_next[p];
-            rsp_epoch_reg[p]  <= rsp_epoch_next[p];
-            rfu_seq_reg[p]    <= rfu_seq_next[p];
-            rfu_slot_reg[p]   <= rfu_slot_next[p];
-            rfu_req_id_reg[p] <= rfu_req_id_next[p];
-            rfu_ts_reg[p]     <= rfu_ts_next[p];
-            rfu_epoch_reg[p]  <= rfu_epoch_next[p];
-            req_epoch_reg[p]  <= req_epoch_next[p];
-            req_log_reg[p]    <= req_log_next[p];
-        end
-    end
-
-    // Build the TX requests from the stored fields
-    genvar g;
-    generate
-        for (g = 0; g < NP; g = g + 1) begin : g_port
-            reg [QW-1:0] resp_word;
-
-            always @(*) begin
-                if (rsp_one_step_reg[g]) begin
-                    // The editor adds departure - REF, so REF is t2 without its fraction
-                    resp_word = tx_request(
-                        `ATW_MSG_PDELAY_RESP,
-                        rsp_slot_reg[g],
-                        rsp_seq_reg[g],
-                        16'd0,
-                        64'd0,
-                        8'h7F,
-                        rsp_epoch_reg[g],
-                        whole_ns(
-                            rsp_ts_reg[g]
-                        ),
-                        rsp_req_id_reg[g]
-                    );
-                    resp_word[`ATW_Q_ONE_STEP] = 1'b1;
-                    resp_word[`ATW_Q_REF] = {
-                        rsp_ts_reg[g][`ATW_TS_SEC], rsp_ts_reg[g][`ATW_TS_NS], 16'd0
-                    };
-                end else begin
-                    resp_word = tx_request(
-                        `ATW_MSG_PDELAY_RESP,
-                        rsp_slot_reg[g],
-                        rsp_seq_reg[g],
-                        16'd1 << `ATW_FLAG_TWO_STEP,
-                        {
-                            48'd0, rsp_ts_reg[g][`ATW_TS_FRAC]
-                        },
-                        8'h7F,
-                        rsp_epoch_reg[g],
-                        whole_ns(
-                            rsp_ts_reg[g]
-                        ),
-                        rsp_req_id_reg[g]
-                    );
-                end
-            end
-
-            assign m_resp_data[g*QW+:QW] = resp_word;
-            assign m_rfu_data[g*QW+:QW] = tx_request(
-                `ATW_MSG_PDELAY_RFU,
-                rfu_slot_reg[g],
-                rfu_seq_reg[g],
-                16'd0,
-                {
-                    48'd0, rfu_ts_reg[g][`ATW_TS_FRAC]
-                },
-                8'h7F,
-                rfu_epoch_reg[g],
-                whole_ns(
-                    rfu_ts_reg[g]
-                ),
-                rfu_req_id_reg[g]
-            );
-            assign m_req_data[g*QW+:QW] = tx_request(
-                `ATW_MSG_PDELAY_REQ,
-                ex_slot_reg[g],
-                ex_seq_reg[g],
-                16'd0,
-                64'd0,
-                req_log_reg[g],
-                req_epoch_reg[g],
-                {WW{1'b0}},
-                {IDW{1'b0}}
-            );
-
-            assign done_t1[g*TW+:TW] = t1_reg[g];
-            assign done_t2[g*WW+:WW] = t2_reg[g];
-            assign done_t2_corr[g*CW+:CW] = t2_corr_reg[g];
-            assign done_t3[g*WW+:WW] = t3_reg[g];
-            assign done_t3_corr[g*CW+:CW] = t3_corr_reg[g];
-            assign done_t4[g*TW+:TW] = t4_reg[g];
-            assign port_health[g*24+:24] = {
-                multi_reg[g], lost_reg[g], 3'd0, paused_reg[g], blocked_reg[g], 3'd0
-            };
-        end
-    endgenerate
-
-    assign m_req_valid    = req_valid_reg;
-    assign m_resp_valid   = resp_valid_reg;
-    assign m_rfu_valid    = rfu_valid_reg;
-    assign done_pend      = pend_reg;
-    assign as_capable     = capable_reg;
-    assign count_inc      = count_reg;
-    assign irq_as_capable = irq_capable_reg;
-    assign irq_multi_resp = irq_multi_reg;
+    // Each counter event comes from one side only
+    assign count_inc = init_count_inc | resp_count_inc;
 
 endmodule

@@ -112,6 +112,7 @@ module atw_sync_slave #(
     reg  [ ND-1:0] gm_due_next;
     reg  [   31:0] gm_at_reg        [0:ND-1];
     reg  [   31:0] gm_at_next       [0:ND-1];
+    wire [   31:0] gm_grid_next     [0:ND-1];
     reg  [ ND-1:0] slave_seen_reg;
     reg  [ ND-1:0] slave_seen_next;
     reg  [ PW-1:0] slave_prev_reg   [0:ND-1];
@@ -119,8 +120,9 @@ module atw_sync_slave #(
     reg  [ ND-1:0] sync_loss_reg;
     reg  [ ND-1:0] sync_loss_next;
 
-    reg            timer_any_value;
-    reg  [DIW-1:0] timer_dom_value;
+    wire           timer_any_value;
+    wire [DIW-1:0] timer_dom_value;
+    wire [ ND-1:0] timer_due;
     wire [ ND-1:0] gm_due_live;
 
     function automatic due;
@@ -211,10 +213,7 @@ module atw_sync_slave #(
 
                 // Next grandmaster Sync, skipping intervals already past
                 if (cmd_gm_tick) begin
-                    gm_at_next[d] = gm_at_reg[d] + cfg_interval[d*32+:32];
-                    if (due(now_reg, gm_at_reg[d] + cfg_interval[d*32+:32])) begin
-                        gm_at_next[d] = now_reg + cfg_interval[d*32+:32];
-                    end
+                    gm_at_next[d] = gm_grid_next[d];
                 end
             end
 
@@ -304,19 +303,16 @@ module atw_sync_slave #(
 
     // Pick the lowest domain with a due timer
     assign gm_due_live = gm_due_reg & is_gm;
+    assign timer_due   = rx_due_reg | pend_due_reg | gm_due_live;
 
-    always @(*) begin : timer_pick
-        integer d;
-
-        timer_any_value = 1'b0;
-        timer_dom_value = {DIW{1'b0}};
-        for (d = ND - 1; d >= 0; d = d - 1) begin
-            if (rx_due_reg[d] || pend_due_reg[d] || gm_due_live[d]) begin
-                timer_any_value = 1'b1;
-                timer_dom_value = d[DIW-1:0];
-            end
-        end
-    end
+    atw_pick_lowest #(
+        .N      (ND),
+        .INDEX_W(DIW)
+    ) u_timer_pick (
+        .request(timer_due),
+        .found  (timer_any_value),
+        .index  (timer_dom_value)
+    );
 
     assign timer_any       = timer_any_value;
     assign timer_dom       = timer_dom_value;
@@ -343,6 +339,13 @@ module atw_sync_slave #(
     generate
         for (g = 0; g < ND; g = g + 1) begin : g_status
             assign last_seq[g*16+:16] = last_seq_reg[g];
+
+            atw_interval_step u_gm_step (
+                .now          (now_reg),
+                .deadline     (gm_at_reg[g]),
+                .interval     (cfg_interval[g*32+:32]),
+                .deadline_next(gm_grid_next[g])
+            );
         end
     endgenerate
 

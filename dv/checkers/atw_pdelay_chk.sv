@@ -158,25 +158,23 @@ bind atw_pdelay atw_pdelay_chk #(
     .div_rsp_tag  (div_rsp_tag)
 );
 
-// Peer delay sequencer checker
+// Peer delay initiator checker
 
-module atw_pdelay_seq_chk #(
+module atw_pdelay_init_chk #(
     parameter NUM_PORTS    = 4,
     parameter PORT_INDEX_W = 2
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic [NUM_PORTS-1:0]              timer_due,
-    input logic                              timer_take,
-    input logic [PORT_INDEX_W-1:0]           timer_port,
-    input logic [NUM_PORTS-1:0]              done_pend,
-    input logic                              done_take,
-    input logic [PORT_INDEX_W-1:0]           done_take_port,
-    input logic [NUM_PORTS-1:0]              m_resp_valid,
-    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0] m_resp_data
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [NUM_PORTS-1:0]    timer_due,
+    input logic                    timer_take,
+    input logic [PORT_INDEX_W-1:0] timer_port,
+    input logic [NUM_PORTS-1:0]    done_pend,
+    input logic                    done_take,
+    input logic [PORT_INDEX_W-1:0] done_take_port,
+    input logic [NUM_PORTS-1:0]    rec_hit
 );
 
-    localparam QW = `ATW_TXREQ_W;
     localparam TIMER_WAIT_MAX = 3 * NUM_PORTS;
 
     default clocking cb @(posedge clk);
@@ -186,7 +184,11 @@ module atw_pdelay_seq_chk #(
 
     // The calculator takes only a waiting exchange
     assert property (done_take |-> done_pend[done_take_port])
-        else $error("atw_pdelay_seq: exchange taken on port %0d while none waits", done_take_port);
+        else $error("atw_pdelay_init: exchange taken on port %0d while none waits", done_take_port);
+
+    // A record belongs to one port at most
+    assert property ($onehot0(rec_hit))
+        else $error("atw_pdelay_init: record matched on more than one port");
 
     // Count the cycles a due timer waits for its turn
     logic [7:0] timer_wait[NUM_PORTS];
@@ -205,23 +207,17 @@ module atw_pdelay_seq_chk #(
     generate
         for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
             assert property (timer_wait[p] <= TIMER_WAIT_MAX)
-                else $error("atw_pdelay_seq: timer of port %0d waited more than %0d cycles", p,
+                else $error("atw_pdelay_init: timer of port %0d waited more than %0d cycles", p,
                             TIMER_WAIT_MAX);
-
-            // A one-step Pdelay_Resp is sent with twoStepFlag clear and no correction
-            assert property (m_resp_valid[p] && m_resp_data[p*QW+`ATW_Q_ONE_STEP]
-                             |-> !m_resp_data[p*QW+54+`ATW_FLAG_TWO_STEP]
-                                 && (m_resp_data[p*QW+70+:64] == 64'd0))
-                else $error("atw_pdelay_seq: one-step Pdelay_Resp on port %0d has twoStepFlag or correctionField set", p);
         end
     endgenerate
 
 endmodule
 
-bind atw_pdelay_seq atw_pdelay_seq_chk #(
+bind atw_pdelay_init atw_pdelay_init_chk #(
     .NUM_PORTS   (NUM_PORTS),
     .PORT_INDEX_W(PORT_INDEX_W)
-) u_atw_pdelay_seq_chk (
+) u_atw_pdelay_init_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .timer_due     (timer_due),
@@ -230,8 +226,84 @@ bind atw_pdelay_seq atw_pdelay_seq_chk #(
     .done_pend     (done_pend),
     .done_take     (done_take),
     .done_take_port(done_take_port),
-    .m_resp_valid  (m_resp_valid),
-    .m_resp_data   (m_resp_data)
+    .rec_hit       (rec_hit)
+);
+
+// Peer delay responder checker
+
+module atw_pdelay_resp_chk #(
+    parameter NUM_PORTS = 4
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [NUM_PORTS-1:0]              m_resp_valid,
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0] m_resp_data
+);
+
+    localparam QW = `ATW_TXREQ_W;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    genvar p;
+    generate
+        for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+            // A one-step Pdelay_Resp is sent with twoStepFlag clear and no correction
+            assert property (m_resp_valid[p] && m_resp_data[p*QW+`ATW_Q_ONE_STEP]
+                             |-> !m_resp_data[p*QW+54+`ATW_FLAG_TWO_STEP]
+                                 && (m_resp_data[p*QW+70+:64] == 64'd0))
+                else $error("atw_pdelay_resp: one-step Pdelay_Resp on port %0d has twoStepFlag or correctionField set", p);
+        end
+    endgenerate
+
+endmodule
+
+bind atw_pdelay_resp atw_pdelay_resp_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_atw_pdelay_resp_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_resp_valid(m_resp_valid),
+    .m_resp_data (m_resp_data)
+);
+
+// Peer delay result store checker
+
+module atw_pdelay_store_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic job_gate,
+    input logic job_ref_step,
+    input logic job_div,
+    input logic div_req_valid,
+    input logic div_busy_reg
+);
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // The calculator drives one step of a job at a time
+    assert property ($onehot0({job_gate, job_ref_step, job_div}))
+        else $error("atw_pdelay_store: more than one job step in a cycle");
+
+    // A divide request is only offered while its divide is open
+    assert property (div_req_valid |-> div_busy_reg)
+        else $error("atw_pdelay_store: divide request without an open divide");
+
+endmodule
+
+bind atw_pdelay_store atw_pdelay_store_chk u_atw_pdelay_store_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_gate     (job_gate),
+    .job_ref_step (job_ref_step),
+    .job_div      (job_div),
+    .div_req_valid(div_req_valid),
+    .div_busy_reg (div_busy_reg)
 );
 
 // Peer delay window selector checker

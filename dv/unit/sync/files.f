@@ -1,9 +1,11 @@
 rtl/atw_rr_arb.v
+rtl/atw_pick_lowest.v
 rtl/atw_eng_front.v
 rtl/atw_sync.v
 rtl/atw_sync_seq.v
 rtl/atw_sync_calc.v
 rtl/atw_sync_tx.v
+rtl/atw_interval_step.v
 rtl/atw_sync_slave.v
 rtl/atw_sync_relay.v
 rtl/atw_sync_regs.v

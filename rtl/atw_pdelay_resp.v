@@ -1,0 +1,284 @@
+// Atwater-PTP peer delay responder
+
+`include "atw_defs.vh"
+
+module atw_pdelay_resp #(
+    parameter NUM_PORTS    = 4,
+    parameter NUM_CNT      = 10,
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] port_rst,
+    input wire [NUM_PORTS-1:0] cfg_one_step,
+
+    // Decoded item
+    input wire [ PORT_INDEX_W-1:0] item_port,
+    input wire [ `ATW_EPOCH_W-1:0] item_epoch,
+    input wire                     rec_take,
+    input wire                     rec_live,
+    input wire                     rec_is_resp,
+    input wire [              3:0] rec_slot,
+    input wire [             15:0] rec_seq,
+    input wire [    `ATW_TS_W-1:0] rec_ts,
+    input wire [    NUM_PORTS-1:0] init_rec_hit,
+    input wire                     desc_take,
+    input wire [              3:0] desc_type,
+    input wire [             15:0] desc_seq,
+    input wire [`ATW_PORTID_W-1:0] desc_src_id,
+    input wire [    `ATW_TS_W-1:0] desc_ts,
+
+    // TX requests per port
+    output wire [             NUM_PORTS-1:0] m_resp_valid,
+    output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_resp_data,
+    input  wire [             NUM_PORTS-1:0] m_resp_ready,
+    output wire [             NUM_PORTS-1:0] m_rfu_valid,
+    output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_rfu_data,
+    input  wire [             NUM_PORTS-1:0] m_rfu_ready,
+
+    output wire [NUM_PORTS*NUM_CNT-1:0] count_inc
+);
+
+    localparam NP = NUM_PORTS;
+    localparam EW = `ATW_EPOCH_W;
+    localparam QW = `ATW_TXREQ_W;
+    localparam TW = `ATW_TS_W;
+    localparam WW = `ATW_WTS_W;
+    localparam IDW = `ATW_PORTID_W;
+
+    // Counters
+    localparam CNT_RX_REQ = 5;
+    localparam CNT_TX_RESP = 6;
+    localparam CNT_REC_MISMATCH = 8;
+    localparam CNT_REQ_REPEAT = 9;
+
+    // Pdelay_Resp per port
+    reg [        NP-1:0] rsp_wait_reg;
+    reg [        NP-1:0] rsp_wait_next;
+    reg [        NP-1:0] rsp_answered_reg;
+    reg [        NP-1:0] rsp_answered_next;
+    reg [        NP-1:0] rsp_one_step_reg;
+    reg [        NP-1:0] rsp_one_step_next;
+    reg [          15:0] rsp_seq_reg       [0:NP-1];
+    reg [          15:0] rsp_seq_next      [0:NP-1];
+    reg [           3:0] rsp_slot_reg      [0:NP-1];
+    reg [           3:0] rsp_slot_next     [0:NP-1];
+    reg [       IDW-1:0] rsp_req_id_reg    [0:NP-1];
+    reg [       IDW-1:0] rsp_req_id_next   [0:NP-1];
+    reg [        TW-1:0] rsp_ts_reg        [0:NP-1];
+    reg [        TW-1:0] rsp_ts_next       [0:NP-1];
+    reg [        EW-1:0] rsp_epoch_reg     [0:NP-1];
+    reg [        EW-1:0] rsp_epoch_next    [0:NP-1];
+
+    // Pdelay_Resp_Follow_Up per port
+    reg [          15:0] rfu_seq_reg       [0:NP-1];
+    reg [          15:0] rfu_seq_next      [0:NP-1];
+    reg [           3:0] rfu_slot_reg      [0:NP-1];
+    reg [           3:0] rfu_slot_next     [0:NP-1];
+    reg [       IDW-1:0] rfu_req_id_reg    [0:NP-1];
+    reg [       IDW-1:0] rfu_req_id_next   [0:NP-1];
+    reg [        TW-1:0] rfu_ts_reg        [0:NP-1];
+    reg [        TW-1:0] rfu_ts_next       [0:NP-1];
+    reg [        EW-1:0] rfu_epoch_reg     [0:NP-1];
+    reg [        EW-1:0] rfu_epoch_next    [0:NP-1];
+
+    // Request valid flags and events
+    reg [        NP-1:0] resp_valid_reg;
+    reg [        NP-1:0] resp_valid_next;
+    reg [        NP-1:0] rfu_valid_reg;
+    reg [        NP-1:0] rfu_valid_next;
+    reg [NP*NUM_CNT-1:0] count_reg;
+    reg [NP*NUM_CNT-1:0] count_next;
+
+    // Next state of every port
+    always @(*) begin : port_next
+        integer p;
+        reg     item_here;
+        reg     rec_match;
+        reg     one_step_rec;
+
+        count_next        = {NP * NUM_CNT{1'b0}};
+        rsp_wait_next     = rsp_wait_reg;
+        rsp_answered_next = rsp_answered_reg;
+        rsp_one_step_next = rsp_one_step_reg;
+        resp_valid_next   = resp_valid_reg;
+        rfu_valid_next    = rfu_valid_reg;
+
+        for (p = 0; p < NP; p = p + 1) begin
+            rsp_seq_next[p] = rsp_seq_reg[p];
+            rsp_slot_next[p] = rsp_slot_reg[p];
+            rsp_req_id_next[p] = rsp_req_id_reg[p];
+            rsp_ts_next[p] = rsp_ts_reg[p];
+            rsp_epoch_next[p] = rsp_epoch_reg[p];
+            rfu_seq_next[p] = rfu_seq_reg[p];
+            rfu_slot_next[p] = rfu_slot_reg[p];
+            rfu_req_id_next[p] = rfu_req_id_reg[p];
+            rfu_ts_next[p] = rfu_ts_reg[p];
+            rfu_epoch_next[p] = rfu_epoch_reg[p];
+
+            item_here = (item_port == p[PORT_INDEX_W-1:0]);
+            rec_match = rec_live && rec_is_resp && (rec_slot == rsp_slot_reg[p])
+                && (rec_seq == rsp_seq_reg[p]);
+
+            // A one-step Pdelay_Resp needs no record, so one that comes is dropped uncounted
+            one_step_rec = rec_match && rsp_one_step_reg[p];
+
+            // Drop requests once taken
+            if (resp_valid_reg[p] && m_resp_ready[p]) begin
+                resp_valid_next[p]                = 1'b0;
+                count_next[p*NUM_CNT+CNT_TX_RESP] = 1'b1;
+            end
+            if (rfu_valid_reg[p] && m_rfu_ready[p]) begin
+                rfu_valid_next[p] = 1'b0;
+            end
+
+            // Record of a two-step Pdelay_Resp
+            if (rec_take && item_here && !init_rec_hit[p]) begin
+                if (rec_match && rsp_wait_reg[p]) begin
+                    rsp_wait_next[p] = 1'b0;
+                    if (!rfu_valid_reg[p]) begin
+                        rfu_valid_next[p]  = 1'b1;
+                        rfu_seq_next[p]    = rsp_seq_reg[p];
+                        rfu_slot_next[p]   = rsp_slot_reg[p];
+                        rfu_req_id_next[p] = rsp_req_id_reg[p];
+                        rfu_ts_next[p]     = rec_ts;
+                        rfu_epoch_next[p]  = item_epoch;
+                    end
+                end else if (!one_step_rec) begin
+                    count_next[p*NUM_CNT+CNT_REC_MISMATCH] = 1'b1;
+                end
+            end
+
+            // Answer a Pdelay_Req
+            if (desc_take && item_here && (desc_type == `ATW_MSG_PDELAY_REQ)) begin
+                count_next[p*NUM_CNT+CNT_RX_REQ] = 1'b1;
+                if (rsp_answered_reg[p] && (desc_seq == rsp_seq_reg[p])
+                    && (desc_src_id == rsp_req_id_reg[p])) begin
+                    count_next[p*NUM_CNT+CNT_REQ_REPEAT] = 1'b1;
+                end else if (!resp_valid_reg[p]) begin
+                    rsp_answered_next[p] = 1'b1;
+                    rsp_wait_next[p]     = !cfg_one_step[p];
+                    rsp_one_step_next[p] = cfg_one_step[p];
+                    rsp_seq_next[p]      = desc_seq;
+                    rsp_slot_next[p]     = rsp_slot_reg[p] + 4'd1;
+                    rsp_req_id_next[p]   = desc_src_id;
+                    rsp_ts_next[p]       = desc_ts;
+                    rsp_epoch_next[p]    = item_epoch;
+                    resp_valid_next[p]   = 1'b1;
+                end
+            end
+
+            // Clear a port held in reset
+            if (port_rst[p]) begin
+                rsp_wait_next[p]     = 1'b0;
+                rsp_answered_next[p] = 1'b0;
+                resp_valid_next[p]   = 1'b0;
+                rfu_valid_next[p]    = 1'b0;
+            end
+        end
+    end
+
+    // Control registers
+    always @(posedge clk) begin : control_registers
+        integer p;
+
+        if (!rst_n) begin
+            rsp_wait_reg     <= {NP{1'b0}};
+            rsp_answered_reg <= {NP{1'b0}};
+            rsp_one_step_reg <= {NP{1'b0}};
+            resp_valid_reg   <= {NP{1'b0}};
+            rfu_valid_reg    <= {NP{1'b0}};
+            count_reg        <= {NP * NUM_CNT{1'b0}};
+            for (p = 0; p < NP; p = p + 1) begin
+                rsp_slot_reg[p] <= 4'd0;
+            end
+        end else begin
+            rsp_wait_reg     <= rsp_wait_next;
+            rsp_answered_reg <= rsp_answered_next;
+            rsp_one_step_reg <= rsp_one_step_next;
+            resp_valid_reg   <= resp_valid_next;
+            rfu_valid_reg    <= rfu_valid_next;
+            count_reg        <= count_next;
+            for (p = 0; p < NP; p = p + 1) begin
+                rsp_slot_reg[p] <= rsp_slot_next[p];
+            end
+        end
+    end
+
+    // Datapath without reset
+    always @(posedge clk) begin : datapath_registers
+        integer p;
+
+        for (p = 0; p < NP; p = p + 1) begin
+            rsp_seq_reg[p]    <= rsp_seq_next[p];
+            rsp_req_id_reg[p] <= rsp_req_id_next[p];
+            rsp_ts_reg[p]     <= rsp_ts_next[p];
+            rsp_epoch_reg[p]  <= rsp_epoch_next[p];
+            rfu_seq_reg[p]    <= rfu_seq_next[p];
+            rfu_slot_reg[p]   <= rfu_slot_next[p];
+            rfu_req_id_reg[p] <= rfu_req_id_next[p];
+            rfu_ts_reg[p]     <= rfu_ts_next[p];
+            rfu_epoch_reg[p]  <= rfu_epoch_next[p];
+        end
+    end
+
+    // Build the requests from the stored fields
+    genvar g;
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_port
+            wire [TW-1:0] rsp_ts;
+            wire [TW-1:0] rfu_ts;
+            wire [WW-1:0] rsp_body_ts;
+            wire [WW-1:0] rfu_body_ts;
+            wire [  15:0] rsp_flags;
+            wire [  63:0] rsp_corr;
+            wire [TW-1:0] rsp_ref;
+
+            assign rsp_ts = rsp_ts_reg[g];
+            assign rfu_ts = rfu_ts_reg[g];
+            assign rsp_body_ts = {rsp_ts[`ATW_TS_SEC], 2'b00, rsp_ts[`ATW_TS_NS]};
+            assign rfu_body_ts = {rfu_ts[`ATW_TS_SEC], 2'b00, rfu_ts[`ATW_TS_NS]};
+
+            // The editor adds departure - REF, so REF is t2 without its fraction
+            assign rsp_flags = rsp_one_step_reg[g] ? 16'd0 : (16'd1 << `ATW_FLAG_TWO_STEP);
+            assign rsp_corr = rsp_one_step_reg[g] ? 64'd0 : {48'd0, rsp_ts[`ATW_TS_FRAC]};
+            assign rsp_ref = rsp_one_step_reg[g] ?
+                {rsp_ts[`ATW_TS_SEC], rsp_ts[`ATW_TS_NS], 16'd0} : {TW{1'b0}};
+
+            atw_pdelay_txreq u_resp_word (
+                .msg_type    (`ATW_MSG_PDELAY_RESP),
+                .slot        (rsp_slot_reg[g]),
+                .seq         (rsp_seq_reg[g]),
+                .flags       (rsp_flags),
+                .corr        (rsp_corr),
+                .log_interval(8'h7F),
+                .epoch       (rsp_epoch_reg[g]),
+                .body_ts     (rsp_body_ts),
+                .body_id     (rsp_req_id_reg[g]),
+                .one_step    (rsp_one_step_reg[g]),
+                .ref_ts      (rsp_ref),
+                .word        (m_resp_data[g*QW+:QW])
+            );
+
+            atw_pdelay_txreq u_rfu_word (
+                .msg_type    (`ATW_MSG_PDELAY_RFU),
+                .slot        (rfu_slot_reg[g]),
+                .seq         (rfu_seq_reg[g]),
+                .flags       (16'd0),
+                .corr        ({48'd0, rfu_ts[`ATW_TS_FRAC]}),
+                .log_interval(8'h7F),
+                .epoch       (rfu_epoch_reg[g]),
+                .body_ts     (rfu_body_ts),
+                .body_id     (rfu_req_id_reg[g]),
+                .one_step    (1'b0),
+                .ref_ts      ({TW{1'b0}}),
+                .word        (m_rfu_data[g*QW+:QW])
+            );
+        end
+    endgenerate
+
+    assign m_resp_valid = resp_valid_reg;
+    assign m_rfu_valid  = rfu_valid_reg;
+    assign count_inc    = count_reg;
+
+endmodule
