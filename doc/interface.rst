@@ -1997,7 +1997,8 @@ local frame and ``s_mac_tx_ts`` for a transit frame. The editor keeps a running
 value *R*\ :sub:`t` = LocalClock + TX_LAT - *A* for each frame in the line. It
 starts when the ``sof`` beat enters the line, grows by 12.5 ns in every cycle
 until the ``sof`` beat is accepted on PHY TX, and then gains phase x 0.78125 ns
-once the phase is known (at most 3 cycles later), so that it ends equal to *R*.
+in the cycle after the phase is known, so that it ends equal to *R* at most 4
+cycles after the ``sof`` beat was accepted.
 The editor asks the multiplier (client ``ATW_MUL_EDIT0`` + *p*) once per frame
 for *e* x *R*\ :sub:`t` and adds *e* x 12.5 ns to the product for every later
 cycle in which *R*\ :sub:`t` grows, and *e* x phase x 0.78125 ns by shift and

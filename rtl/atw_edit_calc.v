@@ -54,6 +54,8 @@ module atw_edit_calc (
     reg [               3:0] ts_age_next;
     reg                      ts_open_reg;
     reg                      ts_open_next;
+    reg                      dep_wait_reg;
+    reg                      dep_wait_next;
     reg                      dep_valid_reg;
     reg                      dep_valid_next;
     reg                      org_valid_reg;
@@ -104,6 +106,7 @@ module atw_edit_calc (
         phase_next = phase_reg;
         ts_age_next = ts_age_reg;
         ts_open_next = ts_open_reg;
+        dep_wait_next = 1'b0;
         dep_valid_next = dep_valid_reg;
         org_valid_next = org_valid_reg;
         org_next = org_reg;
@@ -131,8 +134,11 @@ module atw_edit_calc (
             end
         end
 
-        // The rate unit adds the phase to the run in the same edge
+        // Wait for the rate unit, which adds the phase one cycle after it is known
         if (window_end) begin
+            dep_wait_next = 1'b1;
+        end
+        if (dep_wait_reg) begin
             dep_valid_next = 1'b1;
         end
 
@@ -193,6 +199,7 @@ module atw_edit_calc (
             phase_next      = phase;
             ts_open_next    = 1'b1;
             ts_age_next     = 4'd1;
+            dep_wait_next   = 1'b0;
             dep_valid_next  = 1'b0;
             org_valid_next  = 1'b0;
             base_valid_next = 1'b0;
@@ -209,6 +216,7 @@ module atw_edit_calc (
             phase_reg      <= {`ATW_PHASE_W{1'b0}};
             ts_age_reg     <= 4'd0;
             ts_open_reg    <= 1'b0;
+            dep_wait_reg   <= 1'b0;
             dep_valid_reg  <= 1'b0;
             org_valid_reg  <= 1'b0;
             org_reg        <= {`ATW_WTS_W{1'b0}};
@@ -226,6 +234,7 @@ module atw_edit_calc (
             phase_reg      <= phase_next;
             ts_age_reg     <= ts_age_next;
             ts_open_reg    <= ts_open_next;
+            dep_wait_reg   <= dep_wait_next;
             dep_valid_reg  <= dep_valid_next;
             org_valid_reg  <= org_valid_next;
             org_reg        <= org_next;

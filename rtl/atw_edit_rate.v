@@ -101,6 +101,13 @@ module atw_edit_rate #(
     reg [PLANS*PW-1:0] acc_next;
     reg [PLANS*TAGW-1:0] tag_reg;
     reg [PLANS*TAGW-1:0] tag_next;
+    reg [PLANS-1:0] sent_valid_reg;
+    reg [PLANS-1:0] sent_valid_next;
+
+    // Departure phase, added one cycle after it is known
+    reg phase_valid_reg;
+    reg phase_plan_reg;
+    reg [`ATW_PHASE_W-1:0] phase_reg;
 
     // Request
     reg req_valid_reg;
@@ -130,6 +137,11 @@ module atw_edit_rate #(
     reg [PLANS-1:0] armed;
     reg [PLANS*RW-1:0] rates;
     reg [PLANS-1:0] bump;
+    reg [PLANS-1:0] grow;
+    reg [PLANS-1:0] take_back;
+    reg [PLANS-1:0] phase_add;
+    reg [PW-1:0] acc_step;
+    reg [PLANS*RUN_W-1:0] run_moved;
     reg pick;
     reg issue;
 
@@ -182,6 +194,7 @@ module atw_edit_rate #(
         prod_next       = prod_reg;
         acc_next        = acc_reg;
         tag_next        = tag_reg;
+        sent_valid_next = {PLANS{1'b0}};
         req_valid_next  = req_valid_reg && !mul_req_ready;
         req_a_next      = req_a_reg;
         req_b_next      = req_b_reg;
@@ -200,39 +213,60 @@ module atw_edit_rate #(
 
         for (i = 0; i < PLANS; i = i + 1) begin
             run = run_reg[i*RUN_W+:RUN_W];
-            rate = rates[i*RW+:RW];
+            rate = rate_reg[i*RW+:RW];
             step = ({{(STEP_W-RW){rate[RW-1]}}, rate} << 19) +
                    ({{(STEP_W-RW){rate[RW-1]}}, rate} << 18) +
                    ({{(STEP_W-RW){rate[RW-1]}}, rate} << 15);
-            bump[i] = run_valid_reg[i] && !sent_reg[i] && !(sent_valid && head_plan == i[0]);
 
-            // Keep product = rate x run as the run advances
-            if (issue && pick == i[0]) begin
-                acc_next[i*PW+:PW] = {PW{1'b0}};
-            end
-            if (bump[i]) begin
-                run_next[i*RUN_W+:RUN_W] = run + CYCLE;
-                acc_next[i*PW+:PW] = acc_next[i*PW+:PW] + {{(PW - STEP_W) {step[STEP_W-1]}}, step};
-            end
+            // The product of the head still counts in the cycle its sof is taken, and gives
+            // that step back in the next cycle. This keeps m_phy_tx_ready out of the 80-bit
+            // adder, while the run stops exactly.
+            bump[i] = run_valid_reg[i] && !sent_reg[i];
+            grow[i] = bump[i] && !(sent_valid && head_plan == i[0]);
+            take_back[i] = sent_valid_reg[i];
+            phase_add[i] = phase_valid_reg && phase_plan_reg == i[0];
             if (sent_valid && head_plan == i[0]) begin
-                sent_next[i] = 1'b1;
+                sent_next[i]       = 1'b1;
+                sent_valid_next[i] = bump[i] && !(issue && pick == i[0]);
             end
 
-            // Add the departure phase once it is known, to the run and to the product
+            // Scale the registered phase
             rate25 = ({{5{rate[RW-1]}}, rate} << 4) + ({{5{rate[RW-1]}}, rate} << 3) +
                      {{5{rate[RW-1]}}, rate};
             rate_phase = {(RW + 9) {1'b0}};
             for (j = 0; j < `ATW_PHASE_W; j = j + 1) begin
-                if (phase[j]) begin
+                if (phase_reg[j]) begin
                     rate_phase = rate_phase + ({{4{rate25[RW+4]}}, rate25} << j);
                 end
             end
-            phase_time = ({{(RUN_W-4){1'b0}}, phase} << 15) + ({{(RUN_W-4){1'b0}}, phase} << 14) +
-                         ({{(RUN_W-4){1'b0}}, phase} << 11);
-            if (phase_valid && head_plan == i[0]) begin
-                run_next[i*RUN_W+:RUN_W] = run + phase_time;
-                acc_next[i*PW +: PW] = acc_next[i*PW +: PW] +
-                                       ({{(PW-RW-9){rate_phase[RW+8]}}, rate_phase} << 11);
+            phase_time = ({{(RUN_W-4){1'b0}}, phase_reg} << 15) +
+                         ({{(RUN_W-4){1'b0}}, phase_reg} << 14) +
+                         ({{(RUN_W-4){1'b0}}, phase_reg} << 11);
+
+            // Keep product = rate x run as the run advances
+            run_moved[i*RUN_W+:RUN_W] = run;
+            if (grow[i]) begin
+                run_moved[i*RUN_W+:RUN_W] = run + CYCLE;
+            end else if (phase_add[i]) begin
+                run_moved[i*RUN_W+:RUN_W] = run + phase_time;
+            end
+            run_next[i*RUN_W+:RUN_W] = run_moved[i*RUN_W+:RUN_W];
+
+            // Step the product with the run
+            acc_step                 = {PW{1'b0}};
+            if (bump[i]) begin
+                acc_step = {{(PW - STEP_W) {step[STEP_W-1]}}, step};
+            end else if (take_back[i]) begin
+                acc_step = -{{(PW - STEP_W) {step[STEP_W-1]}}, step};
+            end else if (phase_add[i]) begin
+                acc_step = {{(PW - RW - 9) {rate_phase[RW+8]}}, rate_phase} << 11;
+            end
+            acc_next[i*PW+:PW] = acc_reg[i*PW+:PW] + acc_step;
+
+            // The request carries the run of the next cycle, so the product starts from zero.
+            // This keeps a rate armed in this cycle out of the 80-bit adder.
+            if (issue && pick == i[0]) begin
+                acc_next[i*PW+:PW] = {PW{1'b0}};
             end
 
             // The operand must fit the multiplier
@@ -253,7 +287,7 @@ module atw_edit_rate #(
 
         if (issue) begin
             req_valid_next = 1'b1;
-            req_a_next     = run_reg[pick*RUN_W+:AW];
+            req_a_next     = run_moved[pick*RUN_W+:AW];
             req_b_next     = rates[pick*RW+:RW];
             req_tag_next   = {count_reg, pick};
             count_next     = count_reg + 1'b1;
@@ -302,6 +336,7 @@ module atw_edit_rate #(
             prod_reg       <= {PLANS * PW{1'b0}};
             acc_reg        <= {PLANS * PW{1'b0}};
             tag_reg        <= {PLANS * TAGW{1'b0}};
+            sent_valid_reg <= {PLANS{1'b0}};
             req_valid_reg  <= 1'b0;
             req_a_reg      <= {AW{1'b0}};
             req_b_reg      <= {RW{1'b0}};
@@ -323,10 +358,24 @@ module atw_edit_rate #(
             prod_reg       <= prod_next;
             acc_reg        <= acc_next;
             tag_reg        <= tag_next;
+            sent_valid_reg <= sent_valid_next;
             req_valid_reg  <= req_valid_next;
             req_a_reg      <= req_a_next;
             req_b_reg      <= req_b_next;
             req_tag_reg    <= req_tag_next;
+        end
+    end
+
+    // Capture the departure phase
+    always @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            phase_valid_reg <= 1'b0;
+            phase_plan_reg  <= 1'b0;
+            phase_reg       <= {`ATW_PHASE_W{1'b0}};
+        end else begin
+            phase_valid_reg <= phase_valid;
+            phase_plan_reg  <= head_plan;
+            phase_reg       <= phase;
         end
     end
 

@@ -141,3 +141,39 @@ bind atw_edit atw_edit_chk u_atw_edit_chk (
     .mul_req_b       (mul_req_b),
     .mul_req_tag     (mul_req_tag)
 );
+
+module atw_edit_rate_chk #(
+    parameter PLANS = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             port_rst,
+    input logic [PLANS-1:0] bump,
+    input logic [PLANS-1:0] take_back,
+    input logic [PLANS-1:0] phase_add,
+    input logic [PLANS-1:0] sent_reg
+);
+
+    // The run and the product take one term per plan and cycle, so two that met would lose one
+    for (genvar p = 0; p < PLANS; p++) begin : g_plan
+        a_take_back: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+            take_back[p] |-> sent_reg[p] && !bump[p] && !phase_add[p])
+            else $error("atw_edit_rate: step taken back outside the cycle after sof");
+        a_phase_sent: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+            phase_add[p] |-> sent_reg[p] && !bump[p])
+            else $error("atw_edit_rate: phase added to a plan whose sof has not left");
+    end
+
+endmodule
+
+bind atw_edit_rate atw_edit_rate_chk #(
+    .PLANS(PLANS)
+) u_atw_edit_rate_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .port_rst (port_rst),
+    .bump     (bump),
+    .take_back(take_back),
+    .phase_add(phase_add),
+    .sent_reg (sent_reg)
+);
