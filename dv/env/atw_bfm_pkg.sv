@@ -259,6 +259,7 @@ package atw_bfm_pkg;
     int tx_stall_pct[NP];
     longint tx_sof_cycle[NP];
     int tx_phase[NP];
+    atw_fine_t tx_sof_tod[NP][ND];
     longint tx_phase_due[NP];
     atw_bytes_t tx_bytes[NP];
     bit tx_in_frame[NP];
@@ -296,19 +297,28 @@ package atw_bfm_pkg;
     logic [159:0] pd_resp_ids[NP][logic [15:0]];
     atw_pd_state_t pd_hist[NP][$];
 
-    // Relay model
-    bit pending_valid;
-    atw_pending_t pending;
-    bit last_seq_valid;
-    logic [15:0] last_seq;
-    logic [79:0] last_src;
-    atw_accepted_t accepted[atw_fine_t];
-    longint eg_sync_cycle[NP][logic [15:0]];
-    int eg_sync_phase[NP][logic [15:0]];
+    // Relay model, kept per domainNumber because every domain numbers its
+    // Syncs from one and relays through the same ports
+    bit pending_valid[logic [7:0]];
+    atw_pending_t pending[logic [7:0]];
+    bit last_seq_valid[logic [7:0]];
+    logic [15:0] last_seq[logic [7:0]];
+    logic [79:0] last_src[logic [7:0]];
+    atw_accepted_t accepted[logic [7:0]][atw_fine_t];
+    longint eg_sync_cycle[NP][logic [23:0]];
+    int eg_sync_phase[NP][logic [23:0]];
     int relay_checked;
     int relay_failed;
     int relay_unknown;
     atw_fine_t poisoned[$];
+
+    // Domains this instance originates as grandmaster, domainNumber to domain
+    // index. Their Syncs and Follow_Ups are checked against the domain time of
+    // the Sync departure instead of the relay model.
+    int gm_domain_index[logic [7:0]];
+    atw_fine_t eg_gm_departure[NP][logic [23:0]];
+    int gm_fu_checked;
+    int gm_fu_failed;
 
     // Transit frames with this source address are checked by their test
     logic [47:0] transit_src_mac;
@@ -385,11 +395,13 @@ package atw_bfm_pkg;
       end
       mac_gap_allowed = 0;
       ready_changes = 0;
-      pending_valid = 0;
-      last_seq_valid = 0;
+      pending_valid.delete();
+      last_seq_valid.delete();
       relay_checked = 0;
       relay_failed = 0;
       relay_unknown = 0;
+      gm_fu_checked = 0;
+      gm_fu_failed = 0;
       transit_src_mac = 0;
       for (int d = 0; d < ND; d++) begin
         tod_prev_valid[d] = 0;
@@ -704,6 +716,7 @@ package atw_bfm_pkg;
         tx_phase[p] = int'($floor(u / (period_ns / 16.0)));
         if (tx_phase[p] > 15) tx_phase[p] = 15;
         tx_sof_cycle[p] = cycle;
+        for (int d = 0; d < ND; d++) tx_sof_tod[p][d] = tod_fine(d);
         tx_phase_due[p] = cycle + 2;
         tx_in_frame[p] = 1;
         tx_bytes[p].delete();
@@ -717,22 +730,26 @@ package atw_bfm_pkg;
 
       tx_frame[p].data.push_back(vif.phy_tx_data[16*p+8+:8]);
       if (!(vif.phy_tx_eof[p] && vif.phy_tx_odd[p])) tx_frame[p].data.push_back(vif.phy_tx_data[16*p+:8]);
-      if (vif.phy_tx_eof[p]) begin
-        // Hold ready low for the preamble and inter-frame gap, 20 byte times,
-        // so the departure time of the next frame is the time it enters the wire
-        tx_credit[p] -= 10.0;
-        tx_in_frame[p] = 0;
-        tx_frame[p].err = vif.phy_tx_err[p];
-        if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
-        tx_frames[p]++;
-        if (tx_frame[p].err) tx_err_frames[p]++;
-        // Leave out transit frames that are meant to stay bad (FCS or versionPTP)
-        if (transit_src_mac == 0 || atw_get(tx_frame[p].data, 6, 6) != transit_src_mac ||
-            (atw_fcs_ok(tx_frame[p].data) && atw_parse(tx_frame[p].data).msg.version == `ATW_VERSION_PTP)) begin
-          void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
-        end
-        egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
+      if (vif.phy_tx_eof[p]) phy_tx_frame_end(p);
+    endfunction
+
+    // Frame end, in a method of its own because the frame checks below need
+    // queue temporaries that would otherwise be built in every cycle
+    function void phy_tx_frame_end(int p);
+      // Hold ready low for the preamble and inter-frame gap, 20 byte times,
+      // so the departure time of the next frame is the time it enters the wire
+      tx_credit[p] -= 10.0;
+      tx_in_frame[p] = 0;
+      tx_frame[p].err = vif.phy_tx_err[p];
+      if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
+      tx_frames[p]++;
+      if (tx_frame[p].err) tx_err_frames[p]++;
+      // Leave out transit frames that are meant to stay bad (FCS or versionPTP)
+      if (transit_src_mac == 0 || atw_get(tx_frame[p].data, 6, 6) != transit_src_mac ||
+          (atw_fcs_ok(tx_frame[p].data) && atw_parse(tx_frame[p].data).msg.version == `ATW_VERSION_PTP)) begin
+        void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
       end
+      egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
     endfunction
 
     function atw_fine_t ingress_ts(int p, longint sof_cycle, int phase);
@@ -926,29 +943,40 @@ package atw_bfm_pkg;
         end
         `ATW_MSG_SYNC: if (p == slave_port) begin
           atw_fine_t t_in;
+          atw_pending_t entry;
+          logic [7:0] dom;
           int diff;
+          dom = msg.domain_num;
           t_in = ts - atw_ivl_to_fine(asymmetry[p]);
-          diff = int'(shortint'(seq - last_seq));
-          if (last_seq_valid && msg.src_id == last_src && diff <= 0) return;
-          last_seq_valid = 1;
-          last_seq = seq;
-          last_src = msg.src_id;
+          if (last_seq_valid.exists(dom) && last_seq_valid[dom] && msg.src_id == last_src[dom]) begin
+            diff = int'(shortint'(seq - last_seq[dom]));
+            if (diff <= 0) return;
+          end
+          last_seq_valid[dom] = 1;
+          last_seq[dom] = seq;
+          last_src[dom] = msg.src_id;
           if (!msg.flags[`ATW_FLAG_TWO_STEP]) begin
-            accept(atw_wts_to_fine(msg.origin), t_in, atw_ivl_t'(msg.corr), int'(msg.csro));
-            pending_valid = 0;
+            accept(dom, atw_wts_to_fine(msg.origin), t_in, atw_ivl_t'(msg.corr), int'(msg.csro));
+            pending_valid[dom] = 0;
           end else begin
-            pending_valid = 1;
-            pending.src = msg.src_id;
-            pending.seq = seq;
-            pending.t_in = t_in;
-            pending.corr = atw_ivl_t'(msg.corr);
+            entry.src = msg.src_id;
+            entry.seq = seq;
+            entry.t_in = t_in;
+            entry.corr = atw_ivl_t'(msg.corr);
+            pending[dom] = entry;
+            pending_valid[dom] = 1;
           end
         end
         `ATW_MSG_FOLLOW_UP: if (p == slave_port) begin
-          if (!pending_valid || pending.seq != seq || pending.src != msg.src_id) return;
-          accept(atw_wts_to_fine(msg.origin), pending.t_in, pending.corr + atw_ivl_t'(msg.corr),
+          atw_pending_t entry;
+          logic [7:0] dom;
+          dom = msg.domain_num;
+          if (!pending_valid.exists(dom) || !pending_valid[dom]) return;
+          entry = pending[dom];
+          if (entry.seq != seq || entry.src != msg.src_id) return;
+          accept(dom, atw_wts_to_fine(msg.origin), entry.t_in, entry.corr + atw_ivl_t'(msg.corr),
                  int'(msg.csro));
-          pending_valid = 0;
+          pending_valid[dom] = 0;
         end
         default: ;
       endcase
@@ -996,18 +1024,23 @@ package atw_bfm_pkg;
       pd_t4[p].delete(seq);
     endfunction
 
-    function void accept(atw_fine_t origin, atw_fine_t t_in, atw_ivl_t corr, int csro);
+    function bit sync_pending(logic [7:0] dom);
+      return pending_valid.exists(dom) && pending_valid[dom];
+    endfunction
+
+    function void accept(logic [7:0] dom, atw_fine_t origin, atw_fine_t t_in, atw_ivl_t corr,
+                         int csro);
       atw_accepted_t entry;
       entry.t_in = t_in;
       entry.corr = corr;
       entry.csro = csro;
       entry.pd = pd_hist[slave_port];
       entry.relayed = 0;
-      accepted[origin] = entry;
-      if (accepted.num() > 256) begin
+      accepted[dom][origin] = entry;
+      if (accepted[dom].num() > 256) begin
         atw_fine_t oldest;
-        void'(accepted.first(oldest));
-        accepted.delete(oldest);
+        void'(accepted[dom].first(oldest));
+        accepted[dom].delete(oldest);
       end
     endfunction
 
@@ -1031,6 +1064,14 @@ package atw_bfm_pkg;
       end
       msg = parsed.msg;
       seq = msg.seq;
+
+      // Keep own grandmaster domains away from the relay model
+      if (gm_domain_index.exists(msg.domain_num) &&
+          (msg.msg_type == `ATW_MSG_SYNC || msg.msg_type == `ATW_MSG_FOLLOW_UP)) begin
+        gm_egress(p, msg, phase);
+        return;
+      end
+
       case (msg.msg_type)
         `ATW_MSG_PDELAY_REQ: begin
           if (clock_id_written && sof_cycle > clock_id_cycle + 64 && msg.src_id != port_identity(p)) error($sformatf("port %0d Pdelay_Req sourcePortIdentity %h", p, msg.src_id));
@@ -1045,15 +1086,49 @@ package atw_bfm_pkg;
           pd_resps[p][seq] = 0;
         end
         `ATW_MSG_SYNC: if (master_port[p]) begin
-          eg_sync_cycle[p][seq] = sof_cycle;
-          eg_sync_phase[p][seq] = phase;
+          eg_sync_cycle[p][{msg.domain_num, seq}] = sof_cycle;
+          eg_sync_phase[p][{msg.domain_num, seq}] = phase;
         end
         `ATW_MSG_FOLLOW_UP: if (master_port[p]) relay_check(p, msg);
         default: ;
       endcase
     endfunction
 
+    // Two-step grandmaster Follow_Up: whole ns of the Sync's domain departure in
+    // preciseOriginTimestamp, the rest in correctionField, TLV fields zero
+    function void gm_egress(int p, atw_msg_t msg, int phase);
+      logic [23:0] key;
+      logic [79:0] origin;
+      atw_ivl_t corr;
+      atw_ivl_t diff;
+      key = {msg.domain_num, msg.seq};
+      if (msg.msg_type == `ATW_MSG_SYNC) begin
+        if (msg.flags[`ATW_FLAG_TWO_STEP]) begin
+          eg_gm_departure[p][key] = tx_sof_tod[p][gm_domain_index[msg.domain_num]] +
+                                    atw_ivl_to_fine(tx_lat[p]) + atw_fine_t'(phase) * PHASE_FINE;
+        end
+        return;
+      end
+      if (!eg_gm_departure[p].exists(key)) begin
+        error($sformatf("port %0d grandmaster Follow_Up domain %0d seq %0d without a two-step Sync sent before it",
+                        p, msg.domain_num, msg.seq));
+        return;
+      end
+      atw_onestep_origin(eg_gm_departure[p][key], origin, corr);
+      eg_gm_departure[p].delete(key);
+      diff = atw_ivl_t'(msg.corr) - corr;
+      gm_fu_checked++;
+      if (msg.origin != origin || diff > TOLERANCE_LSB || diff < -TOLERANCE_LSB || msg.csro != 0 ||
+          msg.gm_tbi != 0 || msg.gm_phase != 0 || msg.gm_freq != 0) begin
+        gm_fu_failed++;
+        error($sformatf("port %0d grandmaster Follow_Up domain %0d seq %0d origin %0d s %0d ns corr %0d csro %0d, model %0d s %0d ns corr %0d csro 0 (2^-16 ns)",
+                        p, msg.domain_num, msg.seq, msg.origin[79:32], msg.origin[31:0],
+                        atw_ivl_t'(msg.corr), int'(msg.csro), origin[79:32], origin[31:0], corr));
+      end
+    endfunction
+
     function void relay_check(int p, atw_msg_t msg);
+      logic [23:0] key;
       atw_fine_t origin;
       atw_fine_t egress;
       atw_accepted_t entry;
@@ -1061,28 +1136,30 @@ package atw_bfm_pkg;
       bit matched;
       string detail;
       origin = atw_wts_to_fine(msg.origin);
-      if (!eg_sync_cycle[p].exists(msg.seq)) begin
-        error($sformatf("port %0d Follow_Up seq %0d without a Sync sent before it", p, msg.seq));
+      key = {msg.domain_num, msg.seq};
+      if (!eg_sync_cycle[p].exists(key)) begin
+        error($sformatf("port %0d Follow_Up domain %0d seq %0d without a Sync sent before it", p,
+                        msg.domain_num, msg.seq));
         return;
       end
-      egress = egress_ts(p, eg_sync_cycle[p][msg.seq], eg_sync_phase[p][msg.seq]);
-      eg_sync_cycle[p].delete(msg.seq);
+      egress = egress_ts(p, eg_sync_cycle[p][key], eg_sync_phase[p][key]);
+      eg_sync_cycle[p].delete(key);
       foreach (poisoned[i]) begin
         if (poisoned[i] == origin) begin
           error($sformatf("port %0d relayed the Follow_Up of a bad frame (seq %0d)", p, msg.seq));
           return;
         end
       end
-      if (!accepted.exists(origin)) begin
+      if (!accepted.exists(msg.domain_num) || !accepted[msg.domain_num].exists(origin)) begin
         relay_unknown++;
-        error($sformatf("port %0d relayed Follow_Up seq %0d whose Sync/Follow_Up pair the model did not accept",
-                        p, msg.seq));
+        error($sformatf("port %0d relayed Follow_Up domain %0d seq %0d whose Sync/Follow_Up pair the model did not accept",
+                        p, msg.domain_num, msg.seq));
         return;
       end
-      entry = accepted[origin];
+      entry = accepted[msg.domain_num][origin];
       if (entry.relayed & (1 << p)) error($sformatf("port %0d relayed one Sync twice (seq %0d)", p, msg.seq));
       entry.relayed |= 1 << p;
-      accepted[origin] = entry;
+      accepted[msg.domain_num][origin] = entry;
       if (!local_valid) return;
 
       // Any peer delay state of the last few exchanges may be in force
@@ -1162,6 +1239,9 @@ package atw_bfm_pkg;
     function void report();
       $display("%s: errors %0d, relay checked %0d failed %0d, steps %0d", name, errors + apb.errors,
                relay_checked, relay_failed, steps_seen[0]);
+      if (gm_domain_index.num() > 0) begin
+        $display("%s: grandmaster Follow_Ups checked %0d failed %0d", name, gm_fu_checked, gm_fu_failed);
+      end
       for (int p = 0; p < NP; p++) begin
         if (rx_frames[p] + tx_frames[p] + mac_frames_sent[p] == 0) continue;
         $display("%s port %0d: PHY RX %0d, PHY TX %0d (err %0d), MAC TX %0d checked %0d cut %0d, ingress timestamps %0d",

@@ -35,7 +35,7 @@ task automatic test_neighbour_restart();
   while (gm.syncs_sent == syncs_sent) wait_ns(200.0);
   wait_ns(gm.follow_up_gap_ns + 1000.0);
   gm.sync_seq = 16'hFFFF;
-  inst[0].last_seq_valid = 0;
+  inst[0].last_seq_valid[8'd0] = 0;
   restart_ns = now_ns();
   limit_ns = 3.0 * real'(SYNC_CYCLES) * inst[0].period_ns + 2.0 * SYNC_NS;
   $display("neighbour_restart: restart at %0.1f us, limit %0.1f us", restart_ns / 1000.0, limit_ns / 1000.0);

@@ -37,11 +37,12 @@ function automatic void one_step_check_relay(logic [`ATW_TXREQ_W-1:0] request);
     inst[0].error($sformatf("one-step Sync body cumulativeScaledRateOffset %0d, RATE %0d",
                             int'(body[`ATW_B_CSRO]), rate));
   end
-  if (!inst[0].accepted.exists(origin)) begin
+  if (!inst[0].accepted.exists(request[`ATW_Q_DOMAIN_NUM]) ||
+      !inst[0].accepted[request[`ATW_Q_DOMAIN_NUM]].exists(origin)) begin
     inst[0].error($sformatf("one-step Sync relays origin %0d that the model did not accept", origin >>> 16));
     return;
   end
-  entry = inst[0].accepted[origin];
+  entry = inst[0].accepted[request[`ATW_Q_DOMAIN_NUM]][origin];
   if (corr != entry.corr) begin
     inst[0].error($sformatf("one-step Sync CORR %0d, model %0d (2^-16 ns)", corr, entry.corr));
   end

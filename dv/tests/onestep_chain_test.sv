@@ -125,15 +125,15 @@ function automatic void onestep_check_relay(int i, int p, atw_msg_t msg, atw_fin
   bit matched;
   string detail;
   origin = atw_wts_to_fine(msg.origin);
-  if (!inst[i].accepted.exists(origin)) begin
+  if (!inst[i].accepted.exists(msg.domain_num) || !inst[i].accepted[msg.domain_num].exists(origin)) begin
     onestep_sync_failed[i]++;
     inst[i].error($sformatf("port %0d relayed one-step Sync seq %0d from no Sync the model accepted", p, msg.seq));
     return;
   end
-  entry = inst[i].accepted[origin];
+  entry = inst[i].accepted[msg.domain_num][origin];
   if (entry.relayed & (1 << p)) inst[i].error($sformatf("port %0d relayed one Sync twice (seq %0d)", p, msg.seq));
   entry.relayed |= 1 << p;
-  inst[i].accepted[origin] = entry;
+  inst[i].accepted[msg.domain_num][origin] = entry;
 
   // Any peer delay state of the last few exchanges may be in force
   got = atw_ivl_t'(msg.corr);

@@ -2,8 +2,8 @@
 
 // Wait for the model to see the next Sync on the slave port
 task automatic step_pending_next_sync();
-  while (inst[0].pending_valid) wait_cycles(0, 1);
-  while (!inst[0].pending_valid) wait_cycles(0, 1);
+  while (inst[0].sync_pending(8'd0)) wait_cycles(0, 1);
+  while (!inst[0].sync_pending(8'd0)) wait_cycles(0, 1);
 endtask
 
 task automatic test_step_pending();
@@ -53,7 +53,8 @@ task automatic test_step_pending();
 
   // Step the domain by the same amount while that next Sync waits for its Follow_Up
   step_pending_next_sync();
-  $display("step_pending: Sync seq %0d pending, APB step of +%0.0f ns", inst[0].pending.seq, JUMP_NS);
+  $display("step_pending: Sync seq %0d pending, APB step of +%0.0f ns", inst[0].pending[8'd0].seq,
+           JUMP_NS);
   apb_write(0, CMD(0), CMD_STEP);
   wait_ns(40.0 * SYNC_NS);
 

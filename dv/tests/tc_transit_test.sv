@@ -32,14 +32,14 @@ function automatic void tc_rates(int i, ref int rates[$]);
   int n;
   rates.delete();
   n = 0;
-  if (!inst[i].accepted.last(key)) return;
+  if (!inst[i].accepted.exists(8'd0) || !inst[i].accepted[8'd0].last(key)) return;
   do begin
     atw_accepted_t entry;
-    entry = inst[i].accepted[key];
+    entry = inst[i].accepted[8'd0][key];
     if (entry.pd.size() == 0) rates.push_back(atw_rate_ratio(entry.csro, 0));
     foreach (entry.pd[k]) rates.push_back(atw_rate_ratio(entry.csro, entry.pd[k].nrr_eps));
     n++;
-  end while (n < 3 && inst[i].accepted.prev(key));
+  end while (n < 3 && inst[i].accepted[8'd0].prev(key));
 endfunction
 
 // Check one transit frame at PHY TX against the frame the MAC sent
@@ -334,7 +334,8 @@ task automatic test_tc_transit();
   // Wait for peer delay on port 0 and a rateRatio in domain 0
   wait_ns(8.0 * PDELAY_NS);
   $display("tc_transit: %0d peer delay results on port 0, %0d Syncs accepted by the model",
-           inst[0].pd_hist[0].size(), inst[0].accepted.num());
+           inst[0].pd_hist[0].size(),
+           inst[0].accepted.exists(8'd0) ? inst[0].accepted[8'd0].num() : 0);
   if (inst[0].pd_hist[0].size() == 0) inst[0].error("port 0 published no peer delay");
 
   // One round per TC_CFG value, counters cleared before each

@@ -61,12 +61,20 @@ task automatic test_tx_backpressure();
   apb_write(0, SET_SEC_LO(1), PTP_EPOCH_SEC[31:0]);
   apb_write(0, SET_SEC_HI(1), 32'(PTP_EPOCH_SEC[47:32]));
   apb_write(0, CMD(1), CMD_LOAD);
+
+  // Register domain 1 as an own grandmaster domain before its first Sync. Port 1
+  // sends it two-step until the partner's domain 1 Signaling sets oneStepTxOper,
+  // and those Follow_Ups carry the domain time, not a relayed origin.
+  inst[0].gm_domain_index[8'd1] = 1;
   onestep_grandmaster(1);
+  $display("tx_backpressure: domain 1 grandmaster from %0.1f ns", now_ns());
   tc_cfg[P] = 2'd3;
   apb_write(0, PORT_REG(P, TC_CFG), 3);
   wait_ns(20.0 * SYNC_NS);
 
   // Transit rounds while ready drops before and inside frames
+  $display("tx_backpressure: PHY TX stalls from %0.1f ns, %0d grandmaster Follow_Ups checked before",
+           now_ns(), inst[0].gm_fu_checked);
   onestep_strict = 1;
   backpressure_on = 1;
   fork
@@ -88,6 +96,8 @@ task automatic test_tx_backpressure();
   onestep_show_oper(0, 0);
   onestep_show_oper(0, 1);
   relay_checked = onestep_sync_checked[0] - onestep_gm_checked[0];
+  $display("tx_backpressure: two-step grandmaster Follow_Ups checked %0d, failed %0d; relayed Follow_Ups checked %0d, from no accepted pair %0d",
+           inst[0].gm_fu_checked, inst[0].gm_fu_failed, inst[0].relay_checked, inst[0].relay_unknown);
   $display("tx_backpressure: %0d stalled beats; one-step Syncs relayed %0d, grandmaster %0d, failed %0d; one-step Pdelay_Resp %0d, failed %0d; transit %0d checked, %0d edited, %0d failed",
            backpressure_stalls, relay_checked, onestep_gm_checked[0], onestep_sync_failed[0],
            onestep_resp_checked[0], onestep_resp_failed[0], tc_checked, tc_edited, tc_failed);
