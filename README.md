@@ -143,8 +143,8 @@ Each figure is from one seed.
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 25 killed, 4 equivalent, 1 waived (row 19, see known issues) | `make mutants` |
-| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / none / none | -1.641 ns (378 of 157,193 endpoints failing, total -382.2 ns) / 1,189,365 standard cells and 4 SRAM macros / 16.52 mm2 standard cells and 0.60 mm2 macros | `make synth` |
-| CI time, 8 cores | 10 min | 48 min (builds 15 min, longest test 18 min) | `.ci/run` |
+| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / none / none | +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros | `make synth` |
+| CI time, 8 cores | 10 min | 54 min (mutants 22 min, builds of `make test` 14 min), with other simulations and a synthesis running on the machine | `.ci/run` |
 
 ## Known issues
 
@@ -208,7 +208,15 @@ Each figure is from one seed.
   multiplier request is issued in the same cycle as its frame's `sof`. By
   reasoning this can happen for a transit layer-2 frame with two VLAN tags
   while the multiplier is busy; the `edit` unit test does not reach that case.
-- SYNTH_FIGURES
+- `make synth` meets 80 MHz at the slow corner after synthesis only, with
+  ideal clocks and no wire load. The figures come from the ABC area script
+  with one ABC run per unit, because the speed script needed several minutes
+  per unit. The worst paths start at `m_phy_tx_ready` and end in the editor
+  rate unit (rtl/atw_edit_rate.v), whose departure step and phase term were
+  registered to bring them from -1.641 ns to +2.686 ns. Of the 147,551
+  flip-flops, 57,509 hold FIFO contents (rtl/atw_fifo.v), because the RAM
+  wrappers use an SRAM macro only above 4,096 bits, and atw_bmca_tx alone has
+  about 74,000 generic cells; both are worth a look for area.
 - rtl/atw_bmca_rx.v has 612 lines, just above the 600-line split.
 - The coverage, formal and layout targets do not exist yet.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
