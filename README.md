@@ -139,7 +139,7 @@ Each figure is from one seed.
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 11 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
-| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | not measured | `make test TEST=storm SEED=9` |
+| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed: hop 1 / 2 / 3 / 4 clean 0.70 / 1.03 / 1.47 / 1.58 ns, storm 1.88 / 1.91 / 4.33 / 4.93 ns; 0 mis-paired of 394 Pdelay_Resp and 394 follow-ups; 92 counters equal to the injected counts (see known issues) | `make test TEST=storm SEED=9` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 25 killed, 4 equivalent, 1 waived (row 19, see known issues) | `make mutants` |
@@ -162,8 +162,16 @@ Each figure is from one seed.
   active region, which has not been looked into.
 - Because of that speed the long tests (dv/tests_long.list) are not in CI, and
   the ones below have no figure or only a partial one:
-  - `storm` (robustness target) and `chain_4d` (four domains) have not been
-    run to the end. A run of `chain_4d` on the relay scoreboard of that time
+  - `storm` ran once to the end (HOPS=4, seed 9, 54.5 ms simulated) and
+    ended TEST FAILED with 9 errors. The storm max|TE| exceeds twice the clean
+    figure at hops 1, 3 and 4 (results table), although it stays far inside
+    the 15 ns per hop of the clean chain. In every one of the six storm
+    windows the first instance sent no Pdelay_Resp on port 0, which faces the
+    grandmaster model, while its own exchanges on that port completed;
+    whether the grandmaster model stopped asking or the responder stopped
+    answering has not been found. Nothing was mis-paired, every bad frame was
+    counted as injected, and no engine stalled otherwise.
+  - `chain_4d` (four domains) has not been run to the end. A run of `chain_4d` on the relay scoreboard of that time
     flagged relayed Follow_Ups of domains 1 to 3, because the scoreboard
     paired Syncs and Follow_Ups of every domain as one sequence. It is now
     kept per domain and has not been rerun.
