@@ -778,6 +778,60 @@ Robustness tests
 
 These tests run in the top-level testbench and share the monitors of
 dv/tests/robust_monitor.sv. The monitors watch the PHY streams of every
+edit (unit)
+~~~~~~~~~~~
+
+The unit testbench dv/unit/edit/tb_edit.sv drives ``atw_edit`` of port 0
+with the builder, the TSU and the arithmetic engine, whose other clients load
+the multiplier. Every frame that leaves PHY TX is compared byte for byte with
+the frame that ``atw_ref_pkg`` builds, and EDITED, CSUM_UPDATED and
+EDIT_SKIPPED must equal the testbench's counts. The testbench holds one bench
+at 4 ports and one at 8 ports. ``make test TEST=edit`` runs the 4-port bench
+with four edits across a second boundary and 1,200 random frames.
+
+The rate unit asks the multiplier once per frame and takes one 12.5 ns step
+back in the cycle after the ``sof`` beat is accepted, except when the request
+is issued in that same cycle. The checker ``atw_edit_rate_chk``
+(dv/checkers/atw_edit_chk.sv) holds one cover point per plan for each
+alignment, and the testbench prints the hit counts and the nearest request on
+each side of its ``sof`` at the end of every run:
+
+====================== =================================================
+Cover point            Multiplier request issued
+====================== =================================================
+``c_issue_before_sof`` One cycle before its frame's ``sof`` is accepted
+``c_issue_at_sof``     In the cycle its frame's ``sof`` is accepted
+``c_issue_after_sof``  One cycle after its frame's ``sof`` is accepted
+====================== =================================================
+
+``make test TEST=edit_rate_sof`` (``+RATE_SOF``) runs both benches through 12
+rounds. Each round sweeps a PHY TX ready stall on the ``sof`` of a transit
+layer-2 Sync with two VLAN tags from 0 to ``NUM_MUL`` + 8 cycles. Every Sync
+follows a lead frame, which is a two-tag Sync, an IPv4 Sync, a relayed
+one-step Sync or a two-tag Delay_Req or Pdelay_Req, and every fourth Sync is
+followed by an untagged IPv4 Sync. The other multiplier clients request at
+random or in every cycle, and in half of the rounds PHY TX ready is high in
+75 % of the cycles inside frames. The test fails when ``c_issue_at_sof`` is
+never hit in a bench. Seed 1 gives these figures:
+
+======== ============== ====== ==== ===== ==================================
+Bench    Frames checked Before Same After Nearest request before / after
+======== ============== ====== ==== ===== ==================================
+4 ports  436            0      0    0     5 / 5 cycles
+8 ports  544            0      0    105   9 / 1 cycles
+======== ============== ====== ==== ===== ==================================
+
+Every frame equals the model, but the same-cycle case is not reached, so
+``edit_rate_sof`` is listed in dv/known_issues.list. A transit frame issues
+its request when its domainNumber beat enters the line (beat 9, 11 or 13 in
+layer 2, beat 23 or later over UDP), and its ``sof`` beat is accepted 18
+accepted beats after it entered at 4 ports and 22 at 8 ports. A PHY TX stall
+holds the input and the line together, so it cannot move the two apart. Only
+a request still waiting in the rate unit's own register can delay an issue,
+and that request was issued at least 30 cycles earlier, far beyond the
+``NUM_MUL`` - 1 wait. The hits of ``c_issue_after_sof`` at 8 ports come from
+untagged IPv4 Syncs.
+
 instance and the offset samples that the servo takes, so they need no
 register of the design. They are started before the core reset is released,
 because the first frame after a reset is handled normally and the instances

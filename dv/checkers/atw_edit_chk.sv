@@ -151,8 +151,32 @@ module atw_edit_rate_chk #(
     input logic [PLANS-1:0] bump,
     input logic [PLANS-1:0] take_back,
     input logic [PLANS-1:0] phase_add,
-    input logic [PLANS-1:0] sent_reg
+    input logic [PLANS-1:0] sent_reg,
+    input logic [PLANS-1:0] issued_reg
 );
+
+    int cycle;
+    int issue_before_sof_count;
+    int issue_at_sof_count;
+    int issue_after_sof_count;
+    int nearest_before;
+    int nearest_after;
+
+    logic [PLANS-1:0] sent_last;
+    logic [PLANS-1:0] issued_last;
+    logic [PLANS-1:0] sent_rose_last;
+    logic [PLANS-1:0] issue_rose_last;
+    logic [PLANS-1:0] sent_seen;
+    logic [PLANS-1:0] issue_seen;
+    int               sent_cycle[PLANS];
+    int               issue_cycle[PLANS];
+
+    // Both flags rise one cycle after their event, so the rises line up as the events do
+    wire  [PLANS-1:0] sent_rose = sent_reg & ~sent_last;
+    wire  [PLANS-1:0] issue_rose = issued_reg & ~issued_last;
+    wire  [PLANS-1:0] issue_before_sof = issue_rose_last & sent_rose;
+    wire  [PLANS-1:0] issue_at_sof = issue_rose & sent_rose;
+    wire  [PLANS-1:0] issue_after_sof = sent_rose_last & issue_rose;
 
     // The run and the product take one term per plan and cycle, so two that met would lose one
     for (genvar p = 0; p < PLANS; p++) begin : g_plan
@@ -162,6 +186,91 @@ module atw_edit_rate_chk #(
         a_phase_sent: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
             phase_add[p] |-> sent_reg[p] && !bump[p])
             else $error("atw_edit_rate: phase added to a plan whose sof has not left");
+
+        // Multiplier request around the sof of its own frame
+        c_issue_before_sof: cover property (@(posedge clk) disable iff (!rst_n || port_rst)
+            issue_before_sof[p]);
+        c_issue_at_sof: cover property (@(posedge clk) disable iff (!rst_n || port_rst)
+            issue_at_sof[p]);
+        c_issue_after_sof: cover property (@(posedge clk) disable iff (!rst_n || port_rst)
+            issue_after_sof[p]);
+    end
+
+    // Track the rises of both flags
+    always_ff @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            sent_last       <= '0;
+            issued_last     <= '0;
+            sent_rose_last  <= '0;
+            issue_rose_last <= '0;
+        end else begin
+            sent_last       <= sent_reg;
+            issued_last     <= issued_reg;
+            sent_rose_last  <= sent_rose;
+            issue_rose_last <= issue_rose;
+        end
+    end
+
+    // Count the cover hits beside the cover properties. The builds leave out --coverage-user,
+    // and without it the simulator never runs the action of a cover.
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            cycle                  <= 0;
+            issue_before_sof_count <= 0;
+            issue_at_sof_count     <= 0;
+            issue_after_sof_count  <= 0;
+        end else begin
+            cycle <= cycle + 1;
+            if (!port_rst) begin
+                issue_before_sof_count <= issue_before_sof_count + $countones(issue_before_sof);
+                issue_at_sof_count     <= issue_at_sof_count + $countones(issue_at_sof);
+                issue_after_sof_count  <= issue_after_sof_count + $countones(issue_after_sof);
+            end
+        end
+    end
+
+    // Keep the nearest request on each side of its sof
+    always_ff @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            sent_seen   <= '0;
+            issue_seen  <= '0;
+            sent_cycle  <= '{default: 0};
+            issue_cycle <= '{default: 0};
+            if (!rst_n) begin
+                nearest_before <= 0;
+                nearest_after  <= 0;
+            end
+        end else begin
+            int lead;
+            int lag;
+            lead = nearest_before;
+            lag  = nearest_after;
+            for (int p = 0; p < PLANS; p++) begin
+                int distance;
+
+                // Forget a plan that a new frame has opened
+                if (!sent_reg[p]) sent_seen[p] <= 1'b0;
+                if (!issued_reg[p]) issue_seen[p] <= 1'b0;
+
+                if (sent_rose[p]) begin
+                    sent_seen[p]  <= 1'b1;
+                    sent_cycle[p] <= cycle;
+                end
+                if (issue_rose[p]) begin
+                    issue_seen[p]  <= 1'b1;
+                    issue_cycle[p] <= cycle;
+                end
+
+                // Measure once both have happened
+                distance = 0;
+                if (sent_rose[p] && issue_seen[p]) distance = issue_cycle[p] - cycle;
+                if (issue_rose[p] && sent_seen[p]) distance = cycle - sent_cycle[p];
+                if (distance < 0 && (lead == 0 || -distance < lead)) lead = -distance;
+                if (distance > 0 && (lag == 0 || distance < lag)) lag = distance;
+            end
+            nearest_before <= lead;
+            nearest_after  <= lag;
+        end
     end
 
 endmodule
@@ -169,11 +278,12 @@ endmodule
 bind atw_edit_rate atw_edit_rate_chk #(
     .PLANS(PLANS)
 ) u_atw_edit_rate_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .port_rst (port_rst),
-    .bump     (bump),
-    .take_back(take_back),
-    .phase_add(phase_add),
-    .sent_reg (sent_reg)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .port_rst  (port_rst),
+    .bump      (bump),
+    .take_back (take_back),
+    .phase_add (phase_add),
+    .sent_reg  (sent_reg),
+    .issued_reg(issued_reg)
 );

@@ -2,11 +2,12 @@
 
 `include "atw_defs.vh"
 
-module tb_edit;
+module tb_edit_bench #(
+    parameter NP = 4
+);
 
     import atw_ref_pkg::*;
 
-    parameter NP = 4;
     localparam ND = 4;
     localparam NUM_MUL = `ATW_MUL_EDIT0 + NP;
     localparam CLIENT = `ATW_MUL_EDIT0;
@@ -14,6 +15,7 @@ module tb_edit;
     localparam QW = `ATW_TXREQ_W;
     localparam TW = `ATW_TIME_W;
     localparam FRAMES = 1200;
+    localparam CORNER_ROUNDS = 12;
     localparam WATCHDOG = 2000000;
     localparam logic [31:0] TX_LAT = 32'd9876543;
     localparam logic [15:0] TSU_BASE = `ATW_WIN_PORT0 + `ATW_PWIN_TSU;
@@ -24,7 +26,8 @@ module tb_edit;
     logic clk = 1'b0;
     logic rst_n = 1'b0;
 
-    always #5 clk = ~clk;
+    // Stop the clock of a bench that does not run, so it draws no random numbers
+    always #5 if (active) clk = ~clk;
 
     // Clocks of the design
     logic [TW-1:0]    local_time;
@@ -379,10 +382,13 @@ module tb_edit;
     logic [1:0] tc_cfg = 2'b11;
     int     serial = 0;
     longint cycle = 0;
+    bit     active = 1'b0;
+    bit     done = 1'b0;
+    string  name;
 
     function automatic void fail(string text);
         errors++;
-        if (errors <= 20) $display("ERROR: %s", text);
+        if (errors <= 20) $display("ERROR: %s: %s", name, text);
     endfunction
 
     function automatic atw_ts_t ts_of(logic [TW-1:0] t);
@@ -660,7 +666,7 @@ module tb_edit;
     endfunction
 
     // One transit or plain MAC frame
-    task automatic mac_frame(int force_kind = -1);
+    task automatic mac_frame(int force_kind = -1, int force_encap = -1, int force_dom = -1);
         atw_msg_t msg;
         atw_frame_cfg_t cfg;
         atw_bytes_t bytes;
@@ -677,7 +683,7 @@ module tb_edit;
         msg_type = (kind < 13) ? `ATW_MSG_SYNC : (kind < 16) ? `ATW_MSG_DELAY_REQ :
                    (kind < 18) ? `ATW_MSG_FOLLOW_UP : `ATW_MSG_PDELAY_REQ;
         msg = atw_msg_default(msg_type);
-        dom = $urandom % 6;
+        dom = (force_dom >= 0) ? force_dom : $urandom % 6;
         if (dom < ND) begin
             msg.domain_num = cfg_dom_number[dom*8 +: 8];
             msg.major_sdo = cfg_dom_major_sdo[dom*4 +: 4];
@@ -690,7 +696,7 @@ module tb_edit;
         msg.seq = 16'($urandom);
         msg.src_id = {$urandom, $urandom, 16'($urandom)};
         msg.origin = {$urandom, $urandom, 16'($urandom)};
-        encap = (force_kind >= 0) ? 3 : $urandom % 5;
+        encap = (force_encap >= 0) ? force_encap : (force_kind >= 0) ? 3 : $urandom % 5;
         tags = 0;
         cfg = atw_frame_default(ATW_ENC_L2);
         case (encap)
@@ -704,7 +710,7 @@ module tb_edit;
         cfg.hop_limit = 8'd1;
         cfg.udp_zero_csum = (encap == 3) && (($urandom % 5) == 0);
         bytes = atw_frame_bytes(msg, cfg);
-        if (encap >= 3) begin
+        if (encap >= 3 && force_encap < 0) begin
             tags = $urandom % 3;
             if (tags != 0) bytes = add_tags(bytes, tags);
         end
@@ -871,6 +877,35 @@ module tb_edit;
         end
     endtask
 
+    // Meet the multiplier request of a two-tag layer-2 Sync with its own sof
+    task automatic rate_sof_corner();
+        int lead;
+        for (int round = 0; round < CORNER_ROUNDS; round++) begin
+            drain();
+            hog_mode = 1 + round % 2;
+            stall_mode = (round / 2) % 2;
+            $display("%s: rate corner round %0d, multiplier load %0d, PHY stalls %0d, %0d errors",
+                     name, round, hog_mode, stall_mode, errors);
+
+            // Sweep the stall of the Sync start across the request
+            for (int stall = 0; stall <= NUM_MUL + 8; stall++) begin
+                // Lead with a frame whose request may still hold the multiplier port
+                lead = (round + stall) % 4;
+                case (lead)
+                    0: mac_frame(0, 2, stall % 3);
+                    1: mac_frame(0, 3, stall % 3);
+                    2: local_frame(3 + stall % 3, stall % ND);
+                    default: mac_frame((stall % 2 == 0) ? 13 : 18, 2, stall % 3);
+                endcase
+                sof_stall = stall;
+                if (sof_stall != 0) n_stalled++;
+                mac_frame(0, 2, (round + stall) % 3);
+                if ((stall % 4) == 3) mac_frame(0, 3, round % 3);
+            end
+        end
+        drain();
+    endtask
+
     // Wait until every frame has left
     task automatic drain();
         int guard;
@@ -882,9 +917,17 @@ module tb_edit;
         if (guard >= 20000) fail("frames did not leave the editor");
     endtask
 
-    initial begin
+    initial begin : run
         int seed;
+        bit corner;
         logic [31:0] value;
+        name = $sformatf("edit, %0d ports", NP);
+        corner = $test$plusargs("RATE_SOF");
+        active = corner || (NP == 4);
+        if (!active) begin
+            done = 1'b1;
+            disable run;
+        end
         if (!$value$plusargs("SEED=%d", seed)) seed = 1;
         void'($urandom(seed));
 
@@ -904,7 +947,7 @@ module tb_edit;
         repeat (4) @(posedge clk);
         reg_wr(TSU_BASE + 16'h08, TX_LAT);
         reg_wr(EDIT_BASE + 16'h00, {30'd0, tc_cfg});
-        $display("edit: configured, TX_LAT %0d, TC_CFG %0d", TX_LAT, tc_cfg);
+        $display("%s: configured, TX_LAT %0d, TC_CFG %0d", name, TX_LAT, tc_cfg);
 
         // Edits across a second of a domain clock and of the LocalClock
         near_second(0, 12);
@@ -915,9 +958,9 @@ module tb_edit;
         local_frame(4, 2);
         mac_frame(0);
         drain();
-        $display("edit: rollover frames done, %0d errors", errors);
+        $display("%s: rollover frames done, %0d errors", name, errors);
 
-        for (int n = 0; n < FRAMES; n++) begin
+        for (int n = 0; n < (corner ? 0 : FRAMES); n++) begin
             // Change the load, stalls and transparent-clock mode in groups
             if (n % 100 == 0) begin
                 drain();
@@ -925,8 +968,8 @@ module tb_edit;
                 stall_mode = (n / 300) % 3;
                 tc_cfg = (n % 400 == 200) ? 2'b01 : (n % 400 == 300) ? 2'b10 : 2'b11;
                 reg_wr(EDIT_BASE + 16'h00, {30'd0, tc_cfg});
-                $display("edit: frame %0d, multiplier load %0d, PHY stalls %0d, TC_CFG %0d, %0d errors",
-                         n, hog_mode, stall_mode, tc_cfg, errors);
+                $display("%s: frame %0d, multiplier load %0d, PHY stalls %0d, TC_CFG %0d, %0d errors",
+                         name, n, hog_mode, stall_mode, tc_cfg, errors);
             end
             sof_stall = (($urandom % 5) == 0) ? $urandom % 40 : 0;
             if (sof_stall != 0) n_stalled++;
@@ -934,6 +977,7 @@ module tb_edit;
             else mac_frame();
             repeat ($urandom % 3) @(negedge clk);
         end
+        if (corner) rate_sof_corner();
         drain();
 
         // Counters
@@ -944,24 +988,54 @@ module tb_edit;
         reg_rd(EDIT_BASE + 16'h18, value);
         if (value != skipped) fail($sformatf("EDIT_SKIPPED %0d, want %0d", value, skipped));
 
-        $display("edit: %0d frames checked, %0d transit edits, %0d one-step, %0d origin-now",
-                 checks, n_transit_edit, n_one_step, n_origin_now);
-        $display("edit: %0d skipped, %0d checksums, %0d across a LocalClock second, %0d across a domain second",
-                 skipped, csum_updated, n_second_cross, n_dom_cross);
-        $display("edit: %0d late phases, %0d stalled starts, longest multiplier wait %0d cycles (bound %0d)",
-                 n_late_phase, n_stalled, max_wait, NUM_MUL - 1);
+        $display("%s: %0d frames checked, %0d transit edits, %0d one-step, %0d origin-now",
+                 name, checks, n_transit_edit, n_one_step, n_origin_now);
+        $display("%s: %0d skipped, %0d checksums, %0d across a LocalClock second, %0d across a domain second",
+                 name, skipped, csum_updated, n_second_cross, n_dom_cross);
+        $display("%s: %0d late phases, %0d stalled starts, longest multiplier wait %0d cycles (bound %0d)",
+                 name, n_late_phase, n_stalled, max_wait, NUM_MUL - 1);
         if (max_wait > NUM_MUL - 1) fail("multiplier wait above the stated bound");
         if (max_wait < NUM_MUL - 2) fail("the multiplier load did not make the editor wait");
         if (n_second_cross == 0 || n_dom_cross == 0) fail("no edit across a second boundary");
-        if (checks != FRAMES + 4) fail($sformatf("%0d frames checked of %0d", checks, FRAMES + 4));
-        if (errors == 0) $display("TEST PASSED");
-        else $display("TEST FAILED: %0d errors", errors);
-        $finish;
+        if (checks != serial) fail($sformatf("%0d frames checked of %0d", checks, serial));
+
+        // Report the rate corner
+        $display("%s: multiplier request against its sof, %0d one cycle before, %0d in the same cycle, %0d one cycle after",
+                 name, dut.u_rate.u_atw_edit_rate_chk.issue_before_sof_count,
+                 dut.u_rate.u_atw_edit_rate_chk.issue_at_sof_count,
+                 dut.u_rate.u_atw_edit_rate_chk.issue_after_sof_count);
+        $display("%s: nearest request before its sof %0d cycles, after it %0d cycles (0 for none)",
+                 name, dut.u_rate.u_atw_edit_rate_chk.nearest_before,
+                 dut.u_rate.u_atw_edit_rate_chk.nearest_after);
+        if (corner && dut.u_rate.u_atw_edit_rate_chk.issue_at_sof_count == 0) begin
+            fail("no multiplier request in the cycle of its sof");
+        end
+        $display("%s: done, %0d errors", name, errors);
+        done = 1'b1;
     end
 
     initial begin
         repeat (WATCHDOG) @(posedge clk);
-        $display("TEST FAILED: watchdog");
+        if (active) begin
+            $display("TEST FAILED: watchdog of %s", name);
+            $finish;
+        end
+    end
+
+endmodule
+
+module tb_edit;
+
+    tb_edit_bench #(.NP(4)) u_ports4 ();
+    tb_edit_bench #(.NP(8)) u_ports8 ();
+
+    // Wait for both benches, of which only the first runs without +RATE_SOF
+    initial begin
+        int errors;
+        wait (u_ports4.done && u_ports8.done);
+        errors = u_ports4.errors + u_ports8.errors;
+        if (errors == 0) $display("TEST PASSED");
+        else $display("TEST FAILED: %0d errors", errors);
         $finish;
     end
 

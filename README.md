@@ -133,7 +133,7 @@ Each figure is from one seed.
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.93 / 1.36 / 1.36 / 2.22 ns (see known issues) | `make test TEST=mixed_chain` |
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.48 ns | `make test TEST=servo_acquire` |
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 132 per hop | `make test TEST=chain SEED=3` |
-| one-step and transit edits different from the reference model (1,204 frames: 354 transit, 244 one-step, 143 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
+| one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (28,090 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 10 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 11 and 0 of 3 | `make test TEST=pdelay_repeat` |
@@ -213,9 +213,13 @@ Each figure is from one seed.
   the grandmaster changes. If the servo was not locked at the change, no flag
   rises then, and the first real PTSF-unusable later is excused once.
 - The editor rate unit no longer takes a 12.5 ns step back when the
-  multiplier request is issued in the same cycle as its frame's `sof`. By
-  reasoning this can happen for a transit layer-2 frame with two VLAN tags
-  while the multiplier is busy; the `edit` unit test does not reach that case.
+  multiplier request is issued in the same cycle as its frame's `sof`, and no
+  test reaches that case. `make test TEST=edit_rate_sof` aims at it with
+  two-tag layer-2 transit Syncs under multiplier load and PHY TX stalls at 4
+  and 8 ports. Every frame equals the model, but the nearest request came 5
+  cycles before its `sof` at 4 ports and 9 at 8 ports. The reason is given
+  under edit (unit) in doc/verification.rst, and the test is listed in
+  dv/known_issues.list.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load. The figures come from the ABC area script
   with one ABC run per unit, because the speed script needed several minutes
