@@ -1651,5 +1651,6 @@ package atw_ref_pkg;
   `include "ref/atw_ref_robust.svh"
   `include "ref/atw_ref_bmca.svh"
   `include "ref/atw_ref_sizes.svh"
+  `include "ref/atw_ref_flood.svh"
 
 endpackage

@@ -746,6 +746,7 @@ module tb_top;
   `include "tests/model_findings_test.sv"
   `include "tests/bmca_top_test.sv"
   `include "tests/sizes_test.sv"
+  `include "tests/service_flood_test.sv"
   `include "tests/fifo_full_test.sv"
 
   // ------------------------------------------------------------------
@@ -806,6 +807,7 @@ module tb_top;
   `ATW_RUN_TEST("bmca_external", test_bmca_external)
   `ATW_RUN_TEST("trace_large", test_trace_large)
   `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
+  `ATW_RUN_TEST("service_flood", test_service_flood)
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
 
 
