@@ -44,6 +44,7 @@ package atw_storm_pkg;
 
     // Tallies of what was sent
     int timing_frames;
+    int requests;
     int kinds[STORM_KINDS];
     int reasons[atw_rx_reason_e];
     int by_type[int];
@@ -54,6 +55,7 @@ package atw_storm_pkg;
     int duplicate_requests;
     int rogue_announces;
     int errors;
+    atw_node sender;
 
     // Neighbour restart between a Sync and its Follow_Up
     int restarts;
@@ -74,6 +76,7 @@ package atw_storm_pkg;
       to_initiator = 1;
       rx_cfg = atw_rx_cfg_default();
       timing_frames = 0;
+      requests = 0;
       foreach (kinds[k]) kinds[k] = 0;
       delayed_syncs = 0;
       delayed_resps = 0;
@@ -82,6 +85,7 @@ package atw_storm_pkg;
       duplicate_requests = 0;
       rogue_announces = 0;
       errors = 0;
+      sender = null;
       restarts = 0;
       restart_armed = 0;
     endfunction
@@ -148,6 +152,7 @@ package atw_storm_pkg;
 
       good = 1;
       extra = 0.0;
+      sender = node;
 
       // Drop the Follow_Up and restart the Sync count, so the next Sync repeats its sequenceId
       if (msg.msg_type == `ATW_MSG_FOLLOW_UP && restart_armed && msg.seq == restart_seq) begin
@@ -167,6 +172,7 @@ package atw_storm_pkg;
       end
       kind = is_timing(msg.msg_type) ? pick(msg.msg_type) : STORM_NONE;
       if (is_timing(msg.msg_type)) timing_frames++;
+      if (msg.msg_type == `ATW_MSG_PDELAY_REQ) requests++;
       kinds[kind]++;
       if (!by_type.exists(msg.msg_type)) by_type[msg.msg_type] = 0;
       if (kind != STORM_NONE) by_type[msg.msg_type]++;
@@ -238,6 +244,9 @@ package atw_storm_pkg;
       end
       $display("storm %s: %0d timing frames, spoiled:%s; delayed Syncs %0d, delayed Pdelay_Resp %0d",
                name, timing_frames, text, delayed_syncs, delayed_resps);
+      $display("storm %s: %0d Pdelay_Req sent, %0d of them spoiled (%0d as a duplicate)%s", name, requests,
+               by_type.exists(`ATW_MSG_PDELAY_REQ) ? by_type[`ATW_MSG_PDELAY_REQ] : 0, duplicate_requests,
+               (sender == null) ? "" : $sformatf("; responder checks of the model %0d", sender.pd_checked));
     endfunction
   endclass
 
@@ -245,9 +254,12 @@ package atw_storm_pkg;
   class atw_storm_gm extends atw_gm;
     atw_storm storm;
 
+    // Initiate peer delay, because the grandmaster is the only requester on
+    // the port 0 link of the first instance
     function new(string node_name, logic [63:0] id);
       super.new(node_name, id);
       storm = null;
+      initiate_pdelay = 1;
     endfunction
 
     virtual task automatic send(atw_msg_t msg, output real depart, output bit good);
