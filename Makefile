@@ -5,6 +5,8 @@ SEED   ?=
 HOPS   ?=
 ROWS   ?=
 MUTANTS ?=
+THREADS ?=
+OPT_DESIGN ?=
 JOBS   ?= $(shell nproc)
 BUILD  ?= build
 
@@ -43,12 +45,13 @@ elab:
 
 # Run one test (TEST=name) or every registered test
 test:
-	@TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
+	@TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
+	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" scripts/run_tests.sh
 
 # Run the long tests of dv/tests_long.list, which the suite leaves out
 test-long:
 	@LIST=dv/tests_long.list TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
-	  scripts/run_tests.sh
+	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" scripts/run_tests.sh
 
 # Model-check the timestamp pairing rules
 model:

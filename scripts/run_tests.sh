@@ -12,6 +12,8 @@ LIST=${LIST:-dv/tests.list}
 KNOWN=${KNOWN_LIST:-dv/known_issues.list}
 TIMEOUT=${TIMEOUT:-3600}
 OPT=${OPT:--O1}
+OPT_DESIGN=${OPT_DESIGN:-$OPT}
+THREADS=${THREADS:-1}
 
 root=$(pwd)
 mkdir -p "$BUILD/logs" "$BUILD/run" "$BUILD/pcap"
@@ -28,7 +30,7 @@ command -v ccache > /dev/null && objcache=ccache
 declare -A SIZE=([default]="4 4 16" [small]="2 1 8" [large]="8 4 64")
 
 # Select the lines to run
-declare -a names configs args
+declare -a names=() configs=() args=()
 while read -r name config rest; do
     [[ -z "$name" || "$name" == \#* ]] && continue
     if [[ -n "$TEST" && " $TEST " != *" $name "* ]]; then
@@ -67,9 +69,18 @@ for i in "${!names[@]}"; do
     fi
 done
 
+# Name the object folder, with the thread count of a threaded build
+obj_name() {
+    local name=${1/:/_}
+    if [[ "$1" == top* ]] && (( THREADS > 1 )); then
+        name=${name}_t$THREADS
+    fi
+    echo "$name"
+}
+
 # Build one configuration into $BUILD/obj/<config>
 build_config() {
-    local config=$1 dir=$BUILD/obj/${1/:/_} top files params=() jobs=$2
+    local config=$1 dir=$BUILD/obj/$(obj_name "$1") top files params=() jobs=$2
     case "$config" in
         unit:*)
             top=tb_${config#unit:}
@@ -85,6 +96,7 @@ build_config() {
             files=dv/tb/files.f
             params=(+define+ATW_TB_PORTS=$ports +define+ATW_TB_DOMAINS=$domains
                     +define+ATW_TB_FIFO_DEPTH=$depth)
+            (( THREADS > 1 )) && params+=(--threads "$THREADS")
             ;;
         *)
             echo "unknown configuration $config"
@@ -97,7 +109,7 @@ build_config() {
         --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv -Idv/env \
         --top-module "$top" -f "$files" "${params[@]}" \
         -Mdir "$dir" -o sim -j "$jobs" --output-groups 0 \
-        -MAKEFLAGS "-f $root/scripts/tb_opt.mk OBJCACHE=$objcache OPT_FAST=$OPT OPT_SLOW=-O0 OPT_GLOBAL=$OPT"
+        -MAKEFLAGS "-f $root/scripts/tb_opt.mk OBJCACHE=$objcache OPT_FAST=$OPT OPT_DESIGN=$OPT_DESIGN OPT_SLOW=-O0 OPT_GLOBAL=$OPT"
 }
 
 # Build every configuration, in parallel
@@ -138,7 +150,7 @@ run_one() {
         echo "build failed for $config" > "$log"
         return 2
     fi
-    local binary=$build_abs/obj/${config/:/_}/sim
+    local binary=$build_abs/obj/$(obj_name "$config")/sim
     # shellcheck disable=SC2086
     (cd "$dir" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 $plusargs \
         +PCAP_DIR="$build_abs/pcap/$name" > "$log" 2>&1)
