@@ -394,7 +394,14 @@ setup cycle and three access cycles (``s_apb_pready`` is low in the first two).
 A read or write of an address that no register decodes, and a write with
 ``s_apb_pstrb`` other than 4'hF, completes with ``s_apb_pslverr`` high and has
 no effect. Counters are 32 bits, saturate at all ones and are cleared by a
-write of any value.
+write of any value, a write of 0 included. Every counter is marked RC in the
+tables below.
+
+A level register (``SW_TS_LEVEL``, ``EVENT_LEVEL``) gives the number of entries
+its FIFO holds, from 0 to ``FIFO_DEPTH``. An entry that arrives while the level
+is ``FIFO_DEPTH`` is dropped and counted, even when software pops the head in
+the same cycle, so the level stays at ``FIFO_DEPTH`` during an overflow and
+falls by one with each pop after it.
 
 A value wider than 32 bits occupies consecutive words with the least
 significant word at the lowest address. Reading that word latches the other
@@ -443,6 +450,14 @@ Offset      Name           Access Reset      Fields
 
 ``DOM_CFG(d)`` resets to domainNumber *d*, majorSdoId 1, minorSdoId 0 and
 ENABLE clear.
+
+You write ``CLOCK_ID_LO`` first and ``CLOCK_ID_HI`` last. The write of
+``CLOCK_ID_HI`` sets the clockIdentity and locks both words until the next core
+reset, so later writes to either word are ignored. Until that write no port
+sends a PTP message, because no message may carry clockIdentity zero. The TX
+requests of every engine wait and are sent once the identity is set. Because
+the identity cannot change afterwards, a Pdelay_Resp_Follow_Up always carries
+the sourcePortIdentity of its Pdelay_Resp.
 
 The port and domain resets are registered. ``port_rst[p]`` follows
 ``PORT_RESET[p]`` or a low ``port_link_up[p]`` one cycle later and is high
@@ -498,7 +513,7 @@ Offset      Name           Access Reset    Fields
 +0x10       INC_NS         RW     12       Base increment, [4:0] ns
 +0x14       INC_FRAC       RW     2^31     Base increment, fraction
 +0x18       ADJ            RO     0        Servo frequency adjust in force
-+0x1C       STEP_DROPPED   RW     0        Counter of servo steps and loads
++0x1C       STEP_DROPPED   RC     0        Counter of servo steps and loads
                                            that were dropped
 +0x20       SET_FRAC       RW     0        Operand of CMD, fraction
 +0x24       SET_NS         RW     0        nanoseconds
@@ -1161,7 +1176,10 @@ not for the passive and master decision:
    first one of either flag since the chosen grandmasterIdentity changed and
    PTSF-lossSync is clear, because a locked servo raises PTSF-unusable when it
    meets the time of a new grandmaster. This instance counts as the previous
-   grandmaster when it had no slave port.
+   grandmaster when it had no slave port. The excuse lapses
+   ``ANN_RECEIPT_TIMEOUT`` cycles after the change. A servo that was not locked
+   at the change raises no flag then, and its first PTSF-unusable after that
+   time demotes the port.
 2. Uncertain. The synchronizationUncertain flag of the stored Announce. A port
    whose neighbour sends it is chosen only when no port without it qualifies.
 
@@ -1327,12 +1345,15 @@ due timer round robin. Every record, descriptor and timer event of a port is
 therefore taken within 3 x ``NUM_PORTS`` cycles (12 with four ports). A
 completed exchange is handed to a calculator, which forms meanLinkDelay, the
 selected delay and the ratio of one exchange at a time, lowest port first, in
-at most 30 cycles plus the multiplier wait. ``ENABLE`` clear stops both halves,
-and descriptors are then dropped.
+at most 30 cycles plus the multiplier wait. ``ENABLE`` clear stops both halves.
+The engine still takes every descriptor at the normal rate and drops it
+without counting it, so a Pdelay message received while ``ENABLE`` is clear
+counts only in the RX counters of its port up to ``RX_GOOD``, and never in
+``RX_REQ``, ``RX_RESP``, ``RX_RESP_FU`` or ``RX_DROP_PDELAY``.
 
 Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
-one in the first cycles after the core reset, after its port reset, and after a
-write to ``PD_CFG`` or ``PD_INTERVAL``. A request that falls due while the
+one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
+after a write to ``PD_CFG`` or ``PD_INTERVAL``. A request that falls due while the
 port's last exchange still waits for the calculator is sent when the
 calculator has taken it. The sequenceId grows by one per request. The exchange
 of a request stays open for ``PD_TIMEOUT`` cycles, which must be shorter than
@@ -1640,21 +1661,21 @@ one of them is a counter.
 ====== ================ ====== ===== ==========================================
 Offset Name             Access Reset Counts
 ====== ================ ====== ===== ==========================================
-0x000  RX_FRAMES        RW     0     Frames received on PHY RX
-0x004  RX_PTP           RW     0     PTP frames checked
-0x008  RX_GOOD          RW     0     PTP frames that passed every check
-0x00C  RX_ERR_FCS       RW     0     Rejected, check 1
-0x010  RX_ERR_TRUNCATED RW     0     Rejected, check 2
-0x014  RX_ERR_VERSION   RW     0     Rejected, check 3
-0x018  RX_ERR_TYPE      RW     0     Rejected, check 4
-0x01C  RX_ERR_LENGTH    RW     0     Rejected, check 5
-0x020  RX_ERR_DOMAIN    RW     0     Rejected, check 6
-0x024  RX_ERR_SDO       RW     0     Rejected, check 7
-0x028  RX_ERR_RESERVED  RW     0     Rejected, check 8
-0x02C  RX_DROP_PDELAY   RW     0     Descriptors lost to a full pdelay FIFO
-0x030  RX_DROP_SYNC     RW     0     Descriptors lost to a full sync FIFO
-0x034  RX_DROP_ANNOUNCE RW     0     Descriptors lost to a full announce FIFO
-0x038  RX_TRACE_DROP    RW     0     Announces that got no pathTrace slot
+0x000  RX_FRAMES        RC     0     Frames received on PHY RX
+0x004  RX_PTP           RC     0     PTP frames checked
+0x008  RX_GOOD          RC     0     PTP frames that passed every check
+0x00C  RX_ERR_FCS       RC     0     Rejected, check 1
+0x010  RX_ERR_TRUNCATED RC     0     Rejected, check 2
+0x014  RX_ERR_VERSION   RC     0     Rejected, check 3
+0x018  RX_ERR_TYPE      RC     0     Rejected, check 4
+0x01C  RX_ERR_LENGTH    RC     0     Rejected, check 5
+0x020  RX_ERR_DOMAIN    RC     0     Rejected, check 6
+0x024  RX_ERR_SDO       RC     0     Rejected, check 7
+0x028  RX_ERR_RESERVED  RC     0     Rejected, check 8
+0x02C  RX_DROP_PDELAY   RC     0     Descriptors lost to a full pdelay FIFO
+0x030  RX_DROP_SYNC     RC     0     Descriptors lost to a full sync FIFO
+0x034  RX_DROP_ANNOUNCE RC     0     Descriptors lost to a full announce FIFO
+0x038  RX_TRACE_DROP    RC     0     Announces that got no pathTrace slot
 ====== ================ ====== ===== ==========================================
 
 RX_PTP always equals RX_GOOD plus the eight RX_ERR counters.
@@ -1776,9 +1797,9 @@ Offset Name         Access Reset Fields
 0x12C  SW_TS_SEC_LO RO     0     Seconds [31:0]
 0x130  SW_TS_SEC_HI RO     0     [15:0] seconds [47:32]
 0x134  SW_TS_LEVEL  RO     0     Entries in the software FIFO
-0x140  PHASE_LATE   RW     0     Counter of PHY TX frames whose phase came late
-0x144  REC_DROP     RW     0     Counter of two-step records dropped
-0x148  SW_DROP      RW     0     Counter of software timestamps dropped
+0x140  PHASE_LATE   RC     0     Counter of PHY TX frames whose phase came late
+0x144  REC_DROP     RC     0     Counter of two-step records dropped
+0x148  SW_DROP      RC     0     Counter of software timestamps dropped
 ====== ============ ====== ===== ============================================
 
 Timestamp capture
@@ -1830,15 +1851,15 @@ Offset      Name            Access Reset Fields
                                          which a waiting MAC frame goes next
 0x20C       PD_RESP_SPACING RW     0     Least spacing of Pdelay_Resp requests
                                          in cycles, 0 for no limit
-0x220 + 4i  SENT(i)         RW     0     Counter of frames built from line *i*
-0x240       RESP_DROP       RW     0     Counter of Pdelay_Resp requests
+0x220 + 4i  SENT(i)         RC     0     Counter of frames built from line *i*
+0x240       RESP_DROP       RC     0     Counter of Pdelay_Resp requests
                                          dropped by the spacing
-0x244       STALE_DROP      RW     0     Counter of requests dropped for a
+0x244       STALE_DROP      RC     0     Counter of requests dropped for a
                                          stale port epoch
-0x248       HEADLESS_DROP   RW     0     Counter of MAC TX beats dropped
+0x248       HEADLESS_DROP   RC     0     Counter of MAC TX beats dropped
                                          because no ``sof`` came before them
-0x24C       MAC_FRAMES      RW     0     Counter of MAC TX frames forwarded
-0x250       TRACE_UNDERRUN  RW     0     Counter of Announces ended with
+0x24C       MAC_FRAMES      RC     0     Counter of MAC TX frames forwarded
+0x250       TRACE_UNDERRUN  RC     0     Counter of Announces ended with
                                          ``err`` because a pathTrace entry
                                          came late
 =========== =============== ====== ===== =====================================
@@ -1943,11 +1964,11 @@ Offset      Name            Access Reset Fields
 =========== =============== ====== ===== =====================================
 0x300       TC_CFG          RW     0     [0] end-to-end transparent clock,
                                          [1] peer-to-peer transparent clock
-0x310       EDITED          RW     0     Counter of frames whose
+0x310       EDITED          RC     0     Counter of frames whose
                                          correctionField was updated (transit
                                          and one-step)
-0x314       CSUM_UPDATED    RW     0     Counter of UDP checksums updated
-0x318       EDIT_SKIPPED    RW     0     Counter of frames chosen for an edit
+0x314       CSUM_UPDATED    RC     0     Counter of UDP checksums updated
+0x318       EDIT_SKIPPED    RC     0     Counter of frames chosen for an edit
                                          but sent unchanged
 =========== =============== ====== ===== =====================================
 

@@ -14,6 +14,7 @@ rtl/atw_eng_front.v
 rtl/atw_regs.v
 rtl/atw_bmca_regs.v
 rtl/atw_bmca_cmp.v
+rtl/atw_bmca_qual.v
 rtl/atw_bmca_rx.v
 rtl/atw_bmca_tx.v
 rtl/atw_bmca.v

@@ -17,6 +17,7 @@ module atw_bmca_cmp #(
     input wire [                      NUM_DOMAINS-1:0] cfg_auto,
     input wire [            NUM_DOMAINS*NUM_PORTS-1:0] port_enable,
     input wire [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] role,
+    input wire [                   NUM_DOMAINS*32-1:0] cfg_ann_timeout,
 
     // Packet timing signal fail
     input wire [NUM_DOMAINS-1:0] sync_loss,
@@ -98,6 +99,10 @@ module atw_bmca_cmp #(
     reg     [     ND-1:0] ptsf_excused;
     reg     [     ND-1:0] new_gm_reg;
     reg     [     ND-1:0] new_gm_next;
+    reg     [  ND*32-1:0] excuse_left_reg;
+    reg     [  ND*32-1:0] excuse_left_next;
+    reg     [       31:0] excuse_left;
+    reg     [       31:0] excuse_limit;
     reg     [     NE-1:0] demote_next;
     reg     [     NE-1:0] demote_left_reg;
     reg     [     NE-1:0] demote_left_next;
@@ -269,6 +274,9 @@ module atw_bmca_cmp #(
         demote_next      = demote;
         demote_left_next = demote_left_reg;
         new_gm_next      = new_gm_reg;
+        excuse_left_next = excuse_left_reg;
+        excuse_left      = 32'd0;
+        excuse_limit     = 32'd0;
         ptsf_rise        = ptsf & ~ptsf_prev_reg;
         index            = 0;
 
@@ -276,11 +284,25 @@ module atw_bmca_cmp #(
             // Excuse the first PTSF-unusable after the grandmasterIdentity changes, because a locked
             // servo raises it when it meets the time of the new grandmaster.
             ptsf_excused[d] = ptsf_rise[d] && new_gm_reg[d] && !sync_loss[d];
+
+            // End the excuse ANN_RECEIPT_TIMEOUT cycles after the change. A servo that was not
+            // locked raises no flag then, and its first real PTSF-unusable must still demote.
+            excuse_left     = excuse_left_reg[d*32+:32];
+            excuse_limit    = cfg_ann_timeout[d*32+:32];
+            if (excuse_left > excuse_limit) begin
+                excuse_left_next[d*32+:32] = excuse_limit;
+            end else if (excuse_left != 32'd0) begin
+                excuse_left_next[d*32+:32] = excuse_left - 32'd1;
+            end else begin
+                new_gm_next[d] = 1'b0;
+            end
+
             if (dom_rst[d] || !cfg_auto[d] || ptsf_rise[d]) begin
                 new_gm_next[d] = 1'b0;
             end
             if (gm_change[d] && cfg_auto[d] && !dom_rst[d]) begin
-                new_gm_next[d] = 1'b1;
+                new_gm_next[d]             = 1'b1;
+                excuse_left_next[d*32+:32] = excuse_limit;
             end
 
             for (p = 0; p < NP; p = p + 1) begin
@@ -317,6 +339,7 @@ module atw_bmca_cmp #(
             auto_gm         <= {ND{1'b1}};
             ptsf_prev_reg   <= {ND{1'b0}};
             new_gm_reg      <= {ND{1'b0}};
+            excuse_left_reg <= {ND * 32{1'b0}};
             demote          <= {NE{1'b0}};
             demote_left_reg <= {NE{1'b0}};
         end else begin
@@ -334,6 +357,7 @@ module atw_bmca_cmp #(
             auto_gm         <= auto_gm_next;
             ptsf_prev_reg   <= ptsf;
             new_gm_reg      <= new_gm_next;
+            excuse_left_reg <= excuse_left_next;
             demote          <= demote_next;
             demote_left_reg <= demote_left_next;
         end

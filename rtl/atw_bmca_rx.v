@@ -26,15 +26,15 @@ module atw_bmca_rx #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [NUM_PORTS*`ATW_DESC_W-1:0] desc_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [            NUM_PORTS-1:0] desc_ready,
+    output wire [            NUM_PORTS-1:0] desc_ready,
 
     // Roles in force and the data-set comparison
     input  wire [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] role,
     input  wire [            NUM_DOMAINS*NUM_PORTS-1:0] port_enable,
     input  wire [            NUM_DOMAINS*NUM_PORTS-1:0] stored,
-    output reg                                          store_valid,
-    output reg  [                                  7:0] store_entry,
-    output reg  [                                208:0] store_vector,
+    output wire                                         store_valid,
+    output wire [                                  7:0] store_entry,
+    output wire [                                208:0] store_vector,
     output reg                                          clear_valid,
     output reg  [                                  7:0] clear_entry,
 
@@ -78,20 +78,12 @@ module atw_bmca_rx #(
     localparam NE = ND * NP;
     localparam PW = `ATW_PORT_W;
     localparam DMW = `ATW_DOM_W;
-    localparam EW = `ATW_EPOCH_W;
-    localparam DW = `ATW_DESC_W;
     localparam RW = `ATW_ROLE_W;
-    localparam BW = `ATW_BODY_W;
     localparam TRACE_BODY_W = 168;
-    localparam ARB_W = (NP > 1) ? $clog2(NP) : 1;
-    localparam [2:0] ND_LIMIT = ND[2:0];
     localparam integer LAST_PORT_INDEX = NP - 1;
     localparam integer LAST_DOM_INDEX = ND - 1;
     localparam [PW-1:0] LAST_PORT = LAST_PORT_INDEX[PW-1:0];
     localparam [DMW-1:0] LAST_DOM = LAST_DOM_INDEX[DMW-1:0];
-    localparam [7:0] NP_BYTE = NP[7:0];
-    localparam [7:0] SUBTYPE_GPTP_CAP = 8'h04;
-    localparam [7:0] SUBTYPE_MSG_INT = 8'h02;
 
     // Counter indices
     localparam C_RX_ANNOUNCE = 0;
@@ -101,194 +93,125 @@ module atw_bmca_rx #(
     localparam C_ANN_TIMEOUT = 4;
     localparam C_RX_SIGNALING = 6;
 
-    integer                     d;
-    integer                     p;
-    integer                     e;
-
-    // Descriptor intake
-    wire    [           NP-1:0] arb_grant;
-    wire    [        ARB_W-1:0] arb_index;
-    wire                        arb_valid;
-    wire                        intake;
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg     [           DW-1:0] desc_pick;
-    wire    [           BW-1:0] pick_body;
-    wire    [             15:0] pick_flags;
-    /* verilator lint_on UNUSEDSIGNAL */
+    integer                    d;
+    integer                    p;
+    integer                    e;
 
     // Descriptor under evaluation
-    reg                         eval_valid_reg;
-    reg     [           PW-1:0] eval_port_reg;
-    reg     [              3:0] eval_type_reg;
-    reg     [          DMW-1:0] eval_dom_reg;
-    reg     [`ATW_PORTID_W-1:0] eval_source_reg;
-    reg     [              7:0] eval_flags_reg;
-    reg     [           EW-1:0] eval_port_epoch_reg;
-    reg     [           EW-1:0] eval_dom_epoch_reg;
+    wire                       eval_valid;
+    wire    [          PW-1:0] eval_port;
+    wire    [         DMW-1:0] eval_dom;
+    wire    [             7:0] eval_flags;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg     [ TRACE_BODY_W-1:0] eval_body_reg;
-    wire    [              7:0] eval_sig_flags = eval_body_reg[`ATW_B_SIG_FLAGS];
+    wire    [TRACE_BODY_W-1:0] eval_body;
+    wire    [             7:0] eval_sig_flags = eval_body[`ATW_B_SIG_FLAGS];
     /* verilator lint_on UNUSEDSIGNAL */
-
-    // Qualification of the descriptor
-    reg                         eval_dom_ok;
-    reg                         eval_is_announce;
-    reg                         eval_is_signaling;
-    reg                         eval_port_stale;
-    reg                         eval_dom_stale;
-    reg                         eval_own;
-    reg                         eval_steps_bad;
-    reg                         eval_loop;
-    reg                         eval_slave;
-    reg                         eval_record;
-    reg                         eval_store;
-    reg                         eval_enabled;
-    reg                         eval_gptp_cap;
-    reg                         eval_msg_int;
-    reg     [             15:0] eval_steps_limit;
-    reg     [           EW-1:0] eval_port_epoch_now;
-    reg     [           EW-1:0] eval_dom_epoch_now;
-    reg     [             31:0] eval_timeout;
-    reg     [             31:0] eval_sig_timeout;
+    wire                       eval_port_stale;
+    wire                       eval_dom_stale;
+    wire                       eval_is_announce;
+    wire                       eval_is_signaling;
+    wire                       eval_own;
+    wire                       eval_steps_bad;
+    wire                       eval_loop;
+    wire                       eval_record;
+    wire                       eval_gptp_cap;
+    wire                       eval_msg_int;
+    wire    [            31:0] eval_timeout;
+    wire    [            31:0] eval_sig_timeout;
 
     // Scanner over domain and port
-    reg     [          DMW-1:0] scan_dom_reg;
-    reg     [          DMW-1:0] scan_dom_next;
-    reg     [           PW-1:0] scan_port_reg;
-    reg     [           PW-1:0] scan_port_next;
-    reg     [             31:0] scan_rx_left;
-    reg     [             31:0] scan_sig_left;
-    reg     [           RW-1:0] scan_role;
-    reg                         scan_drop;
+    reg     [         DMW-1:0] scan_dom_reg;
+    reg     [         DMW-1:0] scan_dom_next;
+    reg     [          PW-1:0] scan_port_reg;
+    reg     [          PW-1:0] scan_port_next;
+    reg     [            31:0] scan_rx_left;
+    reg     [            31:0] scan_sig_left;
+    reg     [          RW-1:0] scan_role;
+    reg                        scan_drop;
 
     // Receipt timeouts per domain and port
-    reg     [        NE*32-1:0] rx_deadline_reg;
-    reg     [        NE*32-1:0] rx_deadline_next;
-    reg     [           NE-1:0] rx_armed_reg;
-    reg     [           NE-1:0] rx_armed_next;
-    reg     [           NE-1:0] rx_expired_reg;
-    reg     [           NE-1:0] rx_expired_next;
-    reg     [        NE*32-1:0] sig_deadline_reg;
-    reg     [        NE*32-1:0] sig_deadline_next;
-    reg     [           NE-1:0] nbr_gptp_next;
-    reg     [           NE-1:0] nbr_one_step_next;
+    reg     [       NE*32-1:0] rx_deadline_reg;
+    reg     [       NE*32-1:0] rx_deadline_next;
+    reg     [          NE-1:0] rx_armed_reg;
+    reg     [          NE-1:0] rx_armed_next;
+    reg     [          NE-1:0] rx_expired_reg;
+    reg     [          NE-1:0] rx_expired_next;
+    reg     [       NE*32-1:0] sig_deadline_reg;
+    reg     [       NE*32-1:0] sig_deadline_next;
+    reg     [          NE-1:0] nbr_gptp_next;
+    reg     [          NE-1:0] nbr_one_step_next;
 
     // Recorded information
-    reg     [           ND-1:0] gm_valid_next;
-    reg     [        ND*PW-1:0] gm_port_next;
-    reg     [         ND*8-1:0] gm_priority1_next;
-    reg     [         ND*8-1:0] gm_priority2_next;
-    reg     [        ND*32-1:0] gm_quality_next;
-    reg     [        ND*64-1:0] gm_id_next;
-    reg     [        ND*16-1:0] gm_steps_next;
-    reg     [         ND*8-1:0] gm_time_source_next;
-    reg     [        ND*16-1:0] gm_utc_offset_next;
-    reg     [         ND*8-1:0] gm_flags_next;
-    reg     [           ND-1:0] trace_held_next;
-    reg     [        ND*PW-1:0] trace_port_next;
-    reg     [         ND*3-1:0] trace_slot_next;
-    reg     [         ND*7-1:0] trace_len_next;
-    reg     [           ND-1:0] trace_none_next;
-    reg     [           ND-1:0] age_reg;
-    reg     [           ND-1:0] age_next;
-    reg     [           ND-1:0] sync_loss_prev_reg;
+    reg     [          ND-1:0] gm_valid_next;
+    reg     [       ND*PW-1:0] gm_port_next;
+    reg     [        ND*8-1:0] gm_priority1_next;
+    reg     [        ND*8-1:0] gm_priority2_next;
+    reg     [       ND*32-1:0] gm_quality_next;
+    reg     [       ND*64-1:0] gm_id_next;
+    reg     [       ND*16-1:0] gm_steps_next;
+    reg     [        ND*8-1:0] gm_time_source_next;
+    reg     [       ND*16-1:0] gm_utc_offset_next;
+    reg     [        ND*8-1:0] gm_flags_next;
+    reg     [          ND-1:0] trace_held_next;
+    reg     [       ND*PW-1:0] trace_port_next;
+    reg     [        ND*3-1:0] trace_slot_next;
+    reg     [        ND*7-1:0] trace_len_next;
+    reg     [          ND-1:0] trace_none_next;
+    reg     [          ND-1:0] age_reg;
+    reg     [          ND-1:0] age_next;
+    reg     [          ND-1:0] sync_loss_prev_reg;
 
     // Outputs
-    reg                         tr_valid_next;
-    reg     [           PW-1:0] tr_port_next;
-    reg     [              2:0] tr_slot_next;
-    reg     [          DMW-1:0] tr_dom_next;
-    reg                         tr_commit_next;
-    reg     [         ND*8-1:0] count_inc_next;
-    reg                         ann_timeout_next;
+    reg                        tr_valid_next;
+    reg     [          PW-1:0] tr_port_next;
+    reg     [             2:0] tr_slot_next;
+    reg     [         DMW-1:0] tr_dom_next;
+    reg                        tr_commit_next;
+    reg     [        ND*8-1:0] count_inc_next;
+    reg                        ann_timeout_next;
 
-    // Take one descriptor when the evaluation stage is free
-    atw_rr_arb #(
-        .N(NP)
-    ) u_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (desc_valid),
-        .advance    (intake),
-        .grant      (arb_grant),
-        .grant_index(arb_index),
-        .grant_valid(arb_valid)
+    // Qualify one descriptor at a time
+    atw_bmca_qual #(
+        .NUM_PORTS  (NUM_PORTS),
+        .NUM_DOMAINS(NUM_DOMAINS)
+    ) u_qual (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .port_rst         (port_rst),
+        .port_epoch       (port_epoch),
+        .dom_rst          (dom_rst),
+        .dom_epoch        (dom_epoch),
+        .cfg_clock_id     (cfg_clock_id),
+        .cfg_auto         (cfg_auto),
+        .cfg_ann_timeout  (cfg_ann_timeout),
+        .cfg_steps_limit  (cfg_steps_limit),
+        .cfg_sig_timeout  (cfg_sig_timeout),
+        .desc_valid       (desc_valid),
+        .desc_data        (desc_data),
+        .desc_ready       (desc_ready),
+        .role             (role),
+        .port_enable      (port_enable),
+        .store_valid      (store_valid),
+        .store_entry      (store_entry),
+        .store_vector     (store_vector),
+        .eval_valid       (eval_valid),
+        .eval_port        (eval_port),
+        .eval_dom         (eval_dom),
+        .eval_flags       (eval_flags),
+        .eval_body        (eval_body),
+        .eval_port_stale  (eval_port_stale),
+        .eval_dom_stale   (eval_dom_stale),
+        .eval_is_announce (eval_is_announce),
+        .eval_is_signaling(eval_is_signaling),
+        .eval_own         (eval_own),
+        .eval_steps_bad   (eval_steps_bad),
+        .eval_loop        (eval_loop),
+        .eval_record      (eval_record),
+        .eval_gptp_cap    (eval_gptp_cap),
+        .eval_msg_int     (eval_msg_int),
+        .eval_timeout     (eval_timeout),
+        .eval_sig_timeout (eval_sig_timeout)
     );
-
-    assign intake     = arb_valid && !eval_valid_reg;
-    assign pick_flags = desc_pick[`ATW_D_FLAGS];
-    assign pick_body  = desc_pick[`ATW_D_BODY];
-
-    always @(*) begin
-        desc_ready = intake ? arb_grant : {NP{1'b0}};
-        desc_pick  = desc_data[0+:DW];
-        for (p = 0; p < NP; p = p + 1) begin
-            if (arb_index == p[ARB_W-1:0]) begin
-                desc_pick = desc_data[p*DW+:DW];
-            end
-        end
-    end
-
-    // Qualify the descriptor under evaluation
-    always @(*) begin
-        eval_dom_ok         = ({1'b0, eval_dom_reg} < ND_LIMIT);
-        eval_port_epoch_now = port_epoch[0+:EW];
-        eval_dom_epoch_now  = dom_epoch[0+:EW];
-        eval_steps_limit    = cfg_steps_limit[0+:16];
-        eval_timeout        = cfg_ann_timeout[0+:32];
-        eval_sig_timeout    = cfg_sig_timeout[0+:32];
-        eval_slave          = 1'b0;
-        eval_enabled        = 1'b0;
-        eval_dom_stale      = 1'b1;
-        eval_port_stale     = 1'b1;
-        for (p = 0; p < NP; p = p + 1) begin
-            if (eval_port_reg == p[PW-1:0]) begin
-                eval_port_epoch_now = port_epoch[p*EW+:EW];
-                eval_port_stale     = port_rst[p];
-            end
-        end
-        for (d = 0; d < ND; d = d + 1) begin
-            if (eval_dom_reg == d[DMW-1:0]) begin
-                eval_dom_epoch_now = dom_epoch[d*EW+:EW];
-                eval_steps_limit   = cfg_steps_limit[d*16+:16];
-                eval_timeout       = cfg_ann_timeout[d*32+:32];
-                eval_sig_timeout   = cfg_sig_timeout[d*32+:32];
-                eval_dom_stale     = dom_rst[d];
-                for (p = 0; p < NP; p = p + 1) begin
-                    if (eval_port_reg == p[PW-1:0]) begin
-                        eval_slave   = (role[(d*NP+p)*RW+:RW] == `ATW_ROLE_SLAVE);
-                        eval_enabled = cfg_auto[d] && port_enable[d*NP+p];
-                    end
-                end
-            end
-        end
-        eval_port_stale = eval_port_stale || (eval_port_epoch_reg != eval_port_epoch_now);
-        eval_dom_stale = eval_dom_stale || !eval_dom_ok || (eval_dom_epoch_reg != eval_dom_epoch_now);
-        eval_is_announce = (eval_type_reg == `ATW_MSG_ANNOUNCE);
-        eval_is_signaling = (eval_type_reg == `ATW_MSG_SIGNALING);
-        eval_own = (eval_source_reg[`ATW_PORTID_CLK] == cfg_clock_id);
-        eval_steps_bad = (eval_body_reg[`ATW_B_STEPS] >= eval_steps_limit);
-        eval_loop = eval_body_reg[`ATW_B_TR_OWN_ID];
-        eval_record = eval_valid_reg && eval_is_announce && !eval_port_stale && !eval_dom_stale &&
-                      !eval_own && !eval_steps_bad && !eval_loop && eval_slave;
-        store_entry = {6'd0, eval_dom_reg} * NP_BYTE + {5'd0, eval_port_reg};
-        eval_store = eval_valid_reg && eval_is_announce && !eval_port_stale && !eval_dom_stale &&
-                     !eval_own && !eval_steps_bad && !eval_loop && eval_enabled;
-        store_valid = eval_store;
-        store_vector = {
-            eval_flags_reg[`ATW_FLAG_UNCERTAIN],
-            eval_body_reg[`ATW_B_PRIO1],
-            eval_body_reg[`ATW_B_QUALITY],
-            eval_body_reg[`ATW_B_PRIO2],
-            eval_body_reg[`ATW_B_GM_ID],
-            eval_body_reg[`ATW_B_STEPS],
-            eval_source_reg
-        };
-        eval_gptp_cap = eval_valid_reg && eval_is_signaling && !eval_port_stale && !eval_dom_stale &&
-                        !eval_own && (eval_body_reg[`ATW_B_SIG_SUBTYPE] == SUBTYPE_GPTP_CAP);
-        eval_msg_int = eval_valid_reg && eval_is_signaling && !eval_port_stale && !eval_dom_stale &&
-                       !eval_own && (eval_body_reg[`ATW_B_SIG_SUBTYPE] == SUBTYPE_MSG_INT);
-    end
 
     // Receive state update
     always @(*) begin
@@ -331,10 +254,10 @@ module atw_bmca_rx #(
         scan_drop           = 1'b0;
         e                   = 0;
 
-        if (eval_valid_reg) begin
+        if (eval_valid) begin
             // Count receipt and discards
             for (d = 0; d < ND; d = d + 1) begin
-                if ((eval_dom_reg == d[DMW-1:0]) && !eval_port_stale && !eval_dom_stale) begin
+                if ((eval_dom == d[DMW-1:0]) && !eval_port_stale && !eval_dom_stale) begin
                     count_inc_next[d*8+C_RX_ANNOUNCE] = eval_is_announce;
                     count_inc_next[d*8+C_DISCARD_OWN] = eval_is_announce && eval_own;
                     count_inc_next[d*8+C_DISCARD_STEPS] = eval_is_announce && !eval_own && eval_steps_bad;
@@ -345,21 +268,21 @@ module atw_bmca_rx #(
             end
 
             // Commit or release the received trace
-            if (eval_is_announce && eval_body_reg[`ATW_B_TR_VALID] && !eval_port_stale) begin
+            if (eval_is_announce && eval_body[`ATW_B_TR_VALID] && !eval_port_stale) begin
                 tr_valid_next  = 1'b1;
-                tr_port_next   = eval_port_reg;
-                tr_slot_next   = eval_body_reg[`ATW_B_TR_SLOT];
-                tr_dom_next    = eval_dom_reg;
+                tr_port_next   = eval_port;
+                tr_slot_next   = eval_body[`ATW_B_TR_SLOT];
+                tr_dom_next    = eval_dom;
                 tr_commit_next = eval_record;
             end
 
             for (d = 0; d < ND; d = d + 1) begin
                 for (p = 0; p < NP; p = p + 1) begin
-                    if ((eval_dom_reg == d[DMW-1:0]) && (eval_port_reg == p[PW-1:0])) begin
+                    if ((eval_dom == d[DMW-1:0]) && (eval_port == p[PW-1:0])) begin
                         e = d * NP + p;
 
                         // Restart the receipt timeout of a ranked vector
-                        if (eval_store || eval_record) begin
+                        if (store_valid || eval_record) begin
                             rx_deadline_next[e*32+:32] = now + eval_timeout;
                             rx_armed_next[e]           = 1'b1;
                             rx_expired_next[e]         = 1'b0;
@@ -379,9 +302,9 @@ module atw_bmca_rx #(
 
             // Record the grandmaster data of a qualified Announce on a slave port
             for (d = 0; d < ND; d = d + 1) begin
-                if (eval_record && (eval_dom_reg == d[DMW-1:0])) begin
+                if (eval_record && (eval_dom == d[DMW-1:0])) begin
                     // Drop the old commit when the new Announce brings no slot
-                    if (!eval_body_reg[`ATW_B_TR_VALID] && trace_held[d]) begin
+                    if (!eval_body[`ATW_B_TR_VALID] && trace_held[d]) begin
                         tr_valid_next  = 1'b1;
                         tr_port_next   = trace_port[d*PW+:PW];
                         tr_slot_next   = trace_slot[d*3+:3];
@@ -389,23 +312,23 @@ module atw_bmca_rx #(
                         tr_commit_next = 1'b0;
                     end
                     gm_valid_next[d] = 1'b1;
-                    gm_port_next[d*PW+:PW] = eval_port_reg;
-                    gm_priority1_next[d*8+:8] = eval_body_reg[`ATW_B_PRIO1];
-                    gm_priority2_next[d*8+:8] = eval_body_reg[`ATW_B_PRIO2];
-                    gm_quality_next[d*32+:32] = eval_body_reg[`ATW_B_QUALITY];
-                    gm_id_next[d*64+:64] = eval_body_reg[`ATW_B_GM_ID];
-                    gm_steps_next[d*16+:16] = eval_body_reg[`ATW_B_STEPS];
-                    gm_time_source_next[d*8+:8] = eval_body_reg[`ATW_B_TIME_SOURCE];
-                    gm_utc_offset_next[d*16+:16] = eval_body_reg[`ATW_B_UTC_OFFSET];
-                    gm_flags_next[d*8+:8] = eval_flags_reg;
-                    trace_held_next[d] = eval_body_reg[`ATW_B_TR_VALID];
-                    trace_port_next[d*PW+:PW] = eval_port_reg;
-                    trace_slot_next[d*3+:3] = eval_body_reg[`ATW_B_TR_SLOT];
-                    trace_len_next[d*7+:7] = eval_body_reg[`ATW_B_TR_LEN];
+                    gm_port_next[d*PW+:PW] = eval_port;
+                    gm_priority1_next[d*8+:8] = eval_body[`ATW_B_PRIO1];
+                    gm_priority2_next[d*8+:8] = eval_body[`ATW_B_PRIO2];
+                    gm_quality_next[d*32+:32] = eval_body[`ATW_B_QUALITY];
+                    gm_id_next[d*64+:64] = eval_body[`ATW_B_GM_ID];
+                    gm_steps_next[d*16+:16] = eval_body[`ATW_B_STEPS];
+                    gm_time_source_next[d*8+:8] = eval_body[`ATW_B_TIME_SOURCE];
+                    gm_utc_offset_next[d*16+:16] = eval_body[`ATW_B_UTC_OFFSET];
+                    gm_flags_next[d*8+:8] = eval_flags;
+                    trace_held_next[d] = eval_body[`ATW_B_TR_VALID];
+                    trace_port_next[d*PW+:PW] = eval_port;
+                    trace_slot_next[d*3+:3] = eval_body[`ATW_B_TR_SLOT];
+                    trace_len_next[d*7+:7] = eval_body[`ATW_B_TR_LEN];
                     // A trace that was not stored cannot be relayed, so the relay sends none
-                    trace_none_next[d] = eval_body_reg[`ATW_B_TR_OVERFLOW] ||
-                                         (!eval_body_reg[`ATW_B_TR_VALID] &&
-                                          (eval_body_reg[`ATW_B_TR_LEN] != 7'd0));
+                    trace_none_next[d] = eval_body[`ATW_B_TR_OVERFLOW] ||
+                                         (!eval_body[`ATW_B_TR_VALID] &&
+                                          (eval_body[`ATW_B_TR_LEN] != 7'd0));
                     age_next[d] = 1'b0;
                 end
             end
@@ -521,59 +444,39 @@ module atw_bmca_rx #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            eval_valid_reg      <= 1'b0;
-            eval_port_reg       <= {PW{1'b0}};
-            eval_type_reg       <= 4'd0;
-            eval_dom_reg        <= {DMW{1'b0}};
-            eval_source_reg     <= {`ATW_PORTID_W{1'b0}};
-            eval_flags_reg      <= 8'd0;
-            eval_port_epoch_reg <= {EW{1'b0}};
-            eval_dom_epoch_reg  <= {EW{1'b0}};
-            eval_body_reg       <= {TRACE_BODY_W{1'b0}};
-            scan_dom_reg        <= {DMW{1'b0}};
-            scan_port_reg       <= {PW{1'b0}};
-            rx_deadline_reg     <= {NE * 32{1'b0}};
-            rx_armed_reg        <= {NE{1'b0}};
-            rx_expired_reg      <= {NE{1'b0}};
-            sig_deadline_reg    <= {NE * 32{1'b0}};
-            nbr_gptp            <= {NE{1'b0}};
-            nbr_one_step        <= {NE{1'b0}};
-            gm_valid            <= {ND{1'b0}};
-            gm_port             <= {ND * PW{1'b0}};
-            gm_priority1        <= {ND * 8{1'b0}};
-            gm_priority2        <= {ND * 8{1'b0}};
-            gm_quality          <= {ND * 32{1'b0}};
-            gm_id               <= {ND * 64{1'b0}};
-            gm_steps            <= {ND * 16{1'b0}};
-            gm_time_source      <= {ND * 8{1'b0}};
-            gm_utc_offset       <= {ND * 16{1'b0}};
-            gm_flags            <= {ND * 8{1'b0}};
-            trace_held          <= {ND{1'b0}};
-            trace_port          <= {ND * PW{1'b0}};
-            trace_slot          <= {ND * 3{1'b0}};
-            trace_len           <= {ND * 7{1'b0}};
-            trace_none          <= {ND{1'b0}};
-            age_reg             <= {ND{1'b0}};
-            sync_loss_prev_reg  <= {ND{1'b0}};
-            tr_valid            <= 1'b0;
-            tr_port             <= {PW{1'b0}};
-            tr_slot             <= 3'd0;
-            tr_dom              <= {DMW{1'b0}};
-            tr_commit           <= 1'b0;
-            count_inc           <= {ND * 8{1'b0}};
-            ann_timeout_event   <= 1'b0;
+            scan_dom_reg       <= {DMW{1'b0}};
+            scan_port_reg      <= {PW{1'b0}};
+            rx_deadline_reg    <= {NE * 32{1'b0}};
+            rx_armed_reg       <= {NE{1'b0}};
+            rx_expired_reg     <= {NE{1'b0}};
+            sig_deadline_reg   <= {NE * 32{1'b0}};
+            nbr_gptp           <= {NE{1'b0}};
+            nbr_one_step       <= {NE{1'b0}};
+            gm_valid           <= {ND{1'b0}};
+            gm_port            <= {ND * PW{1'b0}};
+            gm_priority1       <= {ND * 8{1'b0}};
+            gm_priority2       <= {ND * 8{1'b0}};
+            gm_quality         <= {ND * 32{1'b0}};
+            gm_id              <= {ND * 64{1'b0}};
+            gm_steps           <= {ND * 16{1'b0}};
+            gm_time_source     <= {ND * 8{1'b0}};
+            gm_utc_offset      <= {ND * 16{1'b0}};
+            gm_flags           <= {ND * 8{1'b0}};
+            trace_held         <= {ND{1'b0}};
+            trace_port         <= {ND * PW{1'b0}};
+            trace_slot         <= {ND * 3{1'b0}};
+            trace_len          <= {ND * 7{1'b0}};
+            trace_none         <= {ND{1'b0}};
+            age_reg            <= {ND{1'b0}};
+            sync_loss_prev_reg <= {ND{1'b0}};
+            tr_valid           <= 1'b0;
+            tr_port            <= {PW{1'b0}};
+            tr_slot            <= 3'd0;
+            tr_dom             <= {DMW{1'b0}};
+            tr_commit          <= 1'b0;
+            count_inc          <= {ND * 8{1'b0}};
+            ann_timeout_event  <= 1'b0;
         end else begin
-            eval_valid_reg <= intake;
-            if (intake) begin
-                eval_port_reg       <= {{(PW - ARB_W) {1'b0}}, arb_index};
-                eval_type_reg       <= desc_pick[`ATW_D_TYPE];
-                eval_dom_reg        <= desc_pick[`ATW_D_DOM];
-                eval_source_reg     <= desc_pick[`ATW_D_SRC_ID];
-                eval_flags_reg      <= pick_flags[7:0];
-                eval_port_epoch_reg <= desc_pick[`ATW_D_PORT_EPOCH];
-                eval_dom_epoch_reg  <= desc_pick[`ATW_D_DOM_EPOCH];
-                eval_body_reg       <= pick_body[TRACE_BODY_W-1:0];
-            end
             scan_dom_reg       <= scan_dom_next;
             scan_port_reg      <= scan_port_next;
             rx_deadline_reg    <= rx_deadline_next;

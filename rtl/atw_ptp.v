@@ -108,6 +108,7 @@ module atw_ptp #(
 
     // Global configuration and resets
     wire [             `ATW_CLKID_W-1:0] cfg_clock_id;
+    wire                                 cfg_clock_id_set;
     wire [                       ND-1:0] cfg_dom_enable;
     wire [                     ND*8-1:0] cfg_dom_number;
     wire [                     ND*4-1:0] cfg_dom_major_sdo;
@@ -175,6 +176,7 @@ module atw_ptp #(
 
     // TX requests per port and line
     wire [          NP*`ATW_NUM_TXQ-1:0] txq_valid;
+    wire [          NP*`ATW_NUM_TXQ-1:0] txq_valid_held;
     wire [       NP*`ATW_NUM_TXQ*QW-1:0] txq_data;
     wire [          NP*`ATW_NUM_TXQ-1:0] txq_ready;
     wire [                       NP-1:0] pd_resp_valid;
@@ -308,6 +310,7 @@ module atw_ptp #(
         .port_link_up     (port_link_up),
         .irq_event        (irq_event),
         .cfg_clock_id     (cfg_clock_id),
+        .cfg_clock_id_set (cfg_clock_id_set),
         .cfg_dom_enable   (cfg_dom_enable),
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
@@ -671,6 +674,10 @@ module atw_ptp #(
             assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_REQ] = pd_req_valid[p];
             assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_ANNOUNCE] = bm_ann_valid[p];
             assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_SIGNALING] = bm_sig_valid[p];
+
+            // Hold every TX request until CLOCK_ID is set, so no message carries identity zero
+            assign txq_valid_held[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ] =
+                txq_valid[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ] & {`ATW_NUM_TXQ{cfg_clock_id_set}};
             assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RESP)*QW+:QW] = pd_resp_data[p*QW+:QW];
             assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_SYNC)*QW+:QW] = sy_sync_data[p*QW+:QW];
             assign txq_data[(p*`ATW_NUM_TXQ+`ATW_TXQ_FOLLOW_UP)*QW+:QW] = sy_fu_data[p*QW+:QW];
@@ -757,7 +764,7 @@ module atw_ptp #(
                 .desc_valid          (desc_valid[p*`ATW_NUM_CLASSES+:`ATW_NUM_CLASSES]),
                 .desc_data           (desc_data[p*`ATW_NUM_CLASSES*DW+:`ATW_NUM_CLASSES*DW]),
                 .desc_ready          (desc_ready[p*`ATW_NUM_CLASSES+:`ATW_NUM_CLASSES]),
-                .txq_valid           (txq_valid[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
+                .txq_valid           (txq_valid_held[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
                 .txq_data            (txq_data[p*`ATW_NUM_TXQ*QW+:`ATW_NUM_TXQ*QW]),
                 .txq_ready           (txq_ready[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
                 .rec_valid           (rec_valid[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),

@@ -37,6 +37,7 @@ module atw_regs #(
     input wire [`ATW_IRQ_W-1:0] irq_event,
 
     output wire [            `ATW_CLKID_W-1:0] cfg_clock_id,
+    output wire                                cfg_clock_id_set,
     output wire [             NUM_DOMAINS-1:0] cfg_dom_enable,
     output wire [           NUM_DOMAINS*8-1:0] cfg_dom_number,
     output wire [           NUM_DOMAINS*4-1:0] cfg_dom_major_sdo,
@@ -88,6 +89,7 @@ module atw_regs #(
     reg     [  `ATW_IRQ_W-1:0] irq_enable_reg;
     reg                        irq_reg;
     reg     [`ATW_CLKID_W-1:0] clock_id_reg;
+    reg                        clock_id_set_reg;
     reg     [          NP-1:0] port_reset_reg;
     reg     [          ND-1:0] dom_reset_reg;
     reg     [          ND-1:0] dom_enable_reg;
@@ -272,14 +274,15 @@ module atw_regs #(
     // Write global registers
     always @(posedge clk) begin
         if (!rst_n) begin
-            scratch_reg    <= {DW{1'b0}};
-            irq_status_reg <= {`ATW_IRQ_W{1'b0}};
-            irq_enable_reg <= {`ATW_IRQ_W{1'b0}};
-            irq_reg        <= 1'b0;
-            clock_id_reg   <= {`ATW_CLKID_W{1'b0}};
-            port_reset_reg <= {NP{1'b0}};
-            dom_reset_reg  <= {ND{1'b0}};
-            dom_enable_reg <= {ND{1'b0}};
+            scratch_reg      <= {DW{1'b0}};
+            irq_status_reg   <= {`ATW_IRQ_W{1'b0}};
+            irq_enable_reg   <= {`ATW_IRQ_W{1'b0}};
+            irq_reg          <= 1'b0;
+            clock_id_reg     <= {`ATW_CLKID_W{1'b0}};
+            clock_id_set_reg <= 1'b0;
+            port_reset_reg   <= {NP{1'b0}};
+            dom_reset_reg    <= {ND{1'b0}};
+            dom_enable_reg   <= {ND{1'b0}};
             for (d = 0; d < ND; d = d + 1) begin
                 dom_number_reg[d*8+:8] <= d[7:0];
                 dom_major_reg[d*4+:4]  <= `ATW_SDO_GPTP;
@@ -296,11 +299,18 @@ module atw_regs #(
                     `ATW_R_IRQ_ENABLE: begin
                         irq_enable_reg <= bus_wdata_reg[`ATW_IRQ_W-1:0];
                     end
+                    // Lock the identity once the high word is written. A later change could give a
+                    // Pdelay_Resp_Follow_Up another sourcePortIdentity than its Pdelay_Resp.
                     `ATW_R_CLOCK_ID_LO: begin
-                        clock_id_reg[31:0] <= bus_wdata_reg;
+                        if (!clock_id_set_reg) begin
+                            clock_id_reg[31:0] <= bus_wdata_reg;
+                        end
                     end
                     `ATW_R_CLOCK_ID_HI: begin
-                        clock_id_reg[63:32] <= bus_wdata_reg;
+                        if (!clock_id_set_reg) begin
+                            clock_id_reg[63:32] <= bus_wdata_reg;
+                            clock_id_set_reg    <= 1'b1;
+                        end
                     end
                     `ATW_R_PORT_RESET: begin
                         port_reset_reg <= bus_wdata_reg[NP-1:0];
@@ -353,6 +363,7 @@ module atw_regs #(
 
     assign irq               = irq_reg;
     assign cfg_clock_id      = clock_id_reg;
+    assign cfg_clock_id_set  = clock_id_set_reg;
     assign cfg_dom_enable    = dom_enable_reg;
     assign cfg_dom_number    = dom_number_reg;
     assign cfg_dom_major_sdo = dom_major_reg;

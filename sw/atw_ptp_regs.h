@@ -81,7 +81,7 @@
 #define ATW_CLK_INC_NS_MASK                      0x0000001Fu
 #define ATW_CLK_INC_FRAC(d)                      (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x014u) /* RW */
 #define ATW_CLK_ADJ(d)                           (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x018u) /* RO */
-#define ATW_CLK_STEP_DROPPED(d)                  (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x01Cu) /* RW */
+#define ATW_CLK_STEP_DROPPED(d)                  (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x01Cu) /* RC */
 #define ATW_CLK_SET_FRAC(d)                      (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x020u) /* RW */
 #define ATW_CLK_SET_NS(d)                        (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x024u) /* RW */
 #define ATW_CLK_SET_SEC_LO(d)                    (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x028u) /* RW */
@@ -428,21 +428,21 @@
 #define ATW_IO_GATE_STATUS_ARMED_MASK            0x00000001u
 
 /* Port RX registers */
-#define ATW_RX_FRAMES(p)                         (ATW_PORT_BASE(p) + 0x000u) /* RW */
-#define ATW_RX_PTP(p)                            (ATW_PORT_BASE(p) + 0x004u) /* RW */
-#define ATW_RX_GOOD(p)                           (ATW_PORT_BASE(p) + 0x008u) /* RW */
-#define ATW_RX_ERR_FCS(p)                        (ATW_PORT_BASE(p) + 0x00Cu) /* RW */
-#define ATW_RX_ERR_TRUNCATED(p)                  (ATW_PORT_BASE(p) + 0x010u) /* RW */
-#define ATW_RX_ERR_VERSION(p)                    (ATW_PORT_BASE(p) + 0x014u) /* RW */
-#define ATW_RX_ERR_TYPE(p)                       (ATW_PORT_BASE(p) + 0x018u) /* RW */
-#define ATW_RX_ERR_LENGTH(p)                     (ATW_PORT_BASE(p) + 0x01Cu) /* RW */
-#define ATW_RX_ERR_DOMAIN(p)                     (ATW_PORT_BASE(p) + 0x020u) /* RW */
-#define ATW_RX_ERR_SDO(p)                        (ATW_PORT_BASE(p) + 0x024u) /* RW */
-#define ATW_RX_ERR_RESERVED(p)                   (ATW_PORT_BASE(p) + 0x028u) /* RW */
-#define ATW_RX_DROP_PDELAY(p)                    (ATW_PORT_BASE(p) + 0x02Cu) /* RW */
-#define ATW_RX_DROP_SYNC(p)                      (ATW_PORT_BASE(p) + 0x030u) /* RW */
-#define ATW_RX_DROP_ANNOUNCE(p)                  (ATW_PORT_BASE(p) + 0x034u) /* RW */
-#define ATW_RX_TRACE_DROP(p)                     (ATW_PORT_BASE(p) + 0x038u) /* RW */
+#define ATW_RX_FRAMES(p)                         (ATW_PORT_BASE(p) + 0x000u) /* RC */
+#define ATW_RX_PTP(p)                            (ATW_PORT_BASE(p) + 0x004u) /* RC */
+#define ATW_RX_GOOD(p)                           (ATW_PORT_BASE(p) + 0x008u) /* RC */
+#define ATW_RX_ERR_FCS(p)                        (ATW_PORT_BASE(p) + 0x00Cu) /* RC */
+#define ATW_RX_ERR_TRUNCATED(p)                  (ATW_PORT_BASE(p) + 0x010u) /* RC */
+#define ATW_RX_ERR_VERSION(p)                    (ATW_PORT_BASE(p) + 0x014u) /* RC */
+#define ATW_RX_ERR_TYPE(p)                       (ATW_PORT_BASE(p) + 0x018u) /* RC */
+#define ATW_RX_ERR_LENGTH(p)                     (ATW_PORT_BASE(p) + 0x01Cu) /* RC */
+#define ATW_RX_ERR_DOMAIN(p)                     (ATW_PORT_BASE(p) + 0x020u) /* RC */
+#define ATW_RX_ERR_SDO(p)                        (ATW_PORT_BASE(p) + 0x024u) /* RC */
+#define ATW_RX_ERR_RESERVED(p)                   (ATW_PORT_BASE(p) + 0x028u) /* RC */
+#define ATW_RX_DROP_PDELAY(p)                    (ATW_PORT_BASE(p) + 0x02Cu) /* RC */
+#define ATW_RX_DROP_SYNC(p)                      (ATW_PORT_BASE(p) + 0x030u) /* RC */
+#define ATW_RX_DROP_ANNOUNCE(p)                  (ATW_PORT_BASE(p) + 0x034u) /* RC */
+#define ATW_RX_TRACE_DROP(p)                     (ATW_PORT_BASE(p) + 0x038u) /* RC */
 
 /* Port TSU registers */
 #define ATW_TSU_RX_LAT_1G(p)                     (ATW_PORT_BASE(p) + 0x100u) /* RW */
@@ -466,9 +466,9 @@
 #define ATW_TSU_SW_TS_SEC_HI_SHIFT               0
 #define ATW_TSU_SW_TS_SEC_HI_MASK                0x0000FFFFu
 #define ATW_TSU_SW_TS_LEVEL(p)                   (ATW_PORT_BASE(p) + 0x134u) /* RO */
-#define ATW_TSU_PHASE_LATE(p)                    (ATW_PORT_BASE(p) + 0x140u) /* RW */
-#define ATW_TSU_REC_DROP(p)                      (ATW_PORT_BASE(p) + 0x144u) /* RW */
-#define ATW_TSU_SW_DROP(p)                       (ATW_PORT_BASE(p) + 0x148u) /* RW */
+#define ATW_TSU_PHASE_LATE(p)                    (ATW_PORT_BASE(p) + 0x140u) /* RC */
+#define ATW_TSU_REC_DROP(p)                      (ATW_PORT_BASE(p) + 0x144u) /* RC */
+#define ATW_TSU_SW_DROP(p)                       (ATW_PORT_BASE(p) + 0x148u) /* RC */
 
 /* Port TX registers */
 #define ATW_TX_SRC_MAC_LO(p)                     (ATW_PORT_BASE(p) + 0x200u) /* RW */
@@ -479,12 +479,12 @@
 #define ATW_TX_MAC_FAIR_SHIFT                    0
 #define ATW_TX_MAC_FAIR_MASK                     0x000000FFu
 #define ATW_TX_PD_RESP_SPACING(p)                (ATW_PORT_BASE(p) + 0x20Cu) /* RW */
-#define ATW_TX_SENT(p, i)                        (ATW_PORT_BASE(p) + 0x4u * (i) + 0x220u) /* RW */
-#define ATW_TX_RESP_DROP(p)                      (ATW_PORT_BASE(p) + 0x240u) /* RW */
-#define ATW_TX_STALE_DROP(p)                     (ATW_PORT_BASE(p) + 0x244u) /* RW */
-#define ATW_TX_HEADLESS_DROP(p)                  (ATW_PORT_BASE(p) + 0x248u) /* RW */
-#define ATW_TX_MAC_FRAMES(p)                     (ATW_PORT_BASE(p) + 0x24Cu) /* RW */
-#define ATW_TX_TRACE_UNDERRUN(p)                 (ATW_PORT_BASE(p) + 0x250u) /* RW */
+#define ATW_TX_SENT(p, i)                        (ATW_PORT_BASE(p) + 0x4u * (i) + 0x220u) /* RC */
+#define ATW_TX_RESP_DROP(p)                      (ATW_PORT_BASE(p) + 0x240u) /* RC */
+#define ATW_TX_STALE_DROP(p)                     (ATW_PORT_BASE(p) + 0x244u) /* RC */
+#define ATW_TX_HEADLESS_DROP(p)                  (ATW_PORT_BASE(p) + 0x248u) /* RC */
+#define ATW_TX_MAC_FRAMES(p)                     (ATW_PORT_BASE(p) + 0x24Cu) /* RC */
+#define ATW_TX_TRACE_UNDERRUN(p)                 (ATW_PORT_BASE(p) + 0x250u) /* RC */
 
 /* Port editor registers */
 #define ATW_EDIT_TC_CFG(p)                       (ATW_PORT_BASE(p) + 0x300u) /* RW */
@@ -492,9 +492,9 @@
 #define ATW_EDIT_TC_CFG_E2E_MASK 0x00000001u
 #define ATW_EDIT_TC_CFG_P2P_SHIFT 1
 #define ATW_EDIT_TC_CFG_P2P_MASK 0x00000002u
-#define ATW_EDIT_EDITED(p)                       (ATW_PORT_BASE(p) + 0x310u) /* RW */
-#define ATW_EDIT_CSUM_UPDATED(p)                 (ATW_PORT_BASE(p) + 0x314u) /* RW */
-#define ATW_EDIT_SKIPPED(p)                      (ATW_PORT_BASE(p) + 0x318u) /* RW */
+#define ATW_EDIT_EDITED(p)                       (ATW_PORT_BASE(p) + 0x310u) /* RC */
+#define ATW_EDIT_CSUM_UPDATED(p)                 (ATW_PORT_BASE(p) + 0x314u) /* RC */
+#define ATW_EDIT_SKIPPED(p)                      (ATW_PORT_BASE(p) + 0x318u) /* RC */
 
 
 /* Global field helpers */

@@ -215,7 +215,7 @@ bind atw_bmca_rx atw_bmca_rx_chk #(
     .cfg_auto      (cfg_auto),
     .tr_valid      (tr_valid),
     .tr_commit     (tr_commit),
-    .eval_valid_reg(eval_valid_reg),
+    .eval_valid_reg(eval_valid),
     .eval_record   (eval_record),
     .nbr_gptp      (nbr_gptp),
     .nbr_one_step  (nbr_one_step)
@@ -232,6 +232,9 @@ module atw_bmca_cmp_chk #(
     input logic [NUM_DOMAINS-1:0]             cfg_auto,
     input logic [NUM_DOMAINS-1:0]             sync_loss,
     input logic [NUM_DOMAINS-1:0]             ptsf_excused,
+    input logic [NUM_DOMAINS-1:0]             new_gm_reg,
+    input logic [NUM_DOMAINS-1:0]             gm_change,
+    input logic [NUM_DOMAINS*32-1:0]          excuse_left_reg,
     input logic [NUM_DOMAINS*NUM_PORTS-1:0]   stored,
     input logic [NUM_DOMAINS*NUM_PORTS-1:0]   demote
 );
@@ -246,6 +249,10 @@ module atw_bmca_cmp_chk #(
             // Loss of Sync always counts against the slave port
             a_loss_not_excused: assert property (@(posedge clk) disable iff (!rst_n)
                 ptsf_excused[d] |-> !sync_loss[d]);
+
+            // The excuse after a grandmaster change ends when its count runs out
+            a_excuse_bounded: assert property (@(posedge clk) disable iff (!rst_n)
+                new_gm_reg[d] && (excuse_left_reg[d*32 +: 32] == 32'd0) && !gm_change[d] |=> !new_gm_reg[d]);
 
             for (p = 0; p < NP; p = p + 1) begin : g_port
                 // Resets and a removed vector restore the port
@@ -267,13 +274,16 @@ bind atw_bmca_cmp atw_bmca_cmp_chk #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_DOMAINS(NUM_DOMAINS)
 ) u_bmca_cmp_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_rst    (port_rst),
-    .dom_rst     (dom_rst),
-    .cfg_auto    (cfg_auto),
-    .sync_loss   (sync_loss),
-    .ptsf_excused(ptsf_excused),
-    .stored      (stored),
-    .demote      (demote)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_rst       (port_rst),
+    .dom_rst        (dom_rst),
+    .cfg_auto       (cfg_auto),
+    .sync_loss      (sync_loss),
+    .ptsf_excused   (ptsf_excused),
+    .new_gm_reg     (new_gm_reg),
+    .gm_change      (gm_change),
+    .excuse_left_reg(excuse_left_reg),
+    .stored         (stored),
+    .demote         (demote)
 );

@@ -12,7 +12,9 @@ module atw_regs_chk (
     input logic        s_apb_pready,
     input logic        s_apb_pslverr,
     input logic        reg_valid,
-    input logic        reg_write
+    input logic        reg_write,
+    input logic [63:0] cfg_clock_id,
+    input logic        cfg_clock_id_set
 );
 
     default clocking cb @(posedge clk);
@@ -48,19 +50,25 @@ module atw_regs_chk (
     assert property (s_apb_psel && !s_apb_penable && s_apb_pwrite && s_apb_pstrb != 4'hF |=> !reg_valid ##2 s_apb_pslverr)
         else $error("atw_regs: partial write reached the register bus or was accepted");
 
+    // Identity locked until the core reset
+    assert property (cfg_clock_id_set |=> cfg_clock_id_set && $stable(cfg_clock_id))
+        else $error("atw_regs: CLOCK_ID changed after it was set");
+
 endmodule
 
 bind atw_regs atw_regs_chk u_atw_regs_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pwrite (s_apb_pwrite),
-    .s_apb_paddr  (s_apb_paddr),
-    .s_apb_pwdata (s_apb_pwdata),
-    .s_apb_pstrb  (s_apb_pstrb),
-    .s_apb_pready (s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr),
-    .reg_valid    (reg_valid),
-    .reg_write    (reg_write)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_apb_psel      (s_apb_psel),
+    .s_apb_penable   (s_apb_penable),
+    .s_apb_pwrite    (s_apb_pwrite),
+    .s_apb_paddr     (s_apb_paddr),
+    .s_apb_pwdata    (s_apb_pwdata),
+    .s_apb_pstrb     (s_apb_pstrb),
+    .s_apb_pready    (s_apb_pready),
+    .s_apb_pslverr   (s_apb_pslverr),
+    .reg_valid       (reg_valid),
+    .reg_write       (reg_write),
+    .cfg_clock_id    (cfg_clock_id),
+    .cfg_clock_id_set(cfg_clock_id_set)
 );

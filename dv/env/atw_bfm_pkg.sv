@@ -224,7 +224,6 @@ package atw_bfm_pkg;
     longint release_cycle;
     bit clock_running;
     bit clock_id_written;
-    longint clock_id_cycle;
     bit release_request;
 
     // LocalClock model: value in cycle k is (k - local_zero) x 12.5 ns
@@ -1069,13 +1068,17 @@ package atw_bfm_pkg;
       if (gm_domain_index.exists(msg.domain_num) &&
           (msg.msg_type == `ATW_MSG_SYNC || msg.msg_type == `ATW_MSG_FOLLOW_UP)) begin
         gm_egress(p, msg, phase);
+      // Check that no message goes out before CLOCK_ID is set or with another identity
+      if (!clock_id_written || msg.src_id != port_identity(p)) begin
+        error($sformatf("port %0d egress messageType %0d seq %0d sourcePortIdentity %h, CLOCK_ID %s", p,
+                        msg.msg_type, seq, msg.src_id, clock_id_written ? "set" : "not yet set"));
+      end
+
         return;
       end
 
       case (msg.msg_type)
         `ATW_MSG_PDELAY_REQ: begin
-          if (clock_id_written && sof_cycle > clock_id_cycle + 64 && msg.src_id != port_identity(p)) error($sformatf("port %0d Pdelay_Req sourcePortIdentity %h", p, msg.src_id));
-
           // Abandon the open exchange, because a port has only one
           pd_t1_cycle[p].delete();
           pd_t1_phase[p].delete();

@@ -217,7 +217,6 @@ module tb_top;
     apb_write(i, CLOCK_ID_LO, inst[i].clock_id[31:0]);
     apb_write(i, CLOCK_ID_HI, inst[i].clock_id[63:32]);
     inst[i].clock_id_written = 1;
-    inst[i].clock_id_cycle = inst[i].cycle;
 
     for (int p = 0; p < 2; p++) begin
       apb_write(i, PORT_REG(p, TX_SRC_MAC_LO), {inst[i].clock_id[31:24], 8'(i), 8'h10, 8'(p)});
@@ -746,8 +745,8 @@ module tb_top;
   `include "tests/model_findings_test.sv"
   `include "tests/bmca_top_test.sv"
   `include "tests/sizes_test.sv"
-  `include "tests/service_flood_test.sv"
   `include "tests/fifo_full_test.sv"
+  `include "tests/service_flood_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -807,8 +806,8 @@ module tb_top;
   `ATW_RUN_TEST("bmca_external", test_bmca_external)
   `ATW_RUN_TEST("trace_large", test_trace_large)
   `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
-  `ATW_RUN_TEST("service_flood", test_service_flood)
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
+  `ATW_RUN_TEST("service_flood", test_service_flood)
 
 
   initial begin

@@ -176,6 +176,8 @@ task automatic full_software(int p, int extra);
   full_pop_sw(p, total, tag_base, "recovery entry");
   full_expect_empty(p, "after recovery");
   full_check_register(PORT_REG(p, FULL_SW_DROP), extra, "SW_DROP after recovery");
+  apb_write(0, PORT_REG(p, FULL_SW_DROP), 32'hFFFF_FFFF);
+  full_check_register(PORT_REG(p, FULL_SW_DROP), 0, "SW_DROP after a write of all ones");
   full_check_irq(8, 0, "recovery");
   full_check_irq(5, 1, "recovery");
   if (inst[0].mac_frames_checked[p] != total + 1) begin
@@ -212,6 +214,7 @@ task automatic full_events(int k, int domain, int extra);
   end
   while (event_expect.size() > FIFO_DEPTH) void'(event_expect.pop_back());
   full_check_register(R_EVENT_DROPS, extra, "EVENT_DROPS after the overflow");
+  full_check_register(R_EVENT_LEVEL, FIFO_DEPTH, "EVENT_LEVEL after the overflow");
 
   // Pop every event, then VALID clear
   $display("fifo_full: popping the event FIFO");

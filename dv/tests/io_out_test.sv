@@ -16,6 +16,7 @@ task automatic io_power_up();
   power_up(1);
   apb_write(0, CLOCK_ID_LO, inst[0].clock_id[31:0]);
   apb_write(0, CLOCK_ID_HI, inst[0].clock_id[63:32]);
+  inst[0].clock_id_written = 1;
   for (int d = 0; d < ND; d++) apb_write(0, DOM_CFG(d), dom_cfg_value(1, d));
   io_reset_models();
   fork

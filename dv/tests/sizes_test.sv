@@ -746,6 +746,20 @@ task automatic test_fifo_brim();
              counts.drop[index] - earlier.drop[index]);
   end
   $display("fifo_brim: ENABLE clear, IRQ bit 9 %0d", irq[9]);
+
+  // Check that the stopped engine still drains its FIFOs and counts nothing
+  for (int p = 0; p < NP; p++) begin
+    int index;
+    index = p * BRIM_CLASSES + `ATW_CLASS_PDELAY;
+    if (counts.pd_taken[p] != earlier.pd_taken[p]) begin
+      inst[0].error($sformatf("ENABLE clear: port %0d counted %0d pdelay descriptors in RX_REQ, RX_RESP or RX_RESP_FU",
+                              p, counts.pd_taken[p] - earlier.pd_taken[p]));
+    end
+    if (counts.drop[index] != earlier.drop[index]) begin
+      inst[0].error($sformatf("ENABLE clear: port %0d RX_DROP_PDELAY +%0d", p, counts.drop[index] - earlier.drop[index]));
+    end
+  end
+  if (irq[9]) inst[0].error("ENABLE clear: IRQ bit 9 raised");
   for (int p = 0; p < NP; p++) resp_total -= brim_resp_checked[p];
   if (resp_total != 0) inst[0].error($sformatf("%0d Pdelay_Resp sent while ENABLE was clear", -resp_total));
 

@@ -3,6 +3,7 @@ rtl/atw_ram_1p.v
 -f dv/models.f
 rtl/atw_bmca_regs.v
 rtl/atw_bmca_cmp.v
+rtl/atw_bmca_qual.v
 rtl/atw_bmca_rx.v
 rtl/atw_bmca_tx.v
 rtl/atw_bmca.v

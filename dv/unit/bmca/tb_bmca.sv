@@ -794,6 +794,45 @@ module tb_bmca;
             node.stored_valid[0] = 0;
             node.stored_valid[1] = 0;
             expect_model_roles("both timed out", node);
+
+            // Let the excuse lapse, then the first PTSF-unusable must demote the new slave port
+            $display("tb_bmca: PTSF-unusable after the excuse has lapsed");
+            reg_write_word(0, R_ANN_TIMEOUT, 32'd2000);
+            send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+            node.stored_valid[0] = 1;
+            expect_model_roles("first grandmaster, excuse armed", node);
+            send_desc(1, gm_announce(1, 0, 8'd50, SECOND_ID, 2));
+            node.stored_valid[1] = 1;
+            expect_model_roles("second grandmaster, excuse armed again", node);
+            for (int k = 0; k < 6; k++) begin
+                send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+                send_desc(1, gm_announce(1, 0, 8'd50, SECOND_ID, 2));
+                repeat (500) @(negedge clk);
+            end
+            expect_model_roles("second grandmaster after the excuse", node);
+            expect_reg("NBR_STATUS before the late PTSF-unusable", 0, R_NBR_STATUS, 32'h0000_0000);
+            @(negedge clk);
+            servo_unusable[0] = 1'b1;
+            repeat (5) @(negedge clk);
+            servo_unusable[0] = 1'b0;
+            repeat (2 * ND * NP + NP) @(negedge clk);
+            expect_reg("ROLE_STATUS on PTSF-unusable after the excuse", 0, R_ROLE_STATUS, 32'b01_01_11_10);
+            expect_reg("NBR_STATUS on PTSF-unusable after the excuse", 0, R_NBR_STATUS, 32'h0002_0000);
+
+            // Raise the flag again inside the excuse of the move back to the first grandmaster
+            repeat (200) @(negedge clk);
+            servo_unusable[0] = 1'b1;
+            repeat (5) @(negedge clk);
+            servo_unusable[0] = 1'b0;
+            repeat (2 * ND * NP + NP) @(negedge clk);
+            expect_reg("ROLE_STATUS on PTSF-unusable inside the excuse", 0, R_ROLE_STATUS, 32'b01_01_11_10);
+            expect_reg("NBR_STATUS on PTSF-unusable inside the excuse", 0, R_NBR_STATUS, 32'h0002_0000);
+
+            // Both vectors time out again
+            repeat (2200) @(negedge clk);
+            node.stored_valid[0] = 0;
+            node.stored_valid[1] = 0;
+            expect_model_roles("both timed out after the excuse checks", node);
         end
 
         // External configuration keeps one slave port per domain

@@ -33,6 +33,7 @@ module tb_regs;
     logic [NP-1:0]    link_up = '1;
     logic [`ATW_IRQ_W-1:0] irq_event = '0;
     logic [63:0]      clock_id;
+    logic             clock_id_set;
     logic [ND-1:0]    dom_enable;
     logic [ND*8-1:0]  dom_number;
     logic [ND*4-1:0]  dom_major;
@@ -88,6 +89,7 @@ module tb_regs;
         .port_link_up     (link_up),
         .irq_event        (irq_event),
         .cfg_clock_id     (clock_id),
+        .cfg_clock_id_set (clock_id_set),
         .cfg_dom_enable   (dom_enable),
         .cfg_dom_number   (dom_number),
         .cfg_dom_major_sdo(dom_major),
@@ -103,6 +105,7 @@ module tb_regs;
     int checks = 0;
     int accesses = 0;
     int slverr_seen = 0;
+    int clock_id_ignored = 0;
 
     // Register model
     logic [31:0] m_scratch;
@@ -111,6 +114,7 @@ module tb_regs;
     logic        m_irq;
     logic [31:0] m_status_read;
     logic [63:0] m_clock_id;
+    logic        m_clock_id_set;
     logic [NP-1:0] m_port_reset;
     logic [ND-1:0] m_dom_reset;
     logic [31:0] m_dom_cfg[ND];
@@ -207,6 +211,7 @@ module tb_regs;
                     fail($sformatf("domain %0d configuration outputs differ", d));
             end
             if (clock_id !== m_clock_id) fail("cfg_clock_id differs");
+            if (clock_id_set !== m_clock_id_set) fail($sformatf("cfg_clock_id_set %b, model %b", clock_id_set, m_clock_id_set));
             // The interrupt output is registered, one cycle behind the status
             if (irq !== m_irq) fail($sformatf("irq %b, model %b", irq, m_irq));
             m_irq <= |(m_status & m_enable);
@@ -230,8 +235,19 @@ module tb_regs;
                     16'h0008: m_scratch <= reg_wdata;
                     16'h0010: status_next = status_next & ~reg_wdata[`ATW_IRQ_W-1:0];
                     16'h0014: m_enable <= reg_wdata[`ATW_IRQ_W-1:0];
-                    16'h0020: m_clock_id[31:0] <= reg_wdata;
-                    16'h0024: m_clock_id[63:32] <= reg_wdata;
+                    // CLOCK_ID is locked by the write of its high word until the core reset
+                    16'h0020: begin
+                        if (m_clock_id_set) clock_id_ignored++;
+                        else m_clock_id[31:0] <= reg_wdata;
+                    end
+                    16'h0024: begin
+                        if (m_clock_id_set) begin
+                            clock_id_ignored++;
+                        end else begin
+                            m_clock_id[63:32] <= reg_wdata;
+                            m_clock_id_set <= 1'b1;
+                        end
+                    end
                     16'h0030: m_port_reset <= reg_wdata[NP-1:0];
                     16'h0034: m_dom_reset <= reg_wdata[ND-1:0];
                     default: begin
@@ -277,6 +293,7 @@ module tb_regs;
         m_enable = '0;
         m_irq = 0;
         m_clock_id = '0;
+        m_clock_id_set = 0;
         m_port_reset = '0;
         m_dom_reset = '0;
         m_port_rst = '1;
@@ -292,8 +309,22 @@ module tb_regs;
         #1;
         checks++;
         if (port_rst !== '1 || dom_rst !== '1) fail("port or domain reset low during core reset");
+        if (clock_id_set !== 1'b0) fail("cfg_clock_id_set high during core reset");
         @(negedge clk);
         rst_n = 1;
+
+        // Write the identity low word twice, then the high word, which locks both
+        $display("tb_regs: CLOCK_ID writes before and after the lock");
+        apb(1, 16'h0020, 32'h1111_2222, 4'hF, rdata, error);
+        apb(1, 16'h0020, 32'h3333_4444, 4'hF, rdata, error);
+        checks++;
+        if (clock_id_set !== 1'b0) fail("cfg_clock_id_set high after a write of CLOCK_ID_LO alone");
+        apb(1, 16'h0024, 32'h5555_6666, 4'hF, rdata, error);
+        apb(1, 16'h0020, 32'h7777_8888, 4'hF, rdata, error);
+        apb(1, 16'h0024, 32'h9999_AAAA, 4'hF, rdata, error);
+        checks++;
+        if (clock_id !== 64'h5555_6666_3333_4444 || clock_id_set !== 1'b1)
+            fail($sformatf("CLOCK_ID %h set %b after the lock, expected 5555666633334444 set 1", clock_id, clock_id_set));
 
         for (int round = 0; round < ROUNDS; round++) begin
             write = $urandom % 2;
@@ -321,7 +352,8 @@ module tb_regs;
         end
 
         $display("tb_regs: %0d accesses, %0d with PSLVERR, %0d checks, %0d errors", accesses, slverr_seen, checks, errors);
-        if (slverr_seen < 100 || accesses < ROUNDS) begin
+        $display("tb_regs: %0d CLOCK_ID writes ignored after the lock", clock_id_ignored);
+        if (slverr_seen < 100 || accesses < ROUNDS || clock_id_ignored < 2) begin
             $display("ERROR: too little coverage");
             errors++;
         end

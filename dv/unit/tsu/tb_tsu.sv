@@ -200,9 +200,13 @@ module tb_tsu;
         expect_counter("REC_DROP after the write", OFS_REC_DROP, 0);
         expect_counter("PHASE_LATE after the write", OFS_PHASE_LATE, LATE_FRAMES);
         expect_counter("SW_DROP after the write", OFS_SW_DROP, FULL_FRAMES - DEPTH);
+        reg_access(1'b1, OFS_SW_DROP, '0, unused);
+        expect_counter("SW_DROP after a write of 0", OFS_SW_DROP, 0);
+        reg_access(1'b1, OFS_PHASE_LATE, 32'h0000_0001, unused);
+        expect_counter("PHASE_LATE after a write of 1", OFS_PHASE_LATE, 0);
 
         $display("tb_tsu: %0d counter reads, %0d errors", checks, errors);
-        if (errors == 0 && checks == 12) begin
+        if (errors == 0 && checks == 14) begin
             $display("TEST PASSED");
         end else begin
             $display("TEST FAILED: %0d errors", errors);
