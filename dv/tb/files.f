@@ -11,6 +11,7 @@ dv/env/atw_pcap.sv
 dv/env/atw_regs_pkg.sv
 dv/env/atw_model_pkg.sv
 dv/env/atw_storm_pkg.sv
+dv/env/atw_storm_hold_pkg.sv
 dv/env/atw_dut_if.sv
 dv/env/atw_bfm_pkg.sv
 dv/tb/tb_top.sv

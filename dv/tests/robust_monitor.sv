@@ -13,6 +13,15 @@ int robust_smp_poisoned;
 int robust_smp_unexplained;
 real robust_smp_worst_ns;
 
+// Recent samples of every instance, for the storm trace
+typedef struct {
+  real taken_ns;
+  real offset_ns;
+  real te_ns;
+} robust_smp_entry_t;
+localparam int ROBUST_SMP_KEPT = 64;
+robust_smp_entry_t robust_smp_recent[MAX_HOPS][$];
+
 // Frames seen at the instance ports
 int robust_rx_reasons[MAX_HOPS][2][int];
 atw_sync_pairing robust_pairing[MAX_HOPS][ND];
@@ -51,6 +60,7 @@ function automatic void robust_reset_counts();
   robust_twice_answered = 0;
   robust_poison_relays = 0;
   robust_te_on = 0;
+  foreach (robust_smp_recent[i]) robust_smp_recent[i].delete();
   robust_rx_cfg = atw_rx_cfg_default();
   robust_rx_cfg.num_domains = ND;
   for (int i = 0; i < MAX_HOPS; i++) begin
@@ -107,6 +117,12 @@ function automatic void robust_smp_check(atw_smp_pkg::atw_smp_item_t item);
   te = inst[i].tod_fine(d) - robust_gm[d].gm_time(now_ns());
   diff = fine_to_ns(offset - te);
   robust_smp_checked[i]++;
+
+  // Log the time error at the last clock edge, because the domain time holds
+  // between edges and the time at this poll runs up to one cycle ahead
+  robust_smp_recent[i].push_back('{now_ns(), fine_to_ns(offset),
+                                   fine_to_ns(inst[i].tod_fine(d) - robust_gm[d].gm_time(inst[i].edge_ns))});
+  if (robust_smp_recent[i].size() > ROBUST_SMP_KEPT) void'(robust_smp_recent[i].pop_front());
 
   // A sample 1 ms below the time error comes from a spoiled frame
   if (robust_abs(diff + atw_storm_pkg::STORM_POISON_NS) < ROBUST_BAND_NS) begin
@@ -228,18 +244,10 @@ function automatic void robust_tx_frame(int i, int p, atw_bytes_t frame, bit err
     `ATW_MSG_PDELAY_RFU: begin
       key = robust_key(i, p, msg.seq, msg.req_id, msg.src_id);
       robust_rfu_checked++;
-
-      // Pair across a CLOCK_ID write that fell between the Pdelay_Resp and its
-      // follow-up. The Pdelay_Resp then carries the zero identity of reset.
-      if (!robust_resp_t3.exists(key) && inst[i].clock_id_written && msg.src_id == inst[i].port_identity(p) &&
-          robust_resp_t3.exists(robust_key(i, p, msg.seq, msg.req_id, {64'd0, 16'(p + 1)}))) begin
-        key = robust_key(i, p, msg.seq, msg.req_id, {64'd0, 16'(p + 1)});
-        $display("robust: inst%0d port %0d Pdelay_Resp_Follow_Up seq %0d follows a CLOCK_ID write after its Pdelay_Resp",
-                 i, p, msg.seq);
-      end
       if (!robust_resp_t3.exists(key)) begin
         robust_mispaired++;
-        inst[i].error($sformatf("port %0d Pdelay_Resp_Follow_Up seq %0d without its Pdelay_Resp", p, msg.seq));
+        inst[i].error($sformatf("port %0d Pdelay_Resp_Follow_Up seq %0d without a Pdelay_Resp of the same sourcePortIdentity %h",
+                                p, msg.seq, msg.src_id));
       end else begin
         if (carried != robust_resp_t3[key]) begin
           robust_mispaired++;

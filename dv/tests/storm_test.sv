@@ -1,6 +1,7 @@
 // Frame storm on a line of instances
 
-localparam int STORM_CLEAN_SYNCS = 100;
+// The clean and the storm phase are equally long, because the maximum of a
+// longer run is larger even without a storm
 localparam int STORM_SYNCS = 300;
 localparam int STORM_WINDOW_SYNCS = 50;
 localparam int STORM_DRAIN_SYNCS = 6;
@@ -13,13 +14,23 @@ localparam int STORM_MIN_PDELAY = 2;
 localparam int STORM_MIN_ANNOUNCE = 3;
 localparam int STORM_MIN_RESPONSES = 2;
 
+// Trace of every new maximum beyond the clean figure
+localparam int STORM_TRACE_SYNCS = 4;
+localparam int STORM_TRACE_LIMIT = 20;
+localparam real STORM_TRACE_STEP_NS = 0.05;
+
 atw_storm_pkg::atw_storm storm_gm_side;
 atw_storm_pkg::atw_storm storm_tail_side;
+atw_storm_hold_pkg::atw_storm_hold storm_gm_held;
+atw_storm_hold_pkg::atw_storm_hold storm_tail_held;
+int storm_syncs;
+bit storm_tracing;
+real storm_phase_ns;
 
 // Replace the grandmaster and the partner by ones that can spoil their frames
 task automatic storm_nodes(int count);
-  atw_storm_pkg::atw_storm_gm new_gm;
-  atw_storm_pkg::atw_storm_partner new_partner;
+  atw_storm_hold_pkg::atw_storm_hold_gm new_gm;
+  atw_storm_hold_pkg::atw_storm_hold_partner new_partner;
   new_gm = new("gm", gm.clock_id);
   new_partner = new("partner", partner.clock_id);
   new_gm.sync_interval_ns = gm.sync_interval_ns;
@@ -39,6 +50,10 @@ task automatic storm_nodes(int count);
   storm_tail_side.to_initiator = 1;
   new_gm.storm = storm_gm_side;
   new_partner.storm = storm_tail_side;
+  new_gm.held.take_over(storm_gm_side);
+  new_partner.held.take_over(storm_tail_side);
+  storm_gm_held = new_gm.held;
+  storm_tail_held = new_partner.held;
   gm = new_gm;
   partner = new_partner;
   for (int i = 0; i < count; i++) inst[i].gm = gm;
@@ -69,7 +84,7 @@ task automatic storm_progress(int count, int window_index, real clean_te[MAX_HOP
              robust_pd_done[i][1] - done[i][1], robust_resp_out[i][0] - responses[i][0],
              robust_resp_out[i][1] - responses[i][1]);
     $display("storm: window %0d of %0d, hop %0d storm max|TE| so far %0.2f ns over %0d samples (limit %0.2f ns)",
-             window_index + 1, STORM_SYNCS / STORM_WINDOW_SYNCS, i + 1, inst[i].te_max,
+             window_index + 1, storm_syncs / STORM_WINDOW_SYNCS, i + 1, inst[i].te_max,
              inst[i].te_samples, 2.0 * clean_te[i]);
     if (moved_relayed < STORM_MIN_RELAYED) begin
       inst[i].error($sformatf("stalled: %0d Follow_Ups relayed in %0d Sync intervals, at least %0d expected",
@@ -100,6 +115,98 @@ task automatic storm_expect(int i, string what, longint got, longint expected, r
   if (got != expected) inst[i].error($sformatf("%s counted %0d, expected %0d", what, got, expected));
 endtask
 
+// Events, samples and peer delay registers ahead of one new maximum
+task automatic storm_trace_report(int i, real magnitude, string phase);
+  real now;
+  real since;
+  int samples;
+  int listed;
+  logic [31:0] delay_low;
+  logic [31:0] delay_high;
+  logic [31:0] ratio;
+  atw_storm_hold_pkg::atw_storm_hold sources[2];
+  now = now_ns();
+  since = now - real'(STORM_TRACE_SYNCS) * SYNC_NS;
+
+  // Read the peer delay of the slave port before printing, so the blocks of
+  // two hops do not interleave
+  apb_read(i, MEAN_LINK_DELAY_LO(0), delay_low);
+  apb_read(i, MEAN_LINK_DELAY_HI(0), delay_high);
+  apb_read(i, NRR(0), ratio);
+  $display("storm trace: hop %0d %s max|TE| %0.2f ns at %0.3f us, interval %0.2f of the phase (time error now %0.2f ns)",
+           i + 1, phase, magnitude, now / 1000.0, (now - storm_phase_ns) / SYNC_NS, inst[i].te_last);
+
+  // List the injected events of the last intervals
+  sources[0] = storm_gm_held;
+  sources[1] = storm_tail_held;
+  listed = 0;
+  for (int n = 0; n < 2; n++) begin
+    if (sources[n] == null) continue;
+    for (int e = 0; e < sources[n].events.size(); e++) begin
+      atw_storm_hold_pkg::atw_storm_event_t entry;
+      atw_storm_pkg::atw_storm_kind_e kind;
+      entry = sources[n].events[e];
+      kind = entry.kind;
+      if (entry.planned_ns < since) continue;
+      listed++;
+      $display("storm trace:   %s %s seq %0d at interval %0.2f: %s%s", entry.node,
+               atw_storm_hold_pkg::atw_msg_type_name(entry.msg_type), entry.seq,
+               (entry.planned_ns - storm_phase_ns) / SYNC_NS,
+               (kind == atw_storm_pkg::STORM_NONE) ? "good" : kind.name(),
+               (entry.hold_ns > 0.0) ? $sformatf(", held %0.0f ns", entry.hold_ns) : "");
+    end
+  end
+  if (listed == 0) $display("storm trace:   no event injected in the last %0d intervals", STORM_TRACE_SYNCS);
+
+  // List the servo samples of the same intervals
+  samples = 0;
+  for (int k = 0; k < robust_smp_recent[i].size(); k++) begin
+    robust_smp_entry_t entry;
+    entry = robust_smp_recent[i][k];
+    if (entry.taken_ns < since) continue;
+    samples++;
+    $display("storm trace:   sample at interval %0.2f offset %0.2f ns, time error %0.2f ns",
+             (entry.taken_ns - storm_phase_ns) / SYNC_NS, entry.offset_ns, entry.te_ns);
+  end
+  $display("storm trace:   %0d servo samples in %0d intervals", samples, STORM_TRACE_SYNCS);
+
+  $display("storm trace:   hop %0d port 0 meanLinkDelay %0.3f ns, neighborRateRatio %0.4f ppm", i + 1,
+           real'(longint'({delay_high, delay_low})) / 65536.0, real'(int'(ratio)) / 2.0 ** 41 * 1.0e6);
+endtask
+
+// Trace every new maximum of one hop above a floor while tracing is on
+task automatic storm_trace(int i, real floor, string phase);
+  real reported;
+  int count;
+  reported = floor;
+  count = 0;
+  while (storm_tracing && count < STORM_TRACE_LIMIT) begin
+    wait_ns(SYNC_NS / 16.0);
+    if (storm_tracing && inst[i].te_max > reported + STORM_TRACE_STEP_NS) begin
+      reported = inst[i].te_max;
+      count++;
+      storm_trace_report(i, reported, phase);
+
+      // Skip the rest of a rising edge, so the limit covers separate excursions
+      wait_ns(SYNC_NS);
+      reported = inst[i].te_max;
+    end
+  end
+endtask
+
+// Start the trace of every hop for one phase
+task automatic storm_trace_start(int count, real floor[MAX_HOPS], string phase);
+  storm_tracing = 1;
+  storm_phase_ns = now_ns();
+  for (int i = 0; i < count; i++) begin
+    fork
+      automatic int index = i;
+      automatic real level = floor[i];
+      storm_trace(index, level, phase);
+    join_none
+  end
+endtask
+
 task automatic test_storm();
   bit locked;
   bit domains[ND];
@@ -123,8 +230,20 @@ task automatic test_storm();
   int model_multi[MAX_HOPS][2];
   int rx_model_before[MAX_HOPS][2][10];
   int mispaired;
+  real trace_floor[MAX_HOPS];
+  bit trace_clean;
 
-  start_watchdog(9_000_000);
+  // Phase length, shorter for a quick look
+  if (!$value$plusargs("STORM_SYNCS=%d", storm_syncs)) storm_syncs = STORM_SYNCS;
+  if (storm_syncs < STORM_WINDOW_SYNCS) storm_syncs = STORM_WINDOW_SYNCS;
+  storm_syncs -= storm_syncs % STORM_WINDOW_SYNCS;
+  trace_clean = $test$plusargs("STORM_TRACE_CLEAN");
+  storm_tracing = 0;
+  storm_gm_held = null;
+  storm_tail_held = null;
+  $display("storm: clean and storm phases of %0d Sync intervals each", storm_syncs);
+
+  start_watchdog(longint'((400.0 + 2.0 * real'(storm_syncs)) * SYNC_NS / 12.5));
   robust_reset_counts();
 
   // Line, clocks and configuration of the clean chain test
@@ -168,19 +287,26 @@ task automatic test_storm();
     inst[i].steps_allowed[0] = inst[i].steps_seen[0];
     inst[i].start_te(15.0 * real'(i + 1));
   end
-  for (int n = 0; n < STORM_CLEAN_SYNCS; n += STORM_CLEAN_SYNCS / 4) begin
-    wait_ns(real'(STORM_CLEAN_SYNCS / 4) * SYNC_NS);
+  foreach (trace_floor[i]) trace_floor[i] = 0.0;
+  if (trace_clean) storm_trace_start(hops, trace_floor, "clean");
+  for (int n = 0; n < storm_syncs; n += STORM_WINDOW_SYNCS) begin
+    wait_ns(real'(STORM_WINDOW_SYNCS) * SYNC_NS);
     for (int i = 0; i < hops; i++) begin
       $display("storm: clean %0d of %0d Sync intervals, hop %0d max|TE| so far %0.2f ns over %0d samples",
-               n + STORM_CLEAN_SYNCS / 4, STORM_CLEAN_SYNCS, i + 1, inst[i].te_max, inst[i].te_samples);
+               n + STORM_WINDOW_SYNCS, storm_syncs, i + 1, inst[i].te_max, inst[i].te_samples);
     end
   end
+  storm_tracing = 0;
   for (int i = 0; i < hops; i++) begin
     clean_te[i] = inst[i].te_max;
-    $display("storm: hop %0d clean max|TE| %0.2f ns over %0d samples", i + 1, clean_te[i],
+    $display("storm: hop %0d clean max|TE| %0.2f ns, mean %0.2f ns over %0d samples", i + 1, clean_te[i],
+             (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0,
              inst[i].te_samples);
     if (inst[i].te_samples == 0) inst[i].error("no clean time error samples");
   end
+
+  // Let the clean tracers see that tracing stopped
+  wait_ns(SYNC_NS / 8.0);
 
   // Counters before the storm
   for (int i = 0; i < hops; i++) begin
@@ -200,16 +326,23 @@ task automatic test_storm();
   end
 
   // Storm, with a progress check per window
-  $display("storm: %0d%% of timing frames spoiled, %0d%% of Syncs delayed up to %0.0f ns, for %0d Sync intervals",
-           storm_gm_side.corrupt_pct, storm_gm_side.sync_delay_pct, storm_gm_side.sync_delay_max_ns,
-           STORM_SYNCS);
+  $display("storm: %0d%% of timing frames spoiled, %0d%% of Syncs held up to %0.0f ns, %0d%% of Pdelay_Resp held %0.0f to %0.0f ns, for %0d Sync intervals",
+           storm_gm_side.corrupt_pct, storm_gm_held.sync_pct, storm_gm_held.sync_max_ns,
+           storm_gm_held.resp_pct, storm_gm_held.resp_min_ns, storm_gm_held.resp_max_ns, storm_syncs);
   for (int i = 0; i < hops; i++) inst[i].start_te(0.0);
   storm_gm_side.active = 1;
   storm_tail_side.active = 1;
-  for (int w = 0; w < STORM_SYNCS / STORM_WINDOW_SYNCS; w++) storm_progress(hops, w, clean_te);
+  storm_trace_start(hops, clean_te, "storm");
+  for (int w = 0; w < storm_syncs / STORM_WINDOW_SYNCS; w++) storm_progress(hops, w, clean_te);
   storm_gm_side.active = 0;
   storm_tail_side.active = 0;
+  storm_tracing = 0;
   for (int i = 0; i < hops; i++) storm_te[i] = inst[i].te_max;
+  for (int i = 0; i < hops; i++) begin
+    $display("storm: hop %0d storm mean time error %0.2f ns over %0d samples", i + 1,
+             (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0,
+             inst[i].te_samples);
+  end
   wait_ns(real'(STORM_DRAIN_SYNCS) * SYNC_NS);
 
   // Every bad frame counted, per reason and per port
@@ -270,6 +403,8 @@ task automatic test_storm();
   // Report
   storm_gm_side.report();
   storm_tail_side.report();
+  storm_gm_held.report();
+  storm_tail_held.report();
   for (int i = 0; i < hops; i++) begin
     $display("storm: hop %0d max|TE| clean %0.2f ns, storm %0.2f ns (limit %0.2f ns), relayed Follow_Ups checked %0d, servo samples checked %0d",
              i + 1, clean_te[i], storm_te[i], 2.0 * clean_te[i], inst[i].relay_checked,
