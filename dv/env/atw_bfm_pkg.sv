@@ -309,6 +309,8 @@ package atw_bfm_pkg;
     int relay_checked;
     int relay_failed;
     int relay_unknown;
+    int relay_checked_dom[logic [7:0]];
+    int relay_failed_dom[logic [7:0]];
     atw_fine_t poisoned[$];
 
     // Domains this instance originates as grandmaster, domainNumber to domain
@@ -399,6 +401,8 @@ package atw_bfm_pkg;
       relay_checked = 0;
       relay_failed = 0;
       relay_unknown = 0;
+      relay_checked_dom.delete();
+      relay_failed_dom.delete();
       gm_fu_checked = 0;
       gm_fu_failed = 0;
       transit_src_mac = 0;
@@ -1064,16 +1068,16 @@ package atw_bfm_pkg;
       msg = parsed.msg;
       seq = msg.seq;
 
-      // Keep own grandmaster domains away from the relay model
-      if (gm_domain_index.exists(msg.domain_num) &&
-          (msg.msg_type == `ATW_MSG_SYNC || msg.msg_type == `ATW_MSG_FOLLOW_UP)) begin
-        gm_egress(p, msg, phase);
       // Check that no message goes out before CLOCK_ID is set or with another identity
       if (!clock_id_written || msg.src_id != port_identity(p)) begin
         error($sformatf("port %0d egress messageType %0d seq %0d sourcePortIdentity %h, CLOCK_ID %s", p,
                         msg.msg_type, seq, msg.src_id, clock_id_written ? "set" : "not yet set"));
       end
 
+      // Keep own grandmaster domains away from the relay model
+      if (gm_domain_index.exists(msg.domain_num) &&
+          (msg.msg_type == `ATW_MSG_SYNC || msg.msg_type == `ATW_MSG_FOLLOW_UP)) begin
+        gm_egress(p, msg, phase);
         return;
       end
 
@@ -1188,8 +1192,10 @@ package atw_bfm_pkg;
         end
       end
       relay_checked++;
+      relay_checked_dom[msg.domain_num]++;
       if (!matched) begin
         relay_failed++;
+        relay_failed_dom[msg.domain_num]++;
         error($sformatf("port %0d relayed correction %0.5f ns:%s%s", p, real'(got) / 65536.0,
                         detail, (entry.pd.size() == 0) ? " no peer delay exchange completed" : ""));
         $display("%s: relay inputs (2^-16 ns) ingress %0d egress %0d received corr %0d csro %0d, sent csro %0d, newest D %0d n %0d",
