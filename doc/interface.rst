@@ -887,7 +887,17 @@ descriptor of one port is popped within NUM_PORTS x 5 x *J* cycles (840 with 4
 ports). Inside the Sync generation and Follow_Up relay sources the entries of
 all domains and ports are served round robin, so a due entry is served within
 NUM_DOMAINS x NUM_PORTS services of its source. Timers are served lowest domain
-first, and every timer fires once per deadline.
+first, one timer per service (receipt, then Follow_Up expiry, then
+grandmaster), and every timer fires once per deadline.
+
+A Sync or Follow_Up descriptor is dropped only when it arrives while the sync
+FIFO of its port already holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors, and it
+is then counted in RX_DROP_SYNC. Because the head of that FIFO is popped within
+NUM_PORTS x 5 x *J* cycles, no descriptor is dropped while a port pushes at
+most ``ATW_CLASS_FIFO_DEPTH`` of them in any window of ``ATW_CLASS_FIFO_DEPTH``
+x (NUM_PORTS x 5 x *J* + 1) cycles (3,364 with 4 ports). A faster stream,
+such as back-to-back Syncs and Follow_Ups from a 1 Gb/s neighbour, is outside
+this guarantee and can lose descriptors while long jobs keep the engine busy.
 
 The work sources and timer flags are registers loaded from the next state, so
 no search over all domains and ports and no deadline compare shares a cycle
@@ -1010,11 +1020,11 @@ Grandmaster
 """""""""""
 
 While ``is_gm[d]`` is set, a Sync is posted on every master port with
-asCapable set, first within the timer service bound after ``is_gm[d]`` rises
-and then every ``SYNC_INTERVAL`` cycles. On a port with oneStepTxOper clear the
-Sync is two-step, and its Follow_Up carries the whole nanoseconds of the
-record's domain egress timestamp in preciseOriginTimestamp, the sub-nanosecond
-part in correctionField, and zero in the TLV fields. On a port with
+asCapable set at deadlines spaced ``SYNC_INTERVAL`` cycles apart. On a port
+with oneStepTxOper clear the Sync is two-step, and its Follow_Up carries the
+whole nanoseconds of the record's domain egress timestamp in
+preciseOriginTimestamp, the sub-nanosecond part in correctionField, and zero in
+the TLV fields. On a port with
 oneStepTxOper set the Sync is one-step, with ``ATW_Q_ONE_STEP`` and
 ``ATW_Q_ORIGIN_NOW`` set, zero in ``ATW_Q_CORR``, ``ATW_Q_REF``,
 ``ATW_Q_RATE`` and the body, so the editor writes the origin from the domain
@@ -1046,6 +1056,22 @@ Every Sync request carries the handle {slot, domain, Sync, sync engine}, where
 the 4-bit slot counts the Syncs of that domain and port. A record is used only
 when its handle, sequenceId, port epoch and domain epoch match the two-step
 Sync the port is waiting for. Any other record routed to the engine, including
+The deadlines lie on a fixed grid. The first one is the cycle in which
+``is_gm[d]`` rises, and each later one is the previous deadline plus
+``SYNC_INTERVAL``, so a late Sync does not delay the next one. The Sync request
+of domain *d* is offered to the port (``txq_valid``) at most
+(2 x *d* + 2 + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles after its
+deadline. This allows one timer service for its own tick and for every timer
+that can be due ahead of it, which is two per lower domain (receipt or
+grandmaster, and Follow_Up expiry) and its own Follow_Up expiry, and then one
+Sync generation service for every domain and port. For the highest domain the
+bound is (2 x NUM_DOMAINS + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles
+(5,042 with 4 ports and 4 domains). It holds while every Sync interval and
+timeout of the instance is longer than the bound. The frame then waits at the
+port as described in Egress requests and frames. The grid restarts only when a
+deadline is served a whole interval or more late, and the next deadline is
+then the service cycle plus ``SYNC_INTERVAL``.
+
 one of a one-step Sync, is popped and counted in ``REC_MISMATCH`` of the domain
 in its handle. A port waits for the record of its Sync until the next Sync of
 the domain replaces it.
@@ -1237,6 +1263,13 @@ interval has elapsed, an Announce is queued within ``NUM_DOMAINS`` x
 ``NUM_PORTS`` cycles, or later if the port's previous Announce request has not
 yet been taken.
 
+The BMCA takes one Announce or Signaling descriptor at most every other cycle,
+with the ports in round robin, and evaluates it in the cycle after it is taken.
+A descriptor is taken within 2 x NUM_PORTS cycles of its push (8 with 4
+ports). Two descriptors of one port are pushed at least 39 cycles apart (the
+shortest Signaling frame at one beat per cycle), so the announce FIFO of a port
+never holds a second descriptor and never drops one.
+
 With ``SIG_ENABLE`` set, every port not in reset is sent two Signaling
 messages every ``SIG_INTERVAL`` cycles, addressed to all ports and with
 consecutive sequenceIds:
@@ -1246,6 +1279,13 @@ consecutive sequenceIds:
 2. the message interval request TLV (organizationSubType 2), with
    linkDelayInterval, timeSyncInterval and announceInterval of -128 (no
    change) and the flags below.
+The timeout restarts when the Announce is evaluated, and a sweep that visits
+every domain and port at least once in 2 x NUM_DOMAINS x NUM_PORTS cycles
+checks it. ``ANN_TIMEOUT`` is therefore counted between ``ANN_RECEIPT_TIMEOUT``
+and ``ANN_RECEIPT_TIMEOUT`` + 2 x NUM_PORTS x (NUM_DOMAINS + 1) + 1 cycles
+after the push of the last qualified Announce (41 cycles over the timeout with
+4 ports and 4 domains).
+
 
 When ``one_step_rx_cfg[p]`` changes, an extra message interval request is
 queued on port *p* in every domain with ``SIG_ENABLE`` set.
@@ -1904,6 +1944,18 @@ Announce              10 zero bytes, UTC_OFFSET, a zero byte, PRIO1, QUALITY,
 Signaling             TARGET_ID, then one organization extension TLV (tlvType
                       3, lengthField 12, 00-80-C2, subtype SIG_SUBTYPE). With
                       subtype 4 the data is SIG_INT0, SIG_FLAGS and 4 zero
+On an idle port (no frame in the builder or the editor, and no MAC TX frame in
+progress or waiting) a request is taken in the cycle in which ``txq_valid``
+rises. Its ``sof`` beat enters the editor in the first cycle with
+``m_phy_tx_ready`` high from 3 cycles after the request, and it is accepted on
+PHY TX in the depth-th cycle with ``m_phy_tx_ready`` high after that. With
+ready held high this is 3 + depth cycles (21 up to 4 ports). An Announce with
+a pathTrace TLV starts later, once its first entries are buffered as described
+below. A request that finds the port busy also waits for the
+frame in progress and for the lines that win over it. The two-step record of
+a frame is pushed into the record FIFO six cycles after its ``sof`` beat is
+accepted on PHY TX.
+
                       bytes, otherwise SIG_INT0, SIG_INT1, SIG_INT2, SIG_FLAGS
                       and 2 zero bytes.
 ===================== =========================================================

@@ -103,6 +103,11 @@ module atw_bmca_chk #(
             a_sig_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
                 sig_waiting |-> sig_valid[p] && sig_request == sig_prev);
 
+            // Announce and Signaling descriptors are taken within 2 x NUM_PORTS cycles
+            a_desc_wait: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
+                desc_valid[p] |-> ##[0:2*NP-1] desc_ready[p])
+                else $error("atw_bmca: descriptor of port %0d waited more than %0d cycles", p, 2 * NP - 1);
+
             // Request contents
             a_ann_type: assert property (@(posedge clk) disable iff (!rst_n)
                 ann_valid[p] |-> ann_request[`ATW_Q_TYPE] == `ATW_MSG_ANNOUNCE &&

@@ -62,6 +62,8 @@ module atw_tsu_chk (
         else $error("atw_tsu: tx_ts_valid without a tx_sof six cycles earlier");
     assert property ($past(tx_sof, TX_LATENCY) && reset_history == '0 |-> tx_ts_valid)
         else $error("atw_tsu: tx_ts_valid missing six cycles after tx_sof");
+    assert property (rec_push |-> $past(tx_sof, TX_LATENCY))
+        else $error("atw_tsu: record pushed other than six cycles after tx_sof");
     assert property (rx_ts_valid == $past(rx_meta_valid, RX_LATENCY))
         else $error("atw_tsu: rx_ts_valid not three cycles after rx_meta_valid");
 
