@@ -612,6 +612,15 @@ Offset      Name           Access Reset      Fields
 RC marks a counter, cleared by a write. The state field uses the encoding of
 ``ATW_SERVO_*`` (0 free-run, 1 acquire, 2 locked, 3 holdover).
 
+One register of the block is shared by every domain.
+
+=========== ============== ====== ========== ====================================
+Offset      Name           Access Reset      Fields
+=========== ============== ====== ========== ====================================
+0x100       P_HOLD         RW     12000      [23:0] proportional hold, cycles;
+                                             0 turns the hold off
+=========== ============== ====== ========== ====================================
+
 The three packet timing signal fail flags of a domain are shown together in
 ``STATUS``.
 
@@ -708,6 +717,21 @@ shown in ``FREQ_ADJ``. A positive offset gives a negative adjust, which slows
 the domain clock. The integrator starts at zero and is cleared only in
 free-run.
 
+Proportional hold. The proportional term removes the offset of one sample
+over one Sync interval, so it must not stay in force when the next sample is
+lost, or it corrects the same offset again. When ``P_HOLD`` cycles pass after
+a PI sample in acquire or locked without a further PI sample, the servo sends
+FREQ with the integral part alone,
+
+  adjust = min(max(floor(*I* / 2^16), -*C*), *C*),
+
+within 16 cycles, shows it in ``FREQ_ADJ`` and keeps it until the next PI
+sample. A sample that is dropped, rejected or stepped does not restart the
+count, and a write to ``P_HOLD`` takes effect at the next PI sample. The reset
+value is about 1.2 Sync intervals at *T* = 9766, which leaves room for the
+jitter of a relayed Sync. Scale ``P_HOLD`` with the interval, as you do the
+gains.
+
 With *T* the Sync interval in cycles, the loop gains per interval are
 ``KP`` x *T* / 2^32 and ``KI`` x *T* / 2^32. The defaults give 0.45 and 0.075 at
 *T* = 9766 (2^-13 s), a damped loop that takes out the 12 ns per interval of a
@@ -746,7 +770,9 @@ holdover        a fresh sample arrives with PTSF-lossSync    acquire
                 clear
 =============== ============================================ ===============
 
-Holdover keeps the last adjust in force and sends no command. On return the
+Holdover keeps the adjust in force and sends no command. The proportional
+hold stops on entry, so the adjust kept is the integral-only one whenever
+``P_HOLD`` is shorter than the Sync receipt timeout. On return the
 window is empty, so the first median is the first fresh sample, and the servo
 steps only when that offset is large. Free-run clears the integrator and
 sends FREQ with value 0 once on entry, or when the domain reset ends if it
@@ -1030,6 +1056,22 @@ oneStepTxOper set the Sync is one-step, with ``ATW_Q_ONE_STEP`` and
 ``ATW_Q_RATE`` and the body, so the editor writes the origin from the domain
 clock at departure. No record is waited for and no Follow_Up is sent.
 
+The deadlines lie on a fixed grid. The first one is the cycle in which
+``is_gm[d]`` rises, and each later one is the previous deadline plus
+``SYNC_INTERVAL``, so a late Sync does not delay the next one. The Sync request
+of domain *d* is offered to the port (``txq_valid``) at most
+(2 x *d* + 2 + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles after its
+deadline. This allows one timer service for its own tick and for every timer
+that can be due ahead of it, which is two per lower domain (receipt or
+grandmaster, and Follow_Up expiry) and its own Follow_Up expiry, and then one
+Sync generation service for every domain and port. For the highest domain the
+bound is (2 x NUM_DOMAINS + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles
+(5,042 with 4 ports and 4 domains). It holds while every Sync interval and
+timeout of the instance is longer than the bound. The frame then waits at the
+port as described in Egress requests and frames. The grid restarts only when a
+deadline is served a whole interval or more late, and the next deadline is
+then the service cycle plus ``SYNC_INTERVAL``.
+
 One-step settings
 """""""""""""""""
 
@@ -1056,22 +1098,6 @@ Every Sync request carries the handle {slot, domain, Sync, sync engine}, where
 the 4-bit slot counts the Syncs of that domain and port. A record is used only
 when its handle, sequenceId, port epoch and domain epoch match the two-step
 Sync the port is waiting for. Any other record routed to the engine, including
-The deadlines lie on a fixed grid. The first one is the cycle in which
-``is_gm[d]`` rises, and each later one is the previous deadline plus
-``SYNC_INTERVAL``, so a late Sync does not delay the next one. The Sync request
-of domain *d* is offered to the port (``txq_valid``) at most
-(2 x *d* + 2 + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles after its
-deadline. This allows one timer service for its own tick and for every timer
-that can be due ahead of it, which is two per lower domain (receipt or
-grandmaster, and Follow_Up expiry) and its own Follow_Up expiry, and then one
-Sync generation service for every domain and port. For the highest domain the
-bound is (2 x NUM_DOMAINS + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles
-(5,042 with 4 ports and 4 domains). It holds while every Sync interval and
-timeout of the instance is longer than the bound. The frame then waits at the
-port as described in Egress requests and frames. The grid restarts only when a
-deadline is served a whole interval or more late, and the next deadline is
-then the service cycle plus ``SYNC_INTERVAL``.
-
 one of a one-step Sync, is popped and counted in ``REC_MISMATCH`` of the domain
 in its handle. A port waits for the record of its Sync until the next Sync of
 the domain replaces it.
@@ -1237,6 +1263,13 @@ Announce only releases its slot. A descriptor with a stale port epoch is
 dropped uncounted and leaves the slot alone, because the port reset has
 already freed it.
 
+The BMCA takes one Announce or Signaling descriptor at most every other cycle,
+with the ports in round robin, and evaluates it in the cycle after it is taken.
+A descriptor is taken within 2 x NUM_PORTS cycles of its push (8 with 4
+ports). Two descriptors of one port are pushed at least 39 cycles apart (the
+shortest Signaling frame at one beat per cycle), so the announce FIFO of a port
+never holds a second descriptor and never drops one.
+
 The receipt timeout runs on slave ports only (with ``AUTO``, on every port with
 a stored vector, which a timeout removes), once per loss: after
 ``ANN_RECEIPT_TIMEOUT`` cycles without a qualified Announce, ``ANN_TIMEOUT`` is
@@ -1245,6 +1278,13 @@ it is aged, which clears GM_INFO bit 0 and releases the committed trace. The
 same ageing happens when PTSF-lossSync of the domain rises, on a domain reset,
 and when the port the information came from is reset or is no longer a slave
 port.
+
+The timeout restarts when the Announce is evaluated, and a sweep that visits
+every domain and port at least once in 2 x NUM_DOMAINS x NUM_PORTS cycles
+checks it. ``ANN_TIMEOUT`` is therefore counted between ``ANN_RECEIPT_TIMEOUT``
+and ``ANN_RECEIPT_TIMEOUT`` + 2 x NUM_PORTS x (NUM_DOMAINS + 1) + 1 cycles
+after the push of the last qualified Announce (41 cycles over the timeout with
+4 ports and 4 domains).
 
 Announce and Signaling transmit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1263,13 +1303,6 @@ interval has elapsed, an Announce is queued within ``NUM_DOMAINS`` x
 ``NUM_PORTS`` cycles, or later if the port's previous Announce request has not
 yet been taken.
 
-The BMCA takes one Announce or Signaling descriptor at most every other cycle,
-with the ports in round robin, and evaluates it in the cycle after it is taken.
-A descriptor is taken within 2 x NUM_PORTS cycles of its push (8 with 4
-ports). Two descriptors of one port are pushed at least 39 cycles apart (the
-shortest Signaling frame at one beat per cycle), so the announce FIFO of a port
-never holds a second descriptor and never drops one.
-
 With ``SIG_ENABLE`` set, every port not in reset is sent two Signaling
 messages every ``SIG_INTERVAL`` cycles, addressed to all ports and with
 consecutive sequenceIds:
@@ -1279,13 +1312,6 @@ consecutive sequenceIds:
 2. the message interval request TLV (organizationSubType 2), with
    linkDelayInterval, timeSyncInterval and announceInterval of -128 (no
    change) and the flags below.
-The timeout restarts when the Announce is evaluated, and a sweep that visits
-every domain and port at least once in 2 x NUM_DOMAINS x NUM_PORTS cycles
-checks it. ``ANN_TIMEOUT`` is therefore counted between ``ANN_RECEIPT_TIMEOUT``
-and ``ANN_RECEIPT_TIMEOUT`` + 2 x NUM_PORTS x (NUM_DOMAINS + 1) + 1 cycles
-after the push of the last qualified Announce (41 cycles over the timeout with
-4 ports and 4 domains).
-
 
 When ``one_step_rx_cfg[p]`` changes, an extra message interval request is
 queued on port *p* in every domain with ``SIG_ENABLE`` set.
@@ -1918,6 +1944,18 @@ builder is doing:
 - with PD_RESP_SPACING set to *N*, a Pdelay_Resp request that comes less than
   *N* cycles after the last Pdelay_Resp request that was built (RESP_DROP).
 
+On an idle port (no frame in the builder or the editor, and no MAC TX frame in
+progress or waiting) a request is taken in the cycle in which ``txq_valid``
+rises. Its ``sof`` beat enters the editor in the first cycle with
+``m_phy_tx_ready`` high from 3 cycles after the request, and it is accepted on
+PHY TX in the depth-th cycle with ``m_phy_tx_ready`` high after that. With
+ready held high this is 3 + depth cycles (21 up to 4 ports). An Announce with
+a pathTrace TLV starts later, once its first entries are buffered as described
+below. A request that finds the port busy also waits for the
+frame in progress and for the lines that win over it. The two-step record of
+a frame is pushed into the record FIFO six cycles after its ``sof`` beat is
+accepted on PHY TX.
+
 A taken request leaves as one frame at one beat per cycle. The messageType
 follows the line, the header fields come from the request (majorSdoId,
 domainNumber, minorSdoId, flagField, correctionField, sequenceId,
@@ -1944,18 +1982,6 @@ Announce              10 zero bytes, UTC_OFFSET, a zero byte, PRIO1, QUALITY,
 Signaling             TARGET_ID, then one organization extension TLV (tlvType
                       3, lengthField 12, 00-80-C2, subtype SIG_SUBTYPE). With
                       subtype 4 the data is SIG_INT0, SIG_FLAGS and 4 zero
-On an idle port (no frame in the builder or the editor, and no MAC TX frame in
-progress or waiting) a request is taken in the cycle in which ``txq_valid``
-rises. Its ``sof`` beat enters the editor in the first cycle with
-``m_phy_tx_ready`` high from 3 cycles after the request, and it is accepted on
-PHY TX in the depth-th cycle with ``m_phy_tx_ready`` high after that. With
-ready held high this is 3 + depth cycles (21 up to 4 ports). An Announce with
-a pathTrace TLV starts later, once its first entries are buffered as described
-below. A request that finds the port busy also waits for the
-frame in progress and for the lines that win over it. The two-step record of
-a frame is pushed into the record FIFO six cycles after its ``sof`` beat is
-accepted on PHY TX.
-
                       bytes, otherwise SIG_INT0, SIG_INT1, SIG_INT2, SIG_FLAGS
                       and 2 zero bytes.
 ===================== =========================================================

@@ -65,6 +65,9 @@ module atw_servo #(
     localparam WIN = 5;
     localparam NS_W = `ATW_NS_W;
     localparam SEC_W = `ATW_SEC_W;
+    localparam HOLD_W = 24;
+    localparam [HOLD_W-1:0] P_HOLD_RESET = 24'd12000;
+    localparam [9:0] P_HOLD_OFFSET = 10'h100;
 
     // Engine steps
     localparam [3:0] ENG_IDLE = 4'd0;
@@ -150,6 +153,9 @@ module atw_servo #(
     wire    [           ND*AW-1:0] dom_integral_bus;
     wire    [              ND-1:0] dom_zero_pending;
     wire    [`ATW_MAX_DOMAINS-1:0] dom_step_wait;
+    wire    [              ND-1:0] dom_hold_pending;
+    wire    [           ND*32-1:0] dom_hold_adjust_bus;
+    reg     [          HOLD_W-1:0] p_hold_reg;
     wire    [`ATW_MAX_DOMAINS-1:0] dom_rst_all;
     wire    [`ATW_MAX_DOMAINS-1:0] sync_loss_all;
     wire    [           ND*DW-1:0] dom_rdata_bus;
@@ -179,9 +185,11 @@ module atw_servo #(
     wire    [                 1:0] reg_dom;
     wire    [                 3:0] reg_word;
     wire                           reg_decoded;
+    wire                           reg_p_hold;
 
     integer                        rank_index;
     integer                        zero_index;
+    integer                        hold_index;
     genvar d;
 
     // Decode the servo window
@@ -190,6 +198,16 @@ module atw_servo #(
     assign reg_word = reg_addr[5:2];
     assign reg_decoded   = reg_valid && reg_in_window && (reg_addr[9:8] == 2'd0) &&
                            (reg_addr[1:0] == 2'd0) && ({30'd0, reg_dom} < ND);
+    assign reg_p_hold = reg_valid && reg_in_window && (reg_addr[9:0] == P_HOLD_OFFSET);
+
+    // Store the proportional hold time, shared by the domains
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            p_hold_reg <= P_HOLD_RESET;
+        end else if (reg_p_hold && reg_write) begin
+            p_hold_reg <= reg_wdata[HOLD_W-1:0];
+        end
+    end
 
     // Select the engine domain
     wire [SW-1:0] cur_state = dom_state_bus[eng_dom_reg*SW+:SW];
@@ -525,9 +543,9 @@ module atw_servo #(
         endcase
     end
 
-    // Pick the clock command, engine first, then zero adjusts of freed domains.
-    // The clock ignores commands to a domain in reset, so a zero adjust waits
-    // for the reset to end.
+    // Pick the clock command, engine first, then zero adjusts of freed domains,
+    // then integral-only adjusts. The clock ignores commands to a domain in
+    // reset, so a zero adjust waits for the reset to end.
     reg [`ATW_DOM_W-1:0] zero_dom;
     reg                  zero_any;
     always @(*) begin
@@ -540,6 +558,21 @@ module atw_servo #(
             end
         end
     end
+
+    // Pick the lowest domain whose proportional hold has run out
+    reg [`ATW_DOM_W-1:0] hold_dom;
+    reg                  hold_any;
+    always @(*) begin
+        hold_any = 1'b0;
+        hold_dom = {`ATW_DOM_W{1'b0}};
+        for (hold_index = ND - 1; hold_index >= 0; hold_index = hold_index - 1) begin
+            if (dom_hold_pending[hold_index]) begin
+                hold_any = 1'b1;
+                hold_dom = hold_index[`ATW_DOM_W-1:0];
+            end
+        end
+    end
+    wire [31:0] hold_value = dom_hold_adjust_bus[hold_dom*32+:32];
 
     always @(*) begin
         cmd_valid_next = 1'b0;
@@ -561,10 +594,16 @@ module atw_servo #(
             cmd_dom_next   = zero_dom;
             cmd_op_next    = `ATW_CLKOP_FREQ;
             cmd_value_next = {FW{1'b0}};
+        end else if (hold_any) begin
+            cmd_valid_next = 1'b1;
+            cmd_dom_next   = hold_dom;
+            cmd_op_next    = `ATW_CLKOP_FREQ;
+            cmd_value_next = {{(FW - 32) {hold_value[31]}}, hold_value};
         end
     end
 
     wire zero_fire = zero_any && !eng_cmd_fire;
+    wire hold_fire = hold_any && !zero_any && !eng_cmd_fire;
 
     // Per-domain state, configuration and counters
     generate
@@ -575,7 +614,9 @@ module atw_servo #(
         end
 
         for (d = 0; d < ND; d = d + 1) begin : g_dom
-            atw_servo_dom u_dom (
+            atw_servo_dom #(
+                .HOLD_W(HOLD_W)
+            ) u_dom (
                 .clk             (clk),
                 .rst_n           (rst_n),
                 .dom_rst         (dom_rst[d]),
@@ -604,6 +645,8 @@ module atw_servo #(
                 .eng_integral    (eng_integral_reg),
                 .eng_adjust      (eng_adjust_reg),
                 .zero_taken      (zero_fire && (zero_dom == d)),
+                .p_hold          (p_hold_reg),
+                .hold_taken      (hold_fire && (hold_dom == d)),
                 .state           (dom_state_bus[d*SW+:SW]),
                 .state_change    (dom_state_change[d]),
                 .unusable        (unusable[d]),
@@ -614,6 +657,8 @@ module atw_servo #(
                 .integral        (dom_integral_bus[d*AW+:AW]),
                 .zero_pending    (dom_zero_pending[d]),
                 .step_wait       (dom_step_wait[d]),
+                .hold_pending    (dom_hold_pending[d]),
+                .hold_adjust     (dom_hold_adjust_bus[d*32+:32]),
                 .cfg_kp          (cfg_kp_bus[d*31+:31]),
                 .cfg_ki          (cfg_ki_bus[d*31+:31]),
                 .cfg_step_thr    (cfg_step_thr_bus[d*32+:32]),
@@ -630,10 +675,12 @@ module atw_servo #(
 
     // Register read response
     always @(*) begin
-        hit_next   = reg_decoded;
+        hit_next   = reg_decoded || reg_p_hold;
         rdata_next = {DW{1'b0}};
         if (reg_decoded && !reg_write) begin
             rdata_next = dom_rdata_bus[reg_dom*DW+:DW];
+        end else if (reg_p_hold && !reg_write) begin
+            rdata_next = {{(DW - HOLD_W) {1'b0}}, p_hold_reg};
         end
     end
 

@@ -2,7 +2,9 @@
 
 `include "atw_defs.vh"
 
-module atw_servo_dom (
+module atw_servo_dom #(
+    parameter HOLD_W = 24
+) (
     input wire                    clk,
     input wire                    rst_n,
     input wire                    dom_rst,
@@ -35,6 +37,8 @@ module atw_servo_dom (
     input wire [`ATW_MUL_A_W-1:0] eng_integral,
     input wire [            31:0] eng_adjust,
     input wire                    zero_taken,
+    input wire [      HOLD_W-1:0] p_hold,
+    input wire                    hold_taken,
 
     // State seen by the engine
     output wire [ `ATW_SERVO_W-1:0] state,
@@ -47,6 +51,8 @@ module atw_servo_dom (
     output wire [ `ATW_MUL_A_W-1:0] integral,
     output wire                     zero_pending,
     output wire                     step_wait,
+    output wire                     hold_pending,
+    output wire [             31:0] hold_adjust,
 
     // Settings
     output wire [30:0] cfg_kp,
@@ -121,6 +127,13 @@ module atw_servo_dom (
     reg zero_pending_reg;
     reg zero_pending_next;
     reg step_wait_reg;
+    reg hold_armed_reg;
+    reg hold_armed_next;
+    reg [HOLD_W-1:0] hold_count_reg;
+    reg [HOLD_W-1:0] hold_count_next;
+    reg hold_pending_reg;
+    reg hold_pending_next;
+    reg [31:0] hold_adjust_reg;
     reg [EW-1:0] seen_epoch_reg;
     reg [IW-1:0] last_offset_reg;
     reg [31:0] offset_hi_latch_reg;
@@ -169,6 +182,13 @@ module atw_servo_dom (
         end
     end
 
+    // Clamp the integral part for the hold command
+    wire signed [31:0] integral_whole = integral_reg[AW-1:AW-32];
+    wire signed [31:0] clamp_signed = {1'b0, clamp_reg};
+    wire [31:0]        hold_adjust_next = (integral_whole > clamp_signed) ? clamp_signed :
+                                          (integral_whole < -clamp_signed) ? -clamp_signed :
+                                          integral_whole;
+
     // Loop state
     always @(*) begin
         state_next        = state_reg;
@@ -183,6 +203,24 @@ module atw_servo_dom (
         reject_run_next   = reject_run_reg;
         unusable_next     = unusable_reg;
         zero_pending_next = zero_pending_reg && !zero_taken;
+        hold_armed_next   = hold_armed_reg;
+        hold_count_next   = hold_count_reg;
+        hold_pending_next = hold_pending_reg && !hold_taken;
+
+        // Count down the proportional hold
+        if (hold_armed_reg) begin
+            if (hold_count_reg == {HOLD_W{1'b0}}) begin
+                hold_armed_next   = 1'b0;
+                hold_pending_next = 1'b1;
+            end else begin
+                hold_count_next = hold_count_reg - 1'b1;
+            end
+        end
+
+        // Keep the integral part once the hold has run out
+        if (hold_taken) begin
+            adjust_next = hold_adjust_reg;
+        end
 
         // Apply the engine result
         if (engine_here && eng_resume) begin
@@ -223,8 +261,11 @@ module atw_servo_dom (
             state_next      = `ATW_SERVO_ACQUIRE;
         end
         if (engine_here && eng_commit) begin
-            integral_next = eng_integral;
-            adjust_next   = eng_adjust;
+            integral_next     = eng_integral;
+            adjust_next       = eng_adjust;
+            hold_armed_next   = (p_hold != {HOLD_W{1'b0}});
+            hold_count_next   = p_hold;
+            hold_pending_next = 1'b0;
             if (eng_lock_hit) begin
                 lock_run_next = (lock_run_reg == 16'hFFFF) ? lock_run_reg : lock_run_reg + 16'd1;
                 if ((state_reg == `ATW_SERVO_ACQUIRE) &&
@@ -245,11 +286,13 @@ module atw_servo_dom (
         // Hold over while sync is lost
         if (sync_loss && ((state_reg == `ATW_SERVO_ACQUIRE) ||
                              (state_reg == `ATW_SERVO_LOCKED))) begin
-            state_next      = `ATW_SERVO_HOLDOVER;
-            count_next      = 3'd0;
-            write_ptr_next  = 3'd0;
-            lock_run_next   = 16'd0;
-            reject_run_next = 16'd0;
+            state_next        = `ATW_SERVO_HOLDOVER;
+            count_next        = 3'd0;
+            write_ptr_next    = 3'd0;
+            lock_run_next     = 16'd0;
+            reject_run_next   = 16'd0;
+            hold_armed_next   = 1'b0;
+            hold_pending_next = 1'b0;
         end
 
         // Leave free-run once enabled
@@ -267,6 +310,8 @@ module atw_servo_dom (
             lock_run_next = 16'd0;
             reject_run_next = 16'd0;
             unusable_next = 1'b0;
+            hold_armed_next = 1'b0;
+            hold_pending_next = 1'b0;
             zero_pending_next = (state_reg != `ATW_SERVO_FREE) || (zero_pending_reg && !zero_taken);
         end
     end
@@ -285,6 +330,10 @@ module atw_servo_dom (
             zero_pending_reg <= 1'b0;
             seen_epoch_reg   <= {EW{1'b0}};
             step_wait_reg    <= 1'b0;
+            hold_armed_reg   <= 1'b0;
+            hold_count_reg   <= {HOLD_W{1'b0}};
+            hold_pending_reg <= 1'b0;
+            hold_adjust_reg  <= 32'd0;
         end else begin
             state_reg        <= state_next;
             count_reg        <= count_next;
@@ -297,6 +346,10 @@ module atw_servo_dom (
             unusable_reg     <= unusable_next;
             zero_pending_reg <= zero_pending_next;
             seen_epoch_reg   <= step_epoch;
+            hold_armed_reg   <= hold_armed_next;
+            hold_count_reg   <= hold_count_next;
+            hold_pending_reg <= hold_pending_next;
+            hold_adjust_reg  <= hold_adjust_next;
 
             // Hold off samples until the clock has taken the step
             if (go_free || (step_epoch != seen_epoch_reg)) begin
@@ -384,6 +437,8 @@ module atw_servo_dom (
     assign integral     = integral_reg;
     assign zero_pending = zero_pending_reg;
     assign step_wait    = step_wait_reg;
+    assign hold_pending = hold_pending_reg;
+    assign hold_adjust  = hold_adjust_reg;
     assign cfg_kp       = kp_reg;
     assign cfg_ki       = ki_reg;
     assign cfg_step_thr = step_thr_reg;

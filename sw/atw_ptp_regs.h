@@ -134,6 +134,9 @@
 #define ATW_SERVO_STALE_DROP(d)                  (ATW_SERVO_BASE + 0x40u * (d) + 0x034u) /* RC */
 #define ATW_SERVO_REJECTED(d)                    (ATW_SERVO_BASE + 0x40u * (d) + 0x038u) /* RC */
 #define ATW_SERVO_STEPS(d)                       (ATW_SERVO_BASE + 0x40u * (d) + 0x03Cu) /* RC */
+#define ATW_SERVO_P_HOLD                         (ATW_SERVO_BASE + 0x100u) /* RW */
+#define ATW_SERVO_P_HOLD_SHIFT                   0
+#define ATW_SERVO_P_HOLD_MASK                    0x00FFFFFFu
 
 /* Sync registers */
 #define ATW_SYNC_CFG(d)                          (ATW_SYNC_BASE + 0x80u * (d) + 0x000u) /* RW */

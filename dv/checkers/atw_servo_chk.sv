@@ -26,11 +26,16 @@ module atw_servo_chk #(
     input logic [3:0]                          eng_dom_epoch_reg,
     input logic                                smp_valid,
     input logic                                smp_ready,
-    input logic [NUM_DOMAINS*2-1:0]            state
+    input logic [NUM_DOMAINS*2-1:0]            state,
+    input logic                                eng_commit,
+    input logic [23:0]                         p_hold_reg,
+    input logic [NUM_DOMAINS*48-1:0]           dom_integral_bus
 );
 
     localparam logic [1:0] OP_FREQ = 2'd0;
     localparam logic [1:0] OP_STEP = 2'd1;
+    // Hold expiry, arbitration behind the engine and the zero adjusts
+    localparam int HOLD_BOUND = 16;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -115,6 +120,49 @@ module atw_servo_chk #(
 
             assert property (step_here |-> (!stepped || epoch_moved))
                 else $error("atw_servo: second STEP of domain %0d without an epoch change", d);
+
+            // Track the time since the last PI command of the domain
+            logic        hold_armed;
+            logic [24:0] hold_since;
+            logic [23:0] hold_limit;
+            wire         freq_here = cmd_valid && (cmd_op == OP_FREQ) && (cmd_dom == d);
+            wire         hold_due = hold_armed && (hold_since >= {1'b0, hold_limit});
+            wire         dom_idle = (state[d*2 +: 2] == `ATW_SERVO_FREE) ||
+                                    (state[d*2 +: 2] == `ATW_SERVO_HOLDOVER) || dom_rst[d];
+            wire signed [31:0] whole = dom_integral_bus[d*48+16 +: 32];
+            wire signed [31:0] clamp_d = {1'b0, cfg_clamp_bus[d*31 +: 31]};
+            wire signed [31:0] clamp_old = {1'b0, clamp_delay[1][d*31 +: 31]};
+            wire signed [31:0] expect_now = (whole > clamp_d) ? clamp_d :
+                                            (whole < -clamp_d) ? -clamp_d : whole;
+            wire signed [31:0] expect_old = (whole > clamp_old) ? clamp_old :
+                                            (whole < -clamp_old) ? -clamp_old : whole;
+
+            always_ff @(posedge clk) begin
+                if (!rst_n || dom_idle) begin
+                    hold_armed <= 1'b0;
+                    hold_since <= '0;
+                end else if (eng_commit && (eng_dom_reg == d)) begin
+                    hold_armed <= (p_hold_reg != 24'd0);
+                    hold_limit <= p_hold_reg;
+                    hold_since <= '0;
+                end else begin
+                    if (hold_since != '1) hold_since <= hold_since + 25'd1;
+                    if (freq_here && hold_due) hold_armed <= 1'b0;
+                end
+            end
+
+            // Send the integral-only FREQ soon after P_HOLD runs out, and no sooner
+            assert property (hold_armed && !dom_idle |->
+                             (hold_since <= {1'b0, hold_limit} + HOLD_BOUND))
+                else $error("atw_servo: no integral-only FREQ for domain %0d within %0d cycles of P_HOLD",
+                            d, HOLD_BOUND);
+            assert property ((freq_here && hold_armed && (hold_since != '0)) |-> hold_due)
+                else $error("atw_servo: FREQ for domain %0d %0d cycles after a PI sample, before P_HOLD",
+                            d, hold_since);
+            assert property ((freq_here && hold_due) |->
+                             ((freq_value == expect_now) || (freq_value == expect_old)))
+                else $error("atw_servo: hold FREQ %0d for domain %0d, integral part %0d",
+                            freq_value, d, expect_now);
         end
     endgenerate
 
@@ -144,5 +192,8 @@ bind atw_servo atw_servo_chk #(
     .eng_dom_epoch_reg (eng_dom_epoch_reg),
     .smp_valid         (smp_valid),
     .smp_ready         (smp_ready),
-    .state             (state)
+    .state             (state),
+    .eng_commit        (eng_commit),
+    .p_hold_reg        (p_hold_reg),
+    .dom_integral_bus  (dom_integral_bus)
 );

@@ -102,6 +102,8 @@ package atw_ref_pkg;
   //     configure(window, kp, ki, step_threshold, freq_clamp, lock_threshold,
   //               outlier_gate, lock_count, reject_limit)
   //     set_enable(on), set_loss_sync(on), clock_stepped()
+  //     hold_expired() returns 1 and sets adjust to the integral part when
+  //     P_HOLD cycles have passed since the last PI sample (p_hold 0 never)
   //     sample(offset) returns atw_servo_result_e and sets step_value (the
   //     clock-format value to step by), adjust (2^-32 ns per cycle), state,
   //     unusable, median_e
@@ -1475,6 +1477,7 @@ package atw_ref_pkg;
     real outlier_gate_e;
     int lock_count;
     int reject_limit;
+    int p_hold;
 
     logic [1:0] state;
     bit loss_sync;
@@ -1490,11 +1493,13 @@ package atw_ref_pkg;
     int rejected;
     atw_fine_t step_value;
     longint adjust;
+    bit hold_armed;
 
     function new();
       configure(1, real'(32'h30000), real'(32'h8000), 1000, real'(32'h100_0000), 50, 0, 8, 8);
       state = `ATW_SERVO_FREE;
       loss_sync = 0;
+      p_hold = 12000;
       reset_loop();
     endfunction
 
@@ -1526,6 +1531,7 @@ package atw_ref_pkg;
       run_count = 0;
       reject_count = 0;
       median_e = 0.0;
+      hold_armed = 0;
       empty_window();
     endfunction
 
@@ -1543,6 +1549,7 @@ package atw_ref_pkg;
       if (on && (state == `ATW_SERVO_ACQUIRE || state == `ATW_SERVO_LOCKED)) begin
         state = `ATW_SERVO_HOLDOVER;
         run_count = 0;
+        hold_armed = 0;
         empty_window();
       end
     endfunction
@@ -1642,7 +1649,19 @@ package atw_ref_pkg;
       if (median_e < lock_threshold_e && -median_e < lock_threshold_e) run_count++;
       else run_count = 0;
       if (state == `ATW_SERVO_ACQUIRE && run_count >= lock_count) state = `ATW_SERVO_LOCKED;
+      hold_armed = (p_hold != 0);
       return ATW_SERVO_ADJUSTED;
+    endfunction
+
+    // Drop the proportional term once P_HOLD has run out
+    function bit hold_expired();
+      if (!hold_armed) return 0;
+      hold_armed = 0;
+      if (state != `ATW_SERVO_ACQUIRE && state != `ATW_SERVO_LOCKED) return 0;
+      adjust = longint'($floor(integrator / 65536.0));
+      if (adjust > longint'(freq_clamp)) adjust = longint'(freq_clamp);
+      if (adjust < -longint'(freq_clamp)) adjust = -longint'(freq_clamp);
+      return 1;
     endfunction
   endclass
 

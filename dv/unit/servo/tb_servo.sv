@@ -11,6 +11,9 @@ module tb_servo;
     localparam longint UNIT_SEC = 64'd4294967296000000000;
     localparam longint NS_UNITS = 64'd4294967296;
     localparam real TE_LIMIT_NS = 10.0;
+    localparam int P_HOLD_RESET = 12000;
+    localparam int HOLD_BOUND = 16;
+    localparam logic [15:0] P_HOLD_ADDR = 16'h0900;
 
     // Register words
     localparam int R_CFG = 0;
@@ -177,6 +180,8 @@ module tb_servo;
         int                 dom;
         int                 op;
         logic [109:0]       value;
+        longint             at;
+        bit                 hold;
     } command_t;
     command_t seen_cmds[$];
 
@@ -239,6 +244,11 @@ module tb_servo;
         int      rejected;
         int      steps;
         longint  last_e;
+        bit      hold_armed;
+        bit      pi_waiting;
+        longint  pi_cycle;
+        int      hold_length;
+        int      holds;
     } model_t;
     model_t m [ND];
     command_t expect_cmds[$];
@@ -356,6 +366,9 @@ module tb_servo;
             c.op = `ATW_CLKOP_FREQ;
             c.value = 110'($signed(m[d].adjust));
             expect_cmds.push_back(c);
+            m[d].hold_armed = (p_hold != 0);
+            m[d].hold_length = p_hold;
+            m[d].pi_waiting = 1'b1;
             if (med < m[d].lock_thr * 65536.0 && -med < m[d].lock_thr * 65536.0) begin
                 m[d].lock_run++;
                 if (m[d].st == `ATW_SERVO_ACQUIRE && m[d].lock_run >= m[d].lock_count)
@@ -374,7 +387,35 @@ module tb_servo;
         m[d].lock_run = 0;
         m[d].reject_run = 0;
         m[d].unusable = 0;
+        m[d].hold_armed = 1'b0;
+        m[d].pi_waiting = 1'b0;
     endfunction
+
+    // Expect the integral-only FREQ once P_HOLD has run out
+    int p_hold = P_HOLD_RESET;
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (cmd_valid && cmd_op == `ATW_CLKOP_FREQ && m[cmd_dom].pi_waiting) begin
+                m[cmd_dom].pi_waiting = 1'b0;
+                m[cmd_dom].pi_cycle = cycle;
+            end
+            for (int d = 0; d < ND; d++) begin
+                if (m[d].hold_armed && !m[d].pi_waiting &&
+                    cycle >= m[d].pi_cycle + longint'(m[d].hold_length) + 2) begin
+                    command_t c;
+                    m[d].hold_armed = 1'b0;
+                    m[d].adjust = int'(clampr($floor(m[d].integral / 65536.0), m[d].clamp));
+                    m[d].holds++;
+                    c.dom = d;
+                    c.op = `ATW_CLKOP_FREQ;
+                    c.value = 110'($signed(m[d].adjust));
+                    c.at = cycle;
+                    c.hold = 1'b1;
+                    expect_cmds.push_back(c);
+                end
+            end
+        end
+    end
 
     // Register access, one request and a response one cycle later
     task automatic reg_access(input bit write, input int d, input int word, input logic [31:0] wdata,
@@ -382,7 +423,7 @@ module tb_servo;
         @(negedge clk);
         reg_valid = 1'b1;
         reg_write = write;
-        reg_addr = 16'h0800 + 16'(d * 64 + word * 4);
+        reg_addr = (word < 0) ? P_HOLD_ADDR : 16'h0800 + 16'(d * 64 + word * 4);
         reg_wdata = wdata;
         @(negedge clk);
         reg_valid = 1'b0;
@@ -433,11 +474,19 @@ module tb_servo;
     bit measuring [ND];
     int intervals [ND];
     bit trace = $test$plusargs("TRACE");
+    int drop_count [ND];
 
     always @(posedge clk) begin
         if (rst_n) begin
             for (int d = 0; d < ND; d++) begin
-                if (capture_on[d] && cycle >= next_capture[d]) begin
+                if (capture_on[d] && cycle >= next_capture[d] && drop_count[d] > 0) begin
+                    real te;
+                    drop_count[d]--;
+                    next_capture[d] = cycle + INTERVAL - 20 + $urandom_range(0, 40);
+                    intervals[d]++;
+                    te = units_to_ns(offset_units[d]);
+                    if (measuring[d] && (te > worst_te[d] || -te > worst_te[d])) worst_te[d] = te < 0 ? -te : te;
+                end else if (capture_on[d] && cycle >= next_capture[d]) begin
                     sample_t s;
                     logic signed [127:0] noisy;
                     real te;
@@ -470,8 +519,24 @@ module tb_servo;
         if (rst_n && irq_event[`ATW_IRQ_UNCERTAIN]) uncertain_irqs++;
     end
 
+    // Follow domain 3 with the reference servo of the verification library
+    atw_ref_pkg::atw_servo_model ref_servo;
+    bit shadow_on = 1'b0;
+
+    task automatic shadow_sample(logic [109:0] offset);
+        atw_ref_pkg::atw_servo_result_e result;
+        result = ref_servo.sample(atw_ref_pkg::atw_offset_t'(offset));
+        if (result == atw_ref_pkg::ATW_SERVO_ADJUSTED && ref_servo.adjust != longint'(m[3].adjust))
+            fail($sformatf("domain 3 adjust %0d in the testbench model, %0d in the reference",
+                           m[3].adjust, ref_servo.adjust));
+        if (int'(ref_servo.state) != m[3].st)
+            fail($sformatf("domain 3 state %0d in the testbench model, %0d in the reference",
+                           m[3].st, ref_servo.state));
+    endtask
+
     // Deliver samples in order and check each result against the model
     int checked_cmds = 0;
+    int checked_holds = 0;
     initial begin
         smp_valid = 1'b0;
         smp_data = '0;
@@ -485,6 +550,9 @@ module tb_servo;
                 smp_valid = 1'b1;
                 do @(posedge clk); while (!smp_ready);
                 model_sample(s.dom, s.offset, s.s_epoch, s.r_epoch);
+                if (shadow_on && s.dom == 3 && s.s_epoch == step_epoch[3] &&
+                    s.r_epoch == reset_epoch[3] && !dom_rst[3])
+                    shadow_sample(s.offset);
                 @(negedge clk);
                 smp_valid = 1'b0;
                 do @(negedge clk); while (!smp_ready);
@@ -499,26 +567,43 @@ module tb_servo;
         end
     end
 
+    // Match commands in order within each domain. A hold command may be
+    // seen a few cycles either side of the model, so it is left for the
+    // next comparison while it is that close.
     task automatic compare_cmds();
-        while (seen_cmds.size() > 0 || expect_cmds.size() > 0) begin
-            command_t got;
-            command_t want;
-            if (seen_cmds.size() == 0) begin
-                want = expect_cmds.pop_front();
-                fail($sformatf("missing command op %0d for domain %0d", want.op, want.dom));
-                continue;
+        command_t seen_left[$];
+        command_t expect_left[$];
+        for (int d = 0; d < ND; d++) begin
+            command_t got_dom[$];
+            command_t want_dom[$];
+            got_dom = seen_cmds.find() with (item.dom == d);
+            want_dom = expect_cmds.find() with (item.dom == d);
+            while (got_dom.size() > 0 && want_dom.size() > 0) begin
+                command_t got;
+                command_t want;
+                got = got_dom.pop_front();
+                want = want_dom.pop_front();
+                if (got.op != want.op || got.value != want.value)
+                    fail($sformatf("command dom %0d op %0d value %0h, model op %0d value %0h",
+                                   d, got.op, got.value, want.op, want.value));
+                if (want.hold) checked_holds++;
+                checked_cmds++;
             end
-            got = seen_cmds.pop_front();
-            if (expect_cmds.size() == 0) begin
-                fail($sformatf("unexpected command op %0d for domain %0d value %0h", got.op, got.dom, got.value));
-                continue;
+            foreach (want_dom[i]) begin
+                if (want_dom[i].hold && cycle < want_dom[i].at + HOLD_BOUND) expect_left.push_back(want_dom[i]);
+                else fail($sformatf("missing command op %0d for domain %0d", want_dom[i].op, d));
             end
-            want = expect_cmds.pop_front();
-            if (got.dom != want.dom || got.op != want.op || got.value != want.value)
-                fail($sformatf("command dom %0d op %0d value %0h, model dom %0d op %0d value %0h",
-                               got.dom, got.op, got.value, want.dom, want.op, want.value));
-            checked_cmds++;
+            foreach (got_dom[i]) begin
+                if (got_dom[i].op == `ATW_CLKOP_FREQ && m[d].hold_armed && !m[d].pi_waiting &&
+                    cycle + HOLD_BOUND >= m[d].pi_cycle + longint'(m[d].hold_length))
+                    seen_left.push_back(got_dom[i]);
+                else
+                    fail($sformatf("unexpected command op %0d for domain %0d value %0h",
+                                   got_dom[i].op, d, got_dom[i].value));
+            end
         end
+        seen_cmds = seen_left;
+        expect_cmds = expect_left;
     endtask
 
     // Wait until every domain in the mask is locked
@@ -566,6 +651,53 @@ module tb_servo;
             fail($sformatf("domain %0d LAST_OFFSET %0h, model %0h", d, {high, value}, m[d].last_e));
         $display("domain %0d: %0d samples, %0d stale, %0d rejected, %0d steps", d,
                  m[d].samples, m[d].stale, m[d].rejected, m[d].steps);
+    endtask
+
+    // Drop one, two or three Sync samples in a row, nine times, and check
+    // FREQ_ADJ against the reference servo before and after P_HOLD
+    task automatic lost_samples(input bit expect_hold);
+        logic [31:0] value;
+        worst_te[3] = 0.0;
+        measuring[3] = 1'b1;
+        for (int round = 0; round < 9; round++) begin
+            int lost;
+            longint pi_at;
+            bit held;
+            lost = 1 + round % 3;
+            wait (m[3].pi_waiting);
+            wait (!m[3].pi_waiting);
+            pi_at = m[3].pi_cycle;
+            drop_count[3] = lost;
+            if (m[3].st != `ATW_SERVO_LOCKED) fail($sformatf("domain 3 state %0d before round %0d", m[3].st, round));
+
+            // Check the PI adjust before P_HOLD
+            while (cycle < pi_at + 6000) @(negedge clk);
+            reg_read_word(3, R_FREQ_ADJ, value);
+            if ($signed(value) != ref_servo.adjust)
+                fail($sformatf("round %0d: FREQ_ADJ %0d before P_HOLD, reference %0d", round, $signed(value), ref_servo.adjust));
+
+            // Check the integral-only adjust after P_HOLD
+            while (cycle < pi_at + P_HOLD_RESET + 2 + HOLD_BOUND) @(negedge clk);
+            held = ref_servo.hold_expired();
+            if (held != expect_hold) fail($sformatf("round %0d: reference hold %0d, expected %0d", round, held, expect_hold));
+            reg_read_word(3, R_FREQ_ADJ, value);
+            if ($signed(value) != ref_servo.adjust)
+                fail($sformatf("round %0d: FREQ_ADJ %0d after P_HOLD, reference %0d", round, $signed(value), ref_servo.adjust));
+            if (adjust_units[3] != ref_servo.adjust)
+                fail($sformatf("round %0d: clock adjust %0d after P_HOLD, reference %0d", round, adjust_units[3], ref_servo.adjust));
+
+            // Keep the same adjust through a second lost interval
+            if (lost > 1) begin
+                while (cycle < pi_at + 2 * INTERVAL + 1000) @(negedge clk);
+                reg_read_word(3, R_FREQ_ADJ, value);
+                if ($signed(value) != ref_servo.adjust)
+                    fail($sformatf("round %0d: FREQ_ADJ %0d in the second lost interval, reference %0d",
+                                   round, $signed(value), ref_servo.adjust));
+            end
+            $display("round %0d: %0d lost, FREQ_ADJ %0d after P_HOLD", round, lost, $signed(value));
+            run_intervals(lost + 2);
+        end
+        measuring[3] = 1'b0;
     endtask
 
     function automatic longint ppm_units(input real ppm);
@@ -635,6 +767,8 @@ module tb_servo;
         // Check reset values
         reg_read_word(0, R_KP, value);
         if (value != 32'h30000) fail($sformatf("KP reset %0h", value));
+        reg_access(1'b0, 0, -1, 32'd0, value);
+        if (value != P_HOLD_RESET) fail($sformatf("P_HOLD reset %0d", value));
         reg_read_word(0, R_STATUS, value);
         if (value[1:0] != `ATW_SERVO_ACQUIRE) fail($sformatf("STATUS reset %0h", value));
         reg_read_word(3, R_STATUS, value);
@@ -659,6 +793,7 @@ module tb_servo;
         @(negedge clk);
         @(negedge clk);
         m[2].st = `ATW_SERVO_HOLDOVER;
+        m[2].hold_armed = 1'b0;
         model_empty(2);
         m[2].lock_run = 0;
         m[2].reject_run = 0;
@@ -844,11 +979,32 @@ module tb_servo;
         compare_cmds();
         m[0].st = `ATW_SERVO_ACQUIRE;
         m[3].st = `ATW_SERVO_ACQUIRE;
+        ref_servo = new();
+        ref_servo.set_enable(1'b1);
+        shadow_on = 1'b1;
         hold_delivery = 1'b0;
         measuring[0] = 1'b0;
         wait_locked(4'b1001, 60, "phase 5");
         if (m[3].steps != 1) fail($sformatf("domain 3 took %0d steps, expected 1", m[3].steps));
         run_intervals(4);
+
+        $display("phase 6: lost samples on locked domain 3, P_HOLD %0d", p_hold);
+        lost_samples(1'b1);
+        check_te(3, "phase 6");
+        $display("phase 6b: lost samples with P_HOLD 0");
+        reg_access(1'b1, 0, -1, 32'd0, value);
+        p_hold = 0;
+        ref_servo.p_hold = 0;
+        lost_samples(1'b0);
+        check_te(3, "phase 6b");
+        reg_access(1'b1, 0, -1, P_HOLD_RESET, value);
+        reg_access(1'b0, 0, -1, 32'd0, value);
+        if (value != P_HOLD_RESET) fail($sformatf("P_HOLD read back %0d", value));
+        p_hold = P_HOLD_RESET;
+        ref_servo.p_hold = P_HOLD_RESET;
+        $display("phase 6: %0d integral-only commands matched the model", checked_holds);
+        if (checked_holds < 9) fail($sformatf("only %0d integral-only commands checked", checked_holds));
+        run_intervals(2);
 
         hold_delivery = 1'b1;
         wait (!delivering);
