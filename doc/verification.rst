@@ -151,6 +151,9 @@ Ingress timestamp        ``m_mac_rx_ts`` = LocalClock of the ``sof`` cycle -
 PHY TX                   No idle cycle inside a frame, no beat outside one,
                          MAC frames unchanged and in order (or cut with
                          ``err`` by a port reset)
+Identity                 Every layer-2 PTP message that an instance sends
+                         must carry its own ``CLOCK_ID`` and port number, and
+                         none may leave before ``CLOCK_ID_HI`` is written
 Peer delay               Each completed exchange of a DUT initiator port is
                          passed to ``atw_pd_port``. The published
                          ``MEAN_LINK_DELAY`` must be within one LSB (2^-16 ns)
@@ -473,10 +476,9 @@ asCapable.
 
 Last, ``ENABLE`` of ``PD_CFG`` is cleared and every port gets a flood of
 Pdelay_Req. No Pdelay_Resp may leave while ``ENABLE`` is clear, and none may
-answer a request of that flood after it is set again. The counters of this
-flood are printed but not checked, because the specification does not say
-whether such a descriptor is lost to the full FIFO (``RX_DROP_PDELAY``) or
-taken and discarded by the stopped engine.
+answer a request of that flood after it is set again. The stopped engine
+must take and discard the flood, so ``RX_REQ``, ``RX_RESP``, ``RX_RESP_FU`` and
+``RX_DROP_PDELAY`` of every port must not move and IRQ bit 9 must stay clear.
 
 fifo_full
 ~~~~~~~~~
@@ -497,14 +499,15 @@ The testbench then pops ``FIFO_DEPTH`` entries, and each must have VALID set, th
 the next of the first ``FIFO_DEPTH`` frames and the egress timestamp that
 ``egress_ts`` of the PHY TX model gives for that frame, exactly. The next
 read of ``SW_TS_TAG`` must show VALID clear. One more frame must then give
-one entry with its own tag and timestamp, while ``SW_DROP`` stays at *K*.
+one entry with its own tag and timestamp, while ``SW_DROP`` stays at *K*. A
+write of all ones to ``SW_DROP`` must then clear it to 0.
 
 The event FIFO is filled from one random input on domain NUM_DOMAINS - 1 with
 a ``FILTER`` of 1 to 4 cycles. Every pulse is longer than the filter and is
 followed by a low time of more than twice the filter. After ``FIFO_DEPTH``
 events ``EVENT_LEVEL`` must read ``FIFO_DEPTH``, ``EVENT_DROPS`` 0 and IRQ
-bit 6 must be set. After *K* more, ``EVENT_DROPS`` must read exactly *K*, and
-the ``FIFO_DEPTH`` events popped must carry the input, domain, step epoch and
+bit 6 must be set. After *K* more, ``EVENT_DROPS`` must read exactly *K* and
+``EVENT_LEVEL`` still ``FIFO_DEPTH``, and the ``FIFO_DEPTH`` events popped must carry the input, domain, step epoch and
 timestamp of the first ``FIFO_DEPTH`` pulses as in ``io_event``, followed by
 VALID clear. One more pulse must then be captured and checked the same way.
 
@@ -575,9 +578,44 @@ Step                                       Counters read
 10 frames while no engine is ready         REC_DROP 6, SW_DROP 6
 3 frames for engine 3 after a drain        REC_DROP 9
 A write to REC_DROP                        REC_DROP 0, PHASE_LATE 5, SW_DROP 6
+A write of 0 to SW_DROP                    SW_DROP 0
+A write of 1 to PHASE_LATE                 PHASE_LATE 0
 ========================================== ==================================
 
-The test passes when all 12 reads match.
+The test passes when all 14 reads match.
+
+servo (unit)
+~~~~~~~~~~~~
+
+The unit testbench dv/unit/servo/tb_servo.sv drives ``atw_servo`` alone with 4
+domains and its checker bound in (``make test TEST="servo servo_full_gain"``).
+A multiplier model accepts at random and answers 4 cycles later. Each domain
+clock is integrated in 2^-32 ns from its drift and the FREQ and STEP commands,
+and a sample with 1 ns of noise is taken every 9,766 cycles and delivered
+300 to 1,800 cycles later. A double-precision model of the loop in the
+testbench gives every expected command, and commands are matched in order for
+each domain. Domain 3 is also followed by ``atw_servo_model`` from
+``atw_ref_pkg``, whose adjust and state must agree with the testbench model at
+every sample.
+
+In the last phase domain 3 is locked and loses one, two or three Sync samples
+in a row, nine times. ``FREQ_ADJ`` must equal the adjust of
+``atw_servo_model`` 6,000 cycles after the last PI sample, and the
+integral-only adjust of ``hold_expired()`` ``P_HOLD`` + 18 cycles after it,
+and the clock must run at that adjust. The nine rounds are repeated with
+``P_HOLD`` 0, where the PI adjust must stay in force. The checker requires the
+integral-only FREQ within 16 cycles of the end of ``P_HOLD``, never earlier,
+with the clamped integral as its value.
+
+========================================= =================== ===================
+Figure (seed 1)                           ``servo``           ``servo_full_gain``
+========================================= =================== ===================
+max\|TE\| after lock, domains 0 to 2      0.91, 1.26, 0.86 ns 0.91, 1.26, 0.86 ns
+Intervals to lock after -90, +90 ppm      21, 41              21, 208
+max\|TE\|, lost samples, ``P_HOLD`` 12000 1.54 ns             1.00 ns
+max\|TE\|, lost samples, ``P_HOLD`` 0     1.79 ns             1.67 ns
+Integral-only commands matched            13                  13
+========================================= =================== ===================
 
 Monitor and timing I/O tests
 ----------------------------
@@ -773,11 +811,6 @@ section 4, against a full recount of the UDP checksum over 200 edited frames,
 and against values worked by hand for the origin split, the Pdelay_Resp
 fields and the rate product.
 
-Robustness tests
-----------------
-
-These tests run in the top-level testbench and share the monitors of
-dv/tests/robust_monitor.sv. The monitors watch the PHY streams of every
 edit (unit)
 ~~~~~~~~~~~
 
@@ -832,6 +865,11 @@ and that request was issued at least 30 cycles earlier, far beyond the
 ``NUM_MUL`` - 1 wait. The hits of ``c_issue_after_sof`` at 8 ports come from
 untagged IPv4 Syncs.
 
+Robustness tests
+----------------
+
+These tests run in the top-level testbench and share the monitors of
+dv/tests/robust_monitor.sv. The monitors watch the PHY streams of every
 instance and the offset samples that the servo takes, so they need no
 register of the design. They are started before the core reset is released,
 because the first frame after a reset is handled normally and the instances
@@ -872,9 +910,8 @@ Responder pairing           Every Pdelay_Resp must carry the ingress time of
                             the request it answers, and every
                             Pdelay_Resp_Follow_Up the egress time of its own
                             Pdelay_Resp, both exactly. A request is answered
-                            at most once. When ``CLOCK_ID`` is written between
-                            a Pdelay_Resp (zero identity) and its follow-up
-                            (new identity), the two are still paired
+                            at most once. A follow-up pairs only with a
+                            Pdelay_Resp of the same sourcePortIdentity
 Initiator progress          An exchange is complete when one good Pdelay_Resp
                             and its Pdelay_Resp_Follow_Up reach the port
 Relayed pairs               A relayed Follow_Up must not carry the origin of a
@@ -888,20 +925,24 @@ Tests
 Test             Stimulus                                                     Pass criterion
 ================ ============================================================ =============================================
 storm            The chain test with ``HOPS`` instances, servo window 3 and   max\|TE\| at each hop in the storm at most
-                 outlier gate 100 ns. After lock, 100 clean Sync intervals,   twice the clean figure of the same run.
-                 then 300 intervals in which the grandmaster and the partner  Every error counter, ``DISCARD_STALE``,
-                 spoil 10 % of their timing frames (FCS, truncation, a wrong  ``FU_NO_MATCH``, ``DISCARD_STEPS``, ``OUTLIER``
-                 version, type, length, domain, sdoId or reserved field,      and ``MULTI_RESP`` of every port moves
-                 a duplicate with another correctionField, an Announce with   exactly as the models give. No mis-paired
-                 stepsRemoved 255), hold 5 % of Syncs for up to 10 us and     time and no spoiled sample. In every window
-                 5 % of Pdelay_Resp for 1 to 10 us                            of 50 intervals each hop relays 25
-                                                                              Follow_Ups and sends 3 Announces, and each
+                 outlier gate 100 ns. After lock, 300 clean Sync intervals,   twice the clean figure of the same run,
+                 then 300 intervals in which the grandmaster and the partner  both taken over 300 intervals.
+                 spoil 10 % of their timing frames (FCS, truncation, a wrong  Every error counter, ``DISCARD_STALE``,
+                 version, type, length, domain, sdoId or reserved field,      ``FU_NO_MATCH``, ``DISCARD_STEPS``, ``OUTLIER``
+                 a duplicate with another correctionField, an Announce with   and ``MULTI_RESP`` of every port moves
+                 stepsRemoved 255), hold 5 % of two-step Syncs for up to      exactly as the models give. No mis-paired
+                 10 us and 5 % of two-step Pdelay_Resp for 1 to 10 us. A      time and no spoiled sample. In every window
+                 held frame departs late, and its Follow_Up or                of 50 intervals each hop relays 25
+                 Pdelay_Resp_Follow_Up carries the real departure time        Follow_Ups and sends 3 Announces, and each
                                                                               port completes 2 exchanges and answers 2
                                                                               requests
 chain_4d         Four instances relay domains 0, 1, 20 and 21, each from its  max\|TE\| of every domain at hop *n* at most
-                 own grandmaster model (two near 1.7e9 s, two at an           *n* x 15 ns over 1,000 Sync intervals after
-                 arbitrary time), 10 ns of uniform link-delay noise and MAC   lock, at least 1,000 Follow_Ups relayed per
-                 frames of up to 600 bytes on every port                      domain and hop
+                 own grandmaster model and oscillator (two near 1.7e9 s, two  *n* x 15 ns over 1,000 Sync intervals after
+                 at an arbitrary time), 10 ns of uniform link-delay noise and lock, and at least 1,000 Follow_Ups relayed
+                 MAC frames of up to 600 bytes on every port. The drift ramp  and checked against the model per domain and
+                 is limited so that every oscillator stays within +/-100 ppm  hop. In every 100 intervals each domain
+                 for the whole run                                            relays at least 99 Follow_Ups at each hop
+                                                                              and each port passes a MAC frame
 holdover         The grandmaster stops sending for 25 intervals, then         Holdover with PTSF-lossSync in STATUS,
                  returns                                                      SLAVE_PORT and IRQ bit 1, the adjust kept;
                                                                               locked again with no servo step, then
@@ -918,7 +959,38 @@ restart_mid_pair Three times, the grandmaster drops a Follow_Up and restarts  ``
 pdelay_repeat    Three times, a Pdelay_Req of the partner is sent again       ``REQ_REPEAT`` moves by 3, no request is
                  20 us after its answer, followed by a request with the same  answered twice, and the other port's request
                  sequenceId from another port                                 is answered
+service_flood    Instance 0 relays domain 0 from the grandmaster on port 0    Every upstream pair relayed on every master
+                 and is grandmaster of domain 1, with ports 1 to 3 master in  port, the Sync within 4,637 cycles of the
+                 both. After 5 intervals, worse masters (priority1 250) send  upstream push and the Follow_Up within 5,114.
+                 Sync, Follow_Up and Announce back to back at 1 Gb/s into     Grandmaster Syncs every 9,766 +/- 4,007
+                 ports 1 to 3, alternating domains 0 and 1. After 50          cycles and Announces every 78,125 +/- 1,241.
+                 intervals the grandmaster stops while the flood runs on      ``RX_SYNC``, ``RX_FU`` and ``RX_ANNOUNCE`` of
+                 through both receipt timeouts                                both domains move by the frames sent less the
+                                                                              ``RX_DROP`` counts, while ``DISCARD_STALE``,
+                                                                              ``FU_NO_MATCH``, the Announce discard
+                                                                              counters and ``GM_INFO`` do not change. The
+                                                                              Sync receipt timeout fires 29,298 to 30,354
+                                                                              cycles after the last Sync push, with
+                                                                              ``GM_INFO`` aged, and the Announce receipt
+                                                                              timeout 234,375 to 235,219 cycles after the
+                                                                              last Announce push. The limits are the
+                                                                              service bounds at 4 ports and 4 domains
+                                                                              (dv/ref/atw_ref_flood.svh) with 16 cycles
+                                                                              added for the builder latency, which is not
+                                                                              stated. The announce class has no stated
+                                                                              wait, so its window takes the 840-cycle
+                                                                              descriptor wait of the sync engine
 ================ ============================================================ =============================================
+
+The registered ``storm`` line runs at ``HOPS=4`` with seed 9. For a quick
+look you can shorten both phases with ``+STORM_SYNCS=n`` (rounded down to a
+multiple of 50) and add ``+STORM_TRACE_CLEAN`` to trace the clean maxima as
+well. A ``storm trace`` block lists every frame that the grandmaster and
+partner models spoiled or held in the four intervals before the new maximum,
+the servo samples of the hop in those intervals with their offset and time
+error, and ``MEAN_LINK_DELAY`` and ``NRR`` of port 0. Note that the whole run
+simulates 79 ms and took 85 minutes of wall time, so the wall-clock limit of
+scripts/run_tests.sh must be raised (``TIMEOUT=7200``).
 
 BMCA tests
 ----------
@@ -968,6 +1040,15 @@ match the model within two sweeps of each Announce. A pulse of
 ``servo_unusable`` then stands for the servo meeting the new time, and port 1
 must stay slave with no port demoted. A second pulse must demote port 1, and a
 following PTSF-lossSync must demote port 0 as well.
+
+After both vectors have timed out, ``ANN_RECEIPT_TIMEOUT`` is set to 2000
+cycles and both grandmasters are heard again, which moves the slave port to
+port 1 and starts the excuse. Both keep sending every 500 cycles for about
+3000 cycles, past the end of the excuse. A pulse of ``servo_unusable`` must
+then demote port 1 (``NBR_STATUS`` 0x0002_0000) and make port 0 slave and
+port 1 passive. That move is a change of grandmaster as well, so a pulse 200
+cycles later is inside its excuse and must leave the roles and ``NBR_STATUS``
+as they are.
 
 Results
 ~~~~~~~
@@ -1166,8 +1247,8 @@ fault).
 
 The table gives the last run of each test, from ``make test`` on the default
 build unless it says otherwise. ``storm``, ``chain_4d`` and ``liar`` are in
-dv/tests_long.list (``make test-long``) and have not finished a run: each needs
-hundreds to thousands of Sync intervals of a line of instances, and the
+dv/tests_long.list (``make test-long``) and take one to several hours: each
+needs hundreds to thousands of Sync intervals of a line of instances, and the
 testbench simulates about 40 us per second for a line of two.
 
 The long tests print their figures so far as they run, so a run that you stop
@@ -1176,10 +1257,14 @@ early still gives a partial figure:
 ============== ================================================================
 Test           Progress line
 ============== ================================================================
-storm          max\|TE\| per hop every 25 clean intervals, then after every
+storm          max\|TE\| per hop every 50 clean intervals, then after every
                window of 50 storm intervals with the limit of twice the clean
-               figure
-chain_4d       max\|TE\| per hop and domain every 100 intervals
+               figure. Each new storm maximum above the clean figure is
+               followed by ``storm trace`` lines, at most 20 per hop and one
+               per interval
+chain_4d       max\|TE\| per hop and domain, Follow_Ups relayed and servo state
+               every 100 intervals. ``+CHAIN_4D_SYNCS=n`` shortens the
+               measurement to *n* intervals for a quick run
 onestep_chain  max\|TE\| of domain 0 per hop every 10 intervals
 mixed_chain    As onestep_chain
 liar           Comparisons and false alarms (``MON_FAULTS``) every 100 clean
@@ -1202,8 +1287,22 @@ restart_mid_pair 35   pass       ``DISCARD_STALE``, ``FU_TIMEOUT`` and
                                  sample or relay from a mixed pair
 freq_step        33   pass       +90 ppm grandmaster step while locked (1281 s)
 fu_late          34   pass       Follow_Up after the next Sync (550 s)
-storm            9    not run    Long test, no figure yet
-chain_4d         31   not run    Long test, no figure yet
+storm            9    fail       ``HOPS=4``, 300 and 300 intervals: max\|TE\|
+                                 clean 0.89, 1.39, 1.80 and 1.99 ns, storm 1.47,
+                                 3.28, 3.68 and 4.68 ns at hops 1 to 4 (hops 2
+                                 to 4 above twice the clean figure). Every
+                                 counter exact, no mis-paired time, good
+                                 samples within 13.6 ns of the time error. Each
+                                 traced excess follows two or three lost Sync
+                                 samples in a row, after which the servo keeps
+                                 its last adjust as specified
+chain_4d         31   pass       ``HOPS=4``, 1,000 intervals, max\|TE\| of
+                                 domains 0, 1, 20 and 21: hop 1 9.90, 10.73,
+                                 9.64 and 9.27 ns, hop 2 20.61, 16.05, 15.38
+                                 and 14.54 ns, hop 3 23.54, 21.61, 22.96 and
+                                 21.36 ns, hop 4 30.28, 22.63, 22.18 and 22.18
+                                 ns. 1,000 Follow_Ups relayed and checked per
+                                 domain and hop, none failed (5,217 s)
 liar             21   not run    Long test, stopped by a 1,500 s limit before
                                  any figure
 mon              22   pass       Thresholds, persistence, skips and the domain
@@ -1214,6 +1313,16 @@ io_event         24   pass       53 events exact, 21 glitches rejected, lag
 gate             25   pass       138 starts on the grid of base 0 at 1.7e9 s
                                  (114, 6, 15 and 3 on ports 0 to 3) across two
                                  steps, ``GATE_STARTS`` equal on every port
+service_flood    91   pass       32,622 flood frames in 74 intervals, 55
+                                 upstream pairs relayed on all three master
+                                 ports with the Sync at most 36 cycles and the
+                                 Follow_Up at most 83 cycles after the upstream
+                                 push, grandmaster Sync intervals 9,656 to
+                                 9,876 cycles, Announce intervals at most
+                                 78,128 cycles, every counter equal to the
+                                 frames sent with no drop, Sync receipt timeout
+                                 at +29,304 and Announce receipt timeout at
+                                 +234,392 cycles (91 s of CPU)
 ================ ==== ========== ==============================================
 
 Not covered yet

@@ -44,6 +44,7 @@ Each feature below is exercised by a test that passes in `make test`.
   the reference model, sequence rules and receipt timeout (`relay`,
   `neighbour_restart`, `two_domains`).
 - Servo with step by the full offset, PI loop through the shared multiplier,
+  proportional hold over lost samples (`P_HOLD`),
   median selector and outlier gate, holdover, the PTSF-lossSync,
   PTSF-unusable and PTSF-syncUncertain flags, and step epochs (`servo`,
   `servo_full_gain`, `servo_acquire`, `step_pending`).
@@ -109,7 +110,10 @@ after one fails. `make model`, `make test-long` and `make synth` are not part
 of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
-`nproc`). `make test` compiles each build it needs once, in parallel, into
+`nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
+builds the top-level testbench with that many Verilator threads into
+`$(BUILD)/obj/<build>_t<n>`, and `OPT_DESIGN=<level>`, the compiler level of
+the design and checker objects (default that of the rest, -O1). `make test` compiles each build it needs once, in parallel, into
 `$(BUILD)/obj/<build>`, then runs the tests `JOBS` at a time. Every build
 shares one ccache folder (`$(BUILD)/ccache`), which the mutant copy uses as
 well. tb_top starts each test from a process of its own, because Verilator
@@ -131,6 +135,7 @@ Each figure is from one seed.
 | max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.92 / 1.28 / 1.59 ns | `make test TEST=chain HOPS=4 SEED=3` |
 | max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.85 / 1.70 / 2.29 / 3.35 ns (see known issues) | `make test TEST=onestep_chain` |
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.93 / 1.36 / 1.36 / 2.22 ns (see known issues) | `make test TEST=mixed_chain` |
+| max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.48 ns | `make test TEST=servo_acquire` |
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 132 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
@@ -139,7 +144,7 @@ Each figure is from one seed.
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 11 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
-| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed: hop 1 / 2 / 3 / 4 clean 0.70 / 1.03 / 1.47 / 1.58 ns, storm 1.88 / 1.91 / 4.33 / 4.93 ns; 0 mis-paired of 394 Pdelay_Resp and 394 follow-ups; 92 counters equal to the injected counts (see known issues) | `make test TEST=storm SEED=9` |
+| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 25 killed, 4 equivalent, 1 waived (row 19, see known issues) | `make mutants` |
@@ -150,31 +155,69 @@ Each figure is from one seed.
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
 
-- The top-level simulation is slow: `make test TEST=passthrough` simulates
-  761 us of one instance in 14.8 s of CPU time (about 52 us per CPU second),
-  and a line of four runs at about a quarter of that. A perf profile of the
-  simulator running `chain`
-  gave about 45 % in the design's evaluation, 10 % in the sampling of the
-  bound checkers' assertions and 29 % in memory allocation for byte-queue
-  temporaries that the PHY TX model built in every cycle. The last has been
-  moved to the end of a frame, and the gain has not been measured yet.
-  Verilator evaluates a large part of the design's sequential logic in its
-  active region, which has not been looked into.
+- The top-level simulation is slow. In CPU time on the default build, with
+  other simulations running on the machine, `make test TEST=passthrough`
+  simulates 761 us of one instance in about 5.2 s (145 us per CPU second,
+  seven runs between 4.8 and 6.6 s), `make test TEST=relay` 9.04 ms in 64 s,
+  `make test TEST=chain` 17.10 ms of two instances in 315 s (54 us per CPU
+  second) and `make test TEST=chain HOPS=4 SEED=3` 17.11 ms of four instances
+  in 694 s (25 us per CPU second). A perf profile of `passthrough` gives 32 %
+  in Verilator's active region, 25 % in its NBA region, 19 % in the sampling
+  of the bound checkers' assertions, 12 % in the scheduler and its triggers,
+  5 % in the testbench models and less than 1 % in memory allocation, so the
+  PHY TX model no longer costs time there.
+  The design's sequential logic and the checkers' assertions are evaluated in
+  the active region because the oscillator clocks come from computed delays,
+  which Verilator must assume can be #0. With `--no-sched-zero-delay` added to
+  the Verilator line of scripts/run_tests.sh they move to the NBA region, and
+  `relay`, `chain` and `chain HOPS=4` took 46 s, 227 s and 470 s instead of
+  64 s, 315 s and 694 s, with the same printed results (max|TE| and
+  counters). `make test TEST=passthrough` then fails with "s_mac_tx_ready
+  changed between the falling and the rising edge". The MAC TX model reads
+  that signal at the rising edge through its virtual interface, which
+  Verilator does not order against the design, so the read most likely sees
+  the value after the edge. The option is not used until that read is free of
+  the race, for example by passing the signal into `rising_edge()` from tb_top.
+  Compiling the design and checker objects at -O2 (`OPT_DESIGN=-O2`) took
+  7 to 10 % off `passthrough` and 16 % off `relay` in a build where the
+  largest of them stayed at -O1, with the same printed results. That object
+  needs 27 s of CPU to compile at -O1 and more than 345 s at -O2, so the suite
+  stays at -O1. The gain of `THREADS=<n>` has not been measured.
 - Because of that speed the long tests (dv/tests_long.list) are not in CI, and
   the ones below have no figure or only a partial one:
-  - `storm` ran once to the end (HOPS=4, seed 9, 54.5 ms simulated) and
-    ended TEST FAILED with 9 errors. The storm max|TE| exceeds twice the clean
-    figure at hops 1, 3 and 4 (results table), although it stays far inside
-    the 15 ns per hop of the clean chain. In every one of the six storm
-    windows the first instance sent no Pdelay_Resp on port 0, which faces the
-    grandmaster model, while its own exchanges on that port completed;
-    whether the grandmaster model stopped asking or the responder stopped
-    answering has not been found. Nothing was mis-paired, every bad frame was
-    counted as injected, and no engine stalled otherwise.
-  - `chain_4d` (four domains) has not been run to the end. A run of `chain_4d` on the relay scoreboard of that time
-    flagged relayed Follow_Ups of domains 1 to 3, because the scoreboard
-    paired Syncs and Follow_Ups of every domain as one sequence. It is now
-    kept per domain and has not been rerun.
+  - `storm` misses its time error target in two attempts, and is listed in
+    dv/known_issues.list. The first run compared 300 storm intervals with 100
+    clean ones and held frames on the wire, so their follow-ups carried the
+    planned departure. The second run (HOPS=4, seed 9, 78.9 ms simulated in
+    85 min) has equal phases of 300 intervals and holds frames at the sender,
+    and it still exceeds twice the clean figure at hops 2, 3 and 4 (results
+    table). Every other check passed: all 92 counters matched, nothing was
+    mis-paired, no sample came from a spoiled frame, and every engine kept
+    its pace in every window, with port 0 of the first instance answering the
+    grandmaster model's Pdelay_Req (the storm grandmaster model had its
+    initiator off before). The trace of each new storm maximum shows two or
+    three lost Sync samples in a row before every excess. The storm loses about
+    19 % of the samples, and the servo keeps its adjust, proportional term
+    included, until the next sample, so a lost sample repeats the phase
+    correction of the last one. A model of the specified loop outside the tree
+    exceeded twice the clean figure at this loss rate in 14 of 40 seeds. The
+    servo now drops the proportional term when no sample follows within
+    `P_HOLD` cycles (interface specification, servo). With it the short form
+    of the test (`+STORM_SYNCS=50`, HOPS=4, seed 9) passed at every hop:
+    clean 0.68 / 0.79 / 1.15 / 1.44 ns, storm 1.04 / 1.36 / 1.28 / 1.88 ns,
+    against 1.02 / 1.64 / 1.44 / 1.89 ns in the storm without the hold. The
+    registered line of 300 intervals has not been run with it, so the test
+    stays listed. One sample at hop 3 was about 1 ns off the time error two
+    intervals after three lost Follow_Ups, which has not been looked into.
+  - `chain_4d` (four domains) passed once (seed 31, 128.3 ms simulated in
+    5,217 s) on a tree before no port was allowed to send before `CLOCK_ID`
+    is written. An earlier run failed at hop 2 only, where 4,067 of 4,139
+    relayed corrections were about 4.8 ps off the model, because a
+    `CLOCK_ID` write fell inside the first peer delay exchange of that port
+    and the design and the model took different exchanges as the reference
+    for neighborRateRatio. No exchange can straddle a `CLOCK_ID` write now,
+    and the test has not been rerun on that design. The Working Clock
+    grandmaster models of the test announce with the PTP timescale flag set.
   - The `liar` figures in the results table come from one run (seed 21,
     250 ms simulated, 2,644 s of CPU time, TEST PASSED) of a build before the
     last changes to the BMCA, the peer-delay engine, the editor and the relay
@@ -193,6 +236,20 @@ Each figure is from one seed.
   several minutes to compile. Two attempts to bring it down (ccache and one
   build per size, then one mutant build instead of one per row) did not reach
   the aim.
+- `service_flood` checks its service limits with margins taken before the
+  interface specification stated the Announce wait, the TX request to `sof`
+  latency and the grandmaster Sync grid, so its grandmaster interval window
+  (9,766 +/- 4,007 cycles) and its Announce timeout window are wider than
+  the specification now allows.
+- In the line tests (`chain`, `relay` and the others built by `build_line`)
+  the grandmaster model does not initiate peer delay, so the responder of
+  port 0 of the first instance is only exercised by the tests that turn it
+  on (`pdelay`, `pdelay_one_step`, `tx_backpressure`, `onestep_chain`,
+  `storm`, `restart_mid_pair`).
+- The responder pairing monitor of the robustness tests keys a request by
+  sequenceId and requester, so a duplicate Pdelay_Req that arrives before
+  the answer to the first copy leaves overwrites its ingress time. No run
+  has shown it, but it could flag a correct answer as mis-paired.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
   test runs at that size.
 - No class FIFO overflowed in `fifo_brim`, so the RX_DROP counters were only
@@ -201,25 +258,17 @@ Each figure is from one seed.
   classes, so no stimulus can be certain to overflow one. The class FIFOs are
   4 deep at every size; FIFO_DEPTH sizes the record, software timestamp and
   event FIFOs, which `fifo_full` fills.
-- Open questions on the interface specification, each tested as the
-  testbench reads it today: which counter takes a Pdelay descriptor that
-  arrives while `ENABLE` of `PD_CFG` is clear; whether a write of 0 clears
-  `SW_DROP`; the FIFO levels during an overflow; and which sourcePortIdentity
-  a Pdelay_Resp_Follow_Up carries when `CLOCK_ID` is written between it and
-  its Pdelay_Resp (the testbench accepts the new identity). The first
-  Pdelay_Req after a core reset goes out before software can write
-  `CLOCK_ID`, with identity zero.
-- The BMCA does not demote the slave port for the first PTSF-unusable after
-  the grandmaster changes. If the servo was not locked at the change, no flag
-  rises then, and the first real PTSF-unusable later is excused once.
 - The editor rate unit no longer takes a 12.5 ns step back when the
   multiplier request is issued in the same cycle as its frame's `sof`, and no
   test reaches that case. `make test TEST=edit_rate_sof` aims at it with
   two-tag layer-2 transit Syncs under multiplier load and PHY TX stalls at 4
   and 8 ports. Every frame equals the model, but the nearest request came 5
   cycles before its `sof` at 4 ports and 9 at 8 ports. The reason is given
-  under edit (unit) in doc/verification.rst, and the test is listed in
-  dv/known_issues.list.
+  under edit (unit) in doc/verification.rst: the request follows the
+  domainNumber beat by at most the multiplier wait, which ends before the
+  `sof` leaves the line at every supported size. The test is listed in
+  dv/known_issues.list. On a copy of rtl/ with a line one beat deeper the
+  case was reached 121 times and every frame equalled the model.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load. The figures come from the ABC area script
   with one ABC run per unit, because the speed script needed several minutes
@@ -229,7 +278,6 @@ Each figure is from one seed.
   flip-flops, 57,509 hold FIFO contents (rtl/atw_fifo.v), because the RAM
   wrappers use an SRAM macro only above 4,096 bits, and atw_bmca_tx alone has
   about 74,000 generic cells; both are worth a look for area.
-- rtl/atw_bmca_rx.v has 612 lines, just above the 600-line split.
 - The coverage, formal and layout targets do not exist yet.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
