@@ -1294,8 +1294,9 @@ storm            9    fail       ``HOPS=4``, 300 and 300 intervals: max\|TE\|
                                  counter exact, no mis-paired time, good
                                  samples within 13.6 ns of the time error. Each
                                  traced excess follows two or three lost Sync
-                                 samples in a row, after which the servo keeps
-                                 its last adjust as specified
+                                 samples in a row, after which the servo kept
+                                 its last adjust. Run before ``P_HOLD``; with it
+                                 the 50-interval form passed at every hop
 chain_4d         31   pass       ``HOPS=4``, 1,000 intervals, max\|TE\| of
                                  domains 0, 1, 20 and 21: hop 1 9.90, 10.73,
                                  9.64 and 9.27 ns, hop 2 20.61, 16.05, 15.38
@@ -1303,8 +1304,10 @@ chain_4d         31   pass       ``HOPS=4``, 1,000 intervals, max\|TE\| of
                                  21.36 ns, hop 4 30.28, 22.63, 22.18 and 22.18
                                  ns. 1,000 Follow_Ups relayed and checked per
                                  domain and hop, none failed (5,217 s)
-liar             21   not run    Long test, stopped by a 1,500 s limit before
-                                 any figure
+liar             21   pass       Flagged 9.93 intervals after the first changed
+                                 Follow_Up, 0 false alarms in 2,000 clean
+                                 intervals (2,644 s, on a build before the last
+                                 changes to the BMCA, peer delay and editor)
 mon              22   pass       Thresholds, persistence, skips and the domain
                                  reset rule agree with the model (385 s)
 io_out           23   pass       345 start edges on four outputs, 0 errors
