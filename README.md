@@ -236,6 +236,15 @@ Each figure is from one seed.
   several minutes to compile. Two attempts to bring it down (ccache and one
   build per size, then one mutant build instead of one per row) did not reach
   the aim.
+- `tc_transit` (seed 53) fails since the changes of this revision, after
+  passing before them, and is listed in dv/known_issues.list. In one of the
+  partner model's eight peer delay exchanges with the instance, the two-step
+  Pdelay_Resp waited about 0.7 us behind transit frames on PHY TX (turnaround
+  1,613 ns against about 900 ns for the others), and the meanLinkDelay the
+  partner worked from the instance's timestamps was 103.331 ns against a
+  100 ns link (tolerance 2.5 ns). Seed 54 passes. Whether the instance's t2
+  or t3 or the partner model's t4 is off has not been found, so a wrong
+  responder timestamp behind MAC traffic is not ruled out.
 - `service_flood` checks its service limits with margins taken before the
   interface specification stated the Announce wait, the TX request to `sof`
   latency and the grandmaster Sync grid, so its grandmaster interval window
