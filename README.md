@@ -149,7 +149,7 @@ Each figure is from one seed.
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 25 killed, 4 equivalent, 1 waived (row 19, see known issues) | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / none / none | +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros | `make synth` |
-| CI time, 8 cores | 10 min | 54 min (mutants 22 min, builds of `make test` 14 min), with other simulations and a synthesis running on the machine | `.ci/run` |
+| CI time, 8 cores | 10 min | 48 min (mutants 15 min), with one long simulation running on the machine | `.ci/run` |
 
 ## Known issues
 
