@@ -3,6 +3,7 @@
 module atw_ram_1p #(
     parameter WIDTH = 32,
     parameter DEPTH = 64,
+    parameter FORCE_MACRO = 0,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
@@ -28,7 +29,7 @@ module atw_ram_1p #(
 `ifdef ATW_RAM_FLOPS
         if (1) begin : g_flops
 `else
-        if (BITS <= 4096) begin : g_flops
+        if (!FORCE_MACRO && (BITS <= 4096)) begin : g_flops
 `endif
             reg [WIDTH-1:0] mem [0:DEPTH-1];
             reg [WIDTH-1:0] rdata_reg;
