@@ -93,8 +93,10 @@ Link partner                 Peer delay responder and initiator at the tail;
 PHY adapter                  RX: starts a frame in the first cycle at or after
                              its arrival and gives the phase of the arrival
                              within that cycle; TX: paces ``ready`` at 1 Gb/s
-                             or 100 Mb/s, draws the departure inside the
-                             accepted ``sof`` cycle and returns its phase two
+                             or 100 Mb/s, holds a ``sof`` until the last
+                             frame, its preamble and its gap have left, draws
+                             the departure inside the accepted ``sof`` cycle
+                             and after that time, and returns its phase two
                              cycles later
 MAC model                    Sends contiguous MAC TX frames paced only by
                              ``ready``; checks MAC RX against PHY RX and the

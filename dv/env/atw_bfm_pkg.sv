@@ -255,6 +255,7 @@ package atw_bfm_pkg;
     atw_wire tx_wire[NP];
     atw_wire_frame tx_frame[NP];
     real tx_credit[NP];
+    real tx_free_ns[NP];
     int tx_stall_pct[NP];
     longint tx_sof_cycle[NP];
     int tx_phase[NP];
@@ -375,6 +376,7 @@ package atw_bfm_pkg;
         rx_frame[p] = null;
         tx_frame[p] = null;
         tx_credit[p] = 0.0;
+        tx_free_ns[p] = 0.0;
         tx_stall_pct[p] = 0;
         tx_phase_due[p] = -1;
         tx_in_frame[p] = 0;
@@ -684,6 +686,7 @@ package atw_bfm_pkg;
       bit ready;
       bit valid;
       real byte_time;
+      real lead;
       vif.phy_tx_phase_valid[p] = (tx_phase_due[p] == cycle);
       vif.phy_tx_phase[4*p+:4] = (tx_phase_due[p] == cycle) ? 4'(tx_phase[p]) : 4'd0;
 
@@ -696,6 +699,7 @@ package atw_bfm_pkg;
             tx_frame[p].err = 1;
             tx_wire[p].finish(tx_frame[p]);
           end
+          tx_free_ns[p] = tx_frame[p].depart_ns + real'(tx_frame[p].data.size() + 20) * (speed_1g[p] ? 8.0 : 80.0);
         end
         vif.phy_tx_ready[p] = 0;
         return;
@@ -705,8 +709,15 @@ package atw_bfm_pkg;
       tx_credit[p] += period_ns / (2.0 * byte_time);
       if (tx_credit[p] > 2.0) tx_credit[p] = 2.0;
       ready = tx_credit[p] >= 1.0 && ($urandom_range(99) >= tx_stall_pct[p]);
-      vif.phy_tx_ready[p] = ready;
       valid = vif.phy_tx_valid[p];
+
+      // Hold a sof until it can depart after the last frame, its preamble and
+      // gap. The byte credit alone lets a frame after a full credit leave up to
+      // two beats and one phase early, and the wire would then delay its
+      // arrival behind the departure that the phase reports.
+      lead = tx_free_ns[p] - (edge_ns + fine_to_ns(atw_ivl_to_fine(tx_lat[p])));
+      if (valid === 1'b1 && vif.phy_tx_sof[p] === 1'b1 && !tx_in_frame[p] && lead >= period_ns) ready = 0;
+      vif.phy_tx_ready[p] = ready;
 
       if (tx_in_frame[p] && valid !== 1'b1) error($sformatf("port %0d idle cycle inside a PHY TX frame", p));
       if (valid !== 1'b1 || !ready) return;
@@ -716,6 +727,7 @@ package atw_bfm_pkg;
         real u;
         if (tx_in_frame[p]) error($sformatf("port %0d PHY TX sof inside a frame", p));
         u = urand() * period_ns;
+        if (lead > 0.0) u = lead + (u / period_ns) * (period_ns - lead);
         tx_phase[p] = int'($floor(u / (period_ns / 16.0)));
         if (tx_phase[p] > 15) tx_phase[p] = 15;
         tx_sof_cycle[p] = cycle;
@@ -743,6 +755,7 @@ package atw_bfm_pkg;
       // so the departure time of the next frame is the time it enters the wire
       tx_credit[p] -= 10.0;
       tx_in_frame[p] = 0;
+      tx_free_ns[p] = tx_frame[p].depart_ns + real'(tx_frame[p].data.size() + 20) * (speed_1g[p] ? 8.0 : 80.0);
       tx_frame[p].err = vif.phy_tx_err[p];
       if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
       tx_frames[p]++;
