@@ -813,6 +813,29 @@ section 4, against a full recount of the UDP checksum over 200 edited frames,
 and against values worked by hand for the origin split, the Pdelay_Resp
 fields and the rate product.
 
+In ``tc_transit`` the link partner keeps measuring the responder of port 1
+while the transit rounds fill that port, so a two-step Pdelay_Resp often
+waits behind a transit frame and leaves right after it. The partner takes t4
+from the arrival on the wire and t3 from the Pdelay_Resp_Follow_Up, which
+carries the departure that the returned phase reports. The two agree only if
+the PHY TX adapter never accepts a ``sof`` before the last frame, its
+preamble and its gap have left, because the wire delays such a frame to its
+free time without telling anyone. The byte credit that paces ``ready`` is
+capped at two beats and draws the phase of each frame afresh, so on its own
+it let a frame after another one leave up to about 28 ns early (one credit
+of 16 ns and one cycle of phase), and the
+partner's meanLinkDelay then grew by half of that. The adapter therefore also
+holds ``ready`` low for a ``sof`` until the end of the last frame's gap falls
+inside the cycle, and draws the phase after that point. A port that is idle
+before the frame, as in every other peer delay exchange of the test, is not
+affected. With seed 53 one of the partner's eight exchanges met a transit
+burst (a turnaround of 1,613 ns against about 900 ns) and gave 103.331 ns
+against the 100 ns link, which fits a t4 about 6.7 ns late. The MAC RX
+check holds every ingress timestamp of the instance, t2 included, to the
+model, but no check compares the t3 of a Pdelay_Resp_Follow_Up with the
+adapter's departure of that frame, so a t3 fault would show only as such a
+meanLinkDelay error.
+
 edit (unit)
 ~~~~~~~~~~~
 

@@ -242,9 +242,14 @@ Each figure is from one seed.
   Pdelay_Resp waited about 0.7 us behind transit frames on PHY TX (turnaround
   1,613 ns against about 900 ns for the others), and the meanLinkDelay the
   partner worked from the instance's timestamps was 103.331 ns against a
-  100 ns link (tolerance 2.5 ns). Seed 54 passes. Whether the instance's t2
-  or t3 or the partner model's t4 is off has not been found, so a wrong
-  responder timestamp behind MAC traffic is not ruled out.
+  100 ns link (tolerance 2.5 ns). Seed 54 passes. The PHY TX adapter model
+  paced `ready` by a byte credit only, so a frame right behind another one
+  could be accepted up to about 28 ns before the wire had carried the last
+  frame and its gap, and the wire then delayed its arrival, which makes the
+  partner's t4 late. The adapter now holds such a `sof` (see the verification
+  guide, section One-step and transparent-clock tests). The failing trace was
+  not captured and the test has not been run with the new adapter, so it
+  stays listed, and a wrong t3 behind MAC traffic is not ruled out.
 - `service_flood` checks its service limits with margins taken before the
   interface specification stated the Announce wait, the TX request to `sof`
   latency and the grandmaster Sync grid, so its grandmaster interval window
