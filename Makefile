@@ -62,8 +62,8 @@ clean:
 
 # Run every mutant against its test from one schemata build of the tree
 mutants:
-	@CCACHE_DIR=$(abspath $(BUILD))/ccache JOBS=$(JOBS) ROWS="$(ROWS)" MUTANTS="$(MUTANTS)" \
-	  scripts/mutants_run.py $(BUILD)/mutants
+	@JOBS=$(JOBS) ROWS="$(ROWS)" MUTANTS="$(MUTANTS)" \
+	  scripts/mutants_run.py $(BUILD)
 
 # Synthesize the default build for IHP SG13G2 and time it at the slow corner
 SYNTH_WORK = $(abspath $(BUILD)/synth)

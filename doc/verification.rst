@@ -1088,34 +1088,37 @@ the old and the new text and the test that must catch the fault. A row can
 name several tests separated by commas (``relay,sync``), and the fault is
 killed when any of them fails.
 
-``make mutants`` runs every row from one build per testbench. The script
-scripts/mutants_schemata.py writes a copy of rtl/ into
-``$(BUILD)/mutants/schemata`` in which the smallest balanced expression,
-condition or right-hand side around each change selects between the original
-and the mutated text at run time, for example::
+``make mutants`` runs every row on the builds of ``make test``. The script
+scripts/mutants_schemata.py writes a copy of rtl/ into ``$(BUILD)/src/rtl``
+in which the smallest balanced expression, condition or right-hand side around
+each change selects between the original and the mutated text at run time, for
+example::
 
    if ((atw_mutant == 3) ? (k != CNT_TX_SYNC) : (k == CNT_TX_SYNC)) begin
 
 Each module that holds a row reads ``atw_mutant`` from ``+MUTANT=<id>`` and
-takes 0 when the plusarg is absent. A replication is wrapped together with its
-concatenation, because its count can be zero at some sizes. The line is found
-by its text with white space ignored, at the copy nearest to the row's line
-number, so formatting and edits elsewhere in the file do not lose it. When the
-file no longer holds the line, the other files of the same family (for example
+takes 0 when the plusarg is absent, so the copy behaves as the design unless a
+row is selected. A replication is wrapped together with its concatenation,
+because its count can be zero at some sizes. The line is found by its text
+with white space ignored, at the copy nearest to the row's line number, so
+formatting and edits elsewhere in the file do not lose it. When the file no
+longer holds the line, the other files of the same family (for example
 rtl/atw_pdelay_*.v after a split) are searched, and exactly one must hold it.
 
-The copy is built by scripts/run_tests.sh, which compiles tb_top and each unit
-testbench the table needs once, and every test that the table names runs on it
-with ``+MUTANT=0``. This baseline shows that the copy behaves as the design.
+scripts/run_tests.sh builds every testbench from this copy, so ``make test``
+and ``make mutants`` share one build of tb_top per size and one of each unit
+testbench. Lint, elaboration and synthesis read rtl/ itself. Every test that
+the table names must pass with the mutant off before its rows run. A pass in
+``make test`` on the same binary, with the same line of dv/tests.list and no
+source file changed since, is taken as this baseline (CI runs ``make test``
+before ``make mutants``). Any other test is run again with ``+MUTANT=0``.
 Each row then runs the binary of its test with its own id, ``JOBS`` rows at a
-time, in ``$(BUILD)/mutants/schemata/build/run/mutant_<id>``, under a
-wall-clock limit of three times the baseline run and at least 30 minutes.
-The floor is set by the cycle watchdog of ``io_out``, which ends a hung run
-after 12 minutes on a loaded machine although the test passes in 17 s.
-``ROWS="3 17"`` selects rows and ``MUTANTS=unit`` keeps the rows whose tests
-are all unit testbenches. The copy always holds every row, so a selection
-reuses the compiler cache of a full run when rtl/ has not changed. The runner
-prints one line per row with its id, unit, tests, verdict and run time.
+time, in ``$(BUILD)/mutants/run/mutant_<id>``, under a wall-clock limit of
+three times the baseline run and at least 30 minutes. The floor is set by the
+cycle watchdog of ``io_out``, which ends a hung run after 12 minutes on a
+loaded machine although the test passes in 17 s. ``ROWS="3 17"`` selects rows
+and ``MUTANTS=unit`` keeps the rows whose tests are all unit testbenches. The
+runner prints one line per row with its id, unit, tests, verdict and run time.
 
 ================ ============================================================
 Verdict          Meaning

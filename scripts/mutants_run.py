@@ -3,6 +3,7 @@
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -14,7 +15,6 @@ import mutants_schemata  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/tests.list"
-COPY_ITEMS = ("dv", "scripts", "Makefile")
 
 # Leave room for the cycle watchdog, which can take far longer than a passing run
 LIMIT_FLOOR = 1800
@@ -54,29 +54,42 @@ def test_lines():
     return lines
 
 
-def make_copy(root, copy, table):
-    """Copy the tree with a schemata rtl/; return the placement of every row."""
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    for item in COPY_ITEMS:
-        source = os.path.join(root, item)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(copy, item))
-        else:
-            shutil.copy(source, copy)
-    return mutants_schemata.build_copy(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), table)
+def newest_source():
+    """Modification time of the newest file that goes into a build."""
+    newest = 0.0
+    for top in ("rtl", "dv", "scripts"):
+        for folder, _, names in os.walk(top):
+            if "__pycache__" in folder:
+                continue
+            for name in names:
+                newest = max(newest, os.path.getmtime(os.path.join(folder, name)))
+    return newest
 
 
-def run_baseline(copy, build, tests, listed, jobs):
-    """Build every configuration once and run each test with MUTANT=0."""
-    list_file = os.path.join(build, "baseline.list")
+def passed_before(build, test, config, plusargs, sources):
+    """Seconds of a pass of make test on the current build of the same line, else None."""
+    try:
+        with open(os.path.join(build, "results", test)) as handle:
+            fields = handle.read().split()
+        stamp = os.path.getmtime(os.path.join(build, "results", test))
+        built = os.path.getmtime(os.path.join(build, "obj", config.replace(":", "_"), "sim"))
+    except OSError:
+        return None
+    if fields[:1] != ["0"] or fields[3:] != [config] + plusargs.split() or not sources < built < stamp:
+        return None
+    return float(fields[1])
+
+
+def run_baseline(root, build, out, tests, listed, jobs):
+    """Build every configuration and run each test with MUTANT=0."""
+    list_file = os.path.join(out, "baseline.list")
     with open(list_file, "w") as handle:
         for test in tests:
             config, plusargs = listed[test]
             handle.write(f"{test} {config} {plusargs} +MUTANT=0\n")
-    env = dict(os.environ, TEST=" ".join(tests), BUILD=build, JOBS=str(jobs), LIST=list_file,
-               KNOWN_LIST="/dev/null", SEED="", HOPS="")
-    process = subprocess.Popen([os.path.join(copy, "scripts", "run_tests.sh")], cwd=copy, env=env,
+    env = dict(os.environ, TEST=" ".join(tests), BUILD=build, OUT=out, JOBS=str(jobs), LIST=list_file,
+               KNOWN_LIST="/dev/null", SEED="", HOPS="", THREADS="")
+    process = subprocess.Popen([os.path.join(root, "scripts", "run_tests.sh")], cwd=root, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     output = []
     for line in process.stdout:
@@ -97,7 +110,7 @@ def run_baseline(copy, build, tests, listed, jobs):
         elif "timeout" in match.group(3):
             baseline[test] = ("FAIL", float(match.group(2)), "wall-clock timeout")
         else:
-            baseline[test] = ("FAIL", float(match.group(2)), first_failure(os.path.join(build, "logs", f"{test}.log")))
+            baseline[test] = ("FAIL", float(match.group(2)), first_failure(os.path.join(out, "logs", f"{test}.log")))
     return baseline
 
 
@@ -112,14 +125,14 @@ def first_failure(log):
     return match.group(1)[:150] if match else ""
 
 
-def run_row(row, test, config, plusargs, build, limit):
+def run_row(row, test, config, plusargs, build, out, limit):
     """Run one of a row's tests with +MUTANT=<id>; return verdict, detail and seconds."""
     ident = row[0]
     name = f"mutant_{ident}" if test == row[4] else f"mutant_{ident}_{test}"
     binary = os.path.join(build, "obj", config.replace(":", "_"), "sim")
-    folder = os.path.join(build, "run", name)
-    log = os.path.join(build, "logs", f"{name}.log")
-    pcap = os.path.join(build, "pcap", name)
+    folder = os.path.join(out, "run", name)
+    log = os.path.join(out, "logs", f"{name}.log")
+    pcap = os.path.join(out, "pcap", name)
     shutil.rmtree(folder, ignore_errors=True)
     shutil.rmtree(pcap, ignore_errors=True)
     os.makedirs(folder)
@@ -156,11 +169,12 @@ def run_row(row, test, config, plusargs, build, limit):
 
 
 def main():
-    build_root = os.path.abspath(sys.argv[1] if len(sys.argv) > 1 else "build/mutants")
+    build = os.path.abspath(sys.argv[1] if len(sys.argv) > 1 else "build")
+    out = os.path.join(build, "mutants")
     jobs = int(os.environ.get("JOBS", os.cpu_count()))
     root = os.getcwd()
-    os.makedirs(build_root, exist_ok=True)
-    os.environ.setdefault("CCACHE_DIR", os.path.join(build_root, "ccache"))
+    for folder in ("logs", "run", "pcap"):
+        os.makedirs(os.path.join(out, folder), exist_ok=True)
     started = time.time()
     listed = test_lines()
     waived = waivers()
@@ -180,11 +194,9 @@ def main():
         table = [row for row in table if unit_only(row)]
         print(f"mutants: MUTANTS=unit, rows left out: {' '.join(row[0] for row in left)}", flush=True)
 
-    # Write the schemata copy with every row, so a selection reuses the cached objects
-    copy = os.path.join(build_root, "schemata")
-    build = os.path.join(copy, "build")
-    placed = make_copy(root, copy, list(rows()))
-    os.makedirs(build, exist_ok=True)
+    # Place every row, as run_tests.sh does in the schemata copy it builds from
+    placed = mutants_schemata.build_copy(os.path.join(root, "rtl"), os.path.join(out, "schemata"),
+                                         list(rows()))
     chosen_ids = {row[0] for row in table}
     placed = {ident: where for ident, where in placed.items() if ident in chosen_ids}
     for ident, where in placed.items():
@@ -193,11 +205,21 @@ def main():
         else:
             print(f"mutants: row {ident} NOT PLACED: {where}", flush=True)
 
-    # Build once and run every row's tests on the unmutated copy
+    # Take a pass of make test on the same build as the baseline, else build
+    # and run the test on the unmutated copy
     tests = sorted({test for row in table for test in row[4].split(",") if test in listed})
-    print(f"mutants: {len(table)} rows, baseline of {len(tests)} tests with MUTANT=0, JOBS={jobs}",
+    baseline = {}
+    sources = newest_source()
+    for test in tests:
+        took = passed_before(build, test, *listed[test], sources)
+        if took is not None:
+            baseline[test] = ("PASS", took, "")
+            print(f"mutants: baseline {test}: PASS in make test on this build", flush=True)
+    left = [test for test in tests if test not in baseline]
+    print(f"mutants: {len(table)} rows, baseline of {len(left)} tests with MUTANT=0, JOBS={jobs}",
           flush=True)
-    baseline = run_baseline(copy, build, tests, listed, jobs) if tests else {}
+    if left:
+        baseline.update(run_baseline(root, build, out, left, listed, jobs))
     for test in tests:
         status, took, why = baseline[test]
         print(f"mutants: baseline {test}: {status} ({took:.0f} s){' ' + why if why else ''}", flush=True)
@@ -254,7 +276,7 @@ def main():
         for row, test in runnable:
             config, plusargs = listed[test]
             limit = int(max(LIMIT_FLOOR, 3 * baseline[test][1]))
-            futures[pool.submit(run_row, row, test, config, plusargs, build, limit)] = (row, test)
+            futures[pool.submit(run_row, row, test, config, plusargs, build, out, limit)] = (row, test)
             pending.setdefault(row[0], {})
         for future in concurrent.futures.as_completed(futures):
             row, test = futures[future]
@@ -268,8 +290,10 @@ def main():
         counts[verdict] = counts.get(verdict, 0) + 1
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     finished = time.time()
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {summary} of {len(table)} rows; build and baseline {built - started:.0f} s, "
-          f"rows {finished - built:.0f} s, total {finished - started:.0f} s with JOBS={jobs}", flush=True)
+          f"rows {finished - built:.0f} s, total {finished - started:.0f} s with JOBS={jobs}, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s of CPU", flush=True)
     good = sum(1 for verdict, _, _ in results.values()
                if verdict in ("killed", "equivalent", "waived"))
     return 0 if table and good == len(table) else 1

@@ -9,6 +9,7 @@ HOPS=${HOPS:-}
 JOBS=${JOBS:-$(nproc)}
 BUILD=${BUILD:-build}
 LIST=${LIST:-dv/tests.list}
+OUT=${OUT:-$BUILD}
 KNOWN=${KNOWN_LIST:-dv/known_issues.list}
 TIMEOUT=${TIMEOUT:-3600}
 OPT=${OPT:--O1}
@@ -16,8 +17,9 @@ OPT_DESIGN=${OPT_DESIGN:-$OPT}
 THREADS=${THREADS:-1}
 
 root=$(pwd)
-mkdir -p "$BUILD/logs" "$BUILD/run" "$BUILD/pcap"
+mkdir -p "$BUILD/obj" "$BUILD/logs" "$OUT/logs" "$OUT/run" "$OUT/pcap" "$OUT/results"
 build_abs=$(cd "$BUILD" && pwd)
+out_abs=$(cd "$OUT" && pwd)
 
 # Share one compiler cache between builds, sizes and mutant copies
 export CCACHE_DIR=${CCACHE_DIR:-$build_abs/ccache}
@@ -25,6 +27,25 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 export CCACHE_NOHASHDIR=1
 objcache=""
 command -v ccache > /dev/null && objcache=ccache
+
+# Add up the CPU time of the finished child processes
+cpu_seconds() {
+    local file=$out_abs/times.$BASHPID
+    times > "$file"
+    tail -n 1 "$file" | tr 'ms' '  ' | awk '{ printf "%.0f", $1 * 60 + $2 + $3 * 60 + $4 }'
+    rm -f "$file"
+}
+
+# Stage the sources with a schemata copy of rtl/ that holds every mutant row,
+# off unless +MUTANT=<id> is given, so the tests and the mutant rows share
+# one build per configuration
+src=$build_abs/src
+mkdir -p "$src"
+ln -sfn "$root/dv" "$src/dv"
+if ! scripts/mutants_schemata.py "$src/rtl" > "$build_abs/schemata.log" 2>&1; then
+    echo "build: not every mutant row is placed in the copy, see $BUILD/schemata.log"
+    [[ -d "$src/rtl" ]] || { echo "build: no schemata copy of rtl/"; echo "0 passed, 1 failed"; exit 1; }
+fi
 
 # Sizes of the top-level testbench: ports, domains, FIFO depth
 declare -A SIZE=([default]="4 4 16" [small]="2 1 8" [large]="8 4 64")
@@ -96,6 +117,10 @@ build_config() {
             files=dv/tb/files.f
             params=(+define+ATW_TB_PORTS=$ports +define+ATW_TB_DOMAINS=$domains
                     +define+ATW_TB_FIFO_DEPTH=$depth)
+            # The oscillator clocks come from computed delays, which are never
+            # zero, and without this option Verilator evaluates the design in
+            # its active region in case they were
+            params+=(--no-sched-zero-delay)
             (( THREADS > 1 )) && params+=(--threads "$THREADS")
             ;;
         *)
@@ -104,8 +129,9 @@ build_config() {
             ;;
     esac
     mkdir -p "$dir"
+    dir=$(cd "$dir" && pwd)
     # Keep one object per generated file, so ccache and make -j see small units
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    cd "$src" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv -Idv/env \
         --top-module "$top" -f "$files" "${params[@]}" \
         -Mdir "$dir" -o sim -j "$jobs" --output-groups 0 \
@@ -122,7 +148,7 @@ count=${#wanted[@]}
 declare -A build_pid build_ok
 start=$SECONDS
 for config in "${!wanted[@]}"; do
-    log=$BUILD/logs/build_${config/:/_}.log
+    log=$build_abs/logs/build_${config/:/_}.log
     echo "build: $config (log $log)"
     per_build=2
     [[ "$config" == top* ]] && per_build=$JOBS
@@ -135,17 +161,18 @@ for config in "${!wanted[@]}"; do
         echo "build: $config done"
     else
         build_ok[$config]=0
-        echo "build: $config FAILED, see $BUILD/logs/build_${config/:/_}.log"
+        echo "build: $config FAILED, see $build_abs/logs/build_${config/:/_}.log"
     fi
 done
-echo "build: $count configurations in $(( SECONDS - start )) s"
+build_cpu=$(cpu_seconds)
+echo "build: $count configurations in $(( SECONDS - start )) s, $build_cpu s of CPU"
 
 # Run one test in its own folder
 run_one() {
-    local name=$1 config=$2 plusargs=$3 log=$build_abs/logs/$1.log
-    local dir=$BUILD/run/$name
-    rm -rf "$dir" "$BUILD/pcap/$name"
-    mkdir -p "$dir" "$BUILD/pcap/$name"
+    local name=$1 config=$2 plusargs=$3 log=$out_abs/logs/$1.log
+    local dir=$OUT/run/$name result=$out_abs/results/$1 begin=$SECONDS
+    rm -rf "$dir" "$OUT/pcap/$name" "$result"
+    mkdir -p "$dir" "$OUT/pcap/$name"
     if [[ "${build_ok[$config]}" != 1 ]]; then
         echo "build failed for $config" > "$log"
         return 2
@@ -153,10 +180,15 @@ run_one() {
     local binary=$build_abs/obj/$(obj_name "$config")/sim
     # shellcheck disable=SC2086
     (cd "$dir" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 $plusargs \
-        +PCAP_DIR="$build_abs/pcap/$name" > "$log" 2>&1)
+        +PCAP_DIR="$out_abs/pcap/$name" > "$log" 2>&1)
     local status=$?
     (( status == 124 )) && { echo "wall-clock timeout after $TIMEOUT s" >> "$log"; return 3; }
     (( status == 0 )) && grep -q "^TEST PASSED" "$log" && ! grep -q "TEST FAILED\|%Error" "$log"
+    status=$?
+
+    # Keep the verdict for the mutant baseline, which takes a pass of the same binary
+    echo "$status $(( SECONDS - begin )) $(cpu_seconds) $config $plusargs" > "$result"
+    return $status
 }
 
 is_known() {
@@ -168,22 +200,24 @@ passed=0 failed=0 known=0
 declare -A run_pid run_start
 report() {
     local i=$1 status=$2 name=${names[$1]}
-    local took=$(( SECONDS - run_start[$1] ))
+    local took=$(( SECONDS - run_start[$1] )) cpu="" result=$out_abs/results/$name
+    [[ -f "$result" ]] && cpu=", $(cut -d ' ' -f 3 "$result") s CPU"
     if (( status == 0 )); then
-        echo "PASS: $name (${took} s)"
+        echo "PASS: $name (${took} s$cpu)"
         passed=$(( passed + 1 ))
     elif is_known "$name"; then
-        echo "KNOWN: $name (${took} s, listed in $KNOWN)"
+        echo "KNOWN: $name (${took} s$cpu, listed in $KNOWN)"
         known=$(( known + 1 ))
     else
-        local why="see $BUILD/logs/$name.log"
+        local why="see $OUT/logs/$name.log"
         (( status == 2 )) && why="build failed, $why"
         (( status == 3 )) && why="wall-clock timeout, $why"
-        echo "FAIL: $name (${took} s, $why)"
+        echo "FAIL: $name (${took} s$cpu, $why)"
         failed=$(( failed + 1 ))
     fi
 }
 running=()
+start=$SECONDS
 for i in "${!names[@]}"; do
     while (( ${#running[@]} >= JOBS )); do
         done_pid=""
@@ -210,14 +244,16 @@ for i in "${running[@]}"; do
     report "$i" $?
 done
 
+echo "run: ${#names[@]} runs in $(( SECONDS - start )) s, $(( $(cpu_seconds) - build_cpu )) s of CPU"
+
 # Decode the captures of a whole suite
 if [[ -z "$TEST" ]]; then
-    echo "run: pcap_check on $BUILD/pcap"
-    if dv/scripts/pcap_check.sh "$BUILD/pcap" > "$BUILD/logs/pcap_check.log" 2>&1; then
+    echo "run: pcap_check on $OUT/pcap"
+    if dv/scripts/pcap_check.sh "$OUT/pcap" > "$OUT/logs/pcap_check.log" 2>&1; then
         echo "PASS: pcap_check"
         passed=$(( passed + 1 ))
     else
-        echo "FAIL: pcap_check (see $BUILD/logs/pcap_check.log)"
+        echo "FAIL: pcap_check (see $OUT/logs/pcap_check.log)"
         failed=$(( failed + 1 ))
     fi
 fi

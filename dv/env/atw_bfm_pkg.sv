@@ -481,14 +481,14 @@ package atw_bfm_pkg;
     endfunction
 
     // Called at the rising edge so the cycle start time is known exactly
-    function void rising_edge(real t_ns);
-      // Take MAC TX ready as the DUT sees it at this edge
+    function void rising_edge(real t_ns, logic [NP-1:0] mac_tx_ready);
+      // Take MAC TX ready as the DUT sees it at this edge, sampled by tb_top
       for (int p = 0; p < NP; p++) begin
-        if (mac_drove[p] && vif.mac_tx_ready[p] !== mac_ready_seen[p] && ready_changes < 5) begin
+        if (mac_drove[p] && mac_tx_ready[p] !== mac_ready_seen[p] && ready_changes < 5) begin
           ready_changes++;
           error($sformatf("port %0d s_mac_tx_ready changed between the falling and the rising edge", p));
         end
-        mac_ready_seen[p] = vif.mac_tx_ready[p] === 1'b1;
+        mac_ready_seen[p] = mac_tx_ready[p] === 1'b1;
       end
       if (clock_running) period_ns = t_ns - edge_ns;
       edge_ns = t_ns;

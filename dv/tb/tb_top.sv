@@ -114,6 +114,7 @@ module tb_top;
     initial inst[i] = new(dif, i, build_dir);
 
     // Generate the clock from the oscillator, edge by edge
+    logic [NP-1:0] mac_tx_ready_edge;
     initial begin
       real next;
       clk[i] = 0;
@@ -122,11 +123,15 @@ module tb_top;
       forever begin
         next += inst[i].osc.period_ns(next) / 2.0;
         wait_until_ns(next);
+
+        // Sample MAC TX ready before the rising edge, because the design
+        // updates it at that edge and a read in the posedge process races with it
+        if (!clk[i]) mac_tx_ready_edge = dif.mac_tx_ready;
         clk[i] = ~clk[i];
       end
     end
 
-    always @(posedge clk[i]) inst[i].rising_edge(now_ns());
+    always @(posedge clk[i]) inst[i].rising_edge(now_ns(), mac_tx_ready_edge);
     always @(negedge clk[i]) inst[i].tick();
   end
 
