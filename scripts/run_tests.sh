@@ -138,34 +138,27 @@ build_config() {
         -MAKEFLAGS "-f $root/scripts/tb_opt.mk OBJCACHE=$objcache OPT_FAST=$OPT OPT_DESIGN=$OPT_DESIGN OPT_SLOW=-O0 OPT_GLOBAL=$OPT"
 }
 
-# Build every configuration, in parallel
-declare -A wanted
+# Build every configuration, in parallel. Give each top-level build every job
+# and a unit build two, because the unit builds end within a minute and the
+# top-level builds would otherwise keep their small share to the end
+declare -A wanted build_of_pid build_ok
 for config in "${configs[@]}"; do wanted[$config]=1; done
 count=${#wanted[@]}
-# Give each top-level build every job and a unit build two, because the unit
-# builds end within a minute and the top-level builds would otherwise keep
-# their small share to the end
-declare -A build_pid build_ok
 start=$SECONDS
+build_cpu=0
 for config in "${!wanted[@]}"; do
     log=$build_abs/logs/build_${config/:/_}.log
     echo "build: $config (log $log)"
     per_build=2
     [[ "$config" == top* ]] && per_build=$JOBS
-    build_config "$config" "$per_build" > "$log" 2>&1 &
-    build_pid[$config]=$!
+    (
+        build_config "$config" "$per_build"
+        status=$?
+        echo "build: $(cpu_seconds) s of CPU"
+        exit $status
+    ) > "$log" 2>&1 &
+    build_of_pid[$!]=$config
 done
-for config in "${!wanted[@]}"; do
-    if wait "${build_pid[$config]}"; then
-        build_ok[$config]=1
-        echo "build: $config done"
-    else
-        build_ok[$config]=0
-        echo "build: $config FAILED, see $build_abs/logs/build_${config/:/_}.log"
-    fi
-done
-build_cpu=$(cpu_seconds)
-echo "build: $count configurations in $(( SECONDS - start )) s, $build_cpu s of CPU"
 
 # Run one test in its own folder
 run_one() {
@@ -216,35 +209,61 @@ report() {
         failed=$(( failed + 1 ))
     fi
 }
-running=()
-start=$SECONDS
-for i in "${!names[@]}"; do
-    while (( ${#running[@]} >= JOBS )); do
-        done_pid=""
-        wait -n -p done_pid
-        status=$?
-        left=()
-        for j in "${running[@]}"; do
-            if [[ "${run_pid[$j]}" == "$done_pid" ]]; then
-                report "$j" "$status"
-            else
-                left+=("$j")
-            fi
-        done
-        running=("${left[@]}")
+# Wait for the next build or run to end and report it
+collect() {
+    local done_pid="" status config cpu
+    wait -n -p done_pid
+    status=$?
+    config=${build_of_pid[$done_pid]:-}
+    if [[ -n "$config" ]]; then
+        unset "build_of_pid[$done_pid]"
+        log=$build_abs/logs/build_${config/:/_}.log
+        cpu=$(sed -n 's/^build: \([0-9]*\) s of CPU$/\1/p' "$log" | tail -n 1)
+        build_cpu=$(( build_cpu + ${cpu:-0} ))
+        if (( status == 0 )); then
+            build_ok[$config]=1
+            echo "build: $config done (${cpu:-?} s of CPU)"
+        else
+            build_ok[$config]=0
+            echo "build: $config FAILED, see $log"
+        fi
+        if (( ${#build_of_pid[@]} == 0 )); then
+            echo "build: $count configurations in $(( SECONDS - start )) s, $build_cpu s of CPU"
+        fi
+        return
+    fi
+    local left=() j
+    for j in "${running[@]}"; do
+        if [[ "${run_pid[$j]}" == "$done_pid" ]]; then
+            report "$j" "$status"
+        else
+            left+=("$j")
+        fi
     done
-    echo "run: ${names[$i]} ${configs[$i]} ${args[$i]}"
-    run_start[$i]=$SECONDS
-    run_one "${names[$i]}" "${configs[$i]}" "${args[$i]}" &
-    run_pid[$i]=$!
-    running+=("$i")
-done
-for i in "${running[@]}"; do
-    wait "${run_pid[$i]}"
-    report "$i" $?
-done
+    running=("${left[@]}")
+}
 
-echo "run: ${#names[@]} runs in $(( SECONDS - start )) s, $(( $(cpu_seconds) - build_cpu )) s of CPU"
+# Start each run in list order once its build is done, JOBS at a time, so the
+# runs of the first builds overlap the builds still going
+queue=("${!names[@]}")
+running=()
+while (( ${#queue[@]} > 0 || ${#running[@]} > 0 || ${#build_of_pid[@]} > 0 )); do
+    waiting=()
+    for i in "${queue[@]}"; do
+        if (( ${#running[@]} < JOBS )) && [[ -n "${build_ok[${configs[$i]}]:-}" ]]; then
+            echo "run: ${names[$i]} ${configs[$i]} ${args[$i]}"
+            run_start[$i]=$SECONDS
+            run_one "${names[$i]}" "${configs[$i]}" "${args[$i]}" &
+            run_pid[$i]=$!
+            running+=("$i")
+        else
+            waiting+=("$i")
+        fi
+    done
+    queue=("${waiting[@]}")
+    collect
+done
+echo "run: ${#names[@]} runs, $(( $(cpu_seconds) - build_cpu )) s of CPU"
 
 # Decode the captures of a whole suite
 if [[ -z "$TEST" ]]; then
