@@ -562,6 +562,8 @@ module tb_top;
   // Grandmaster feeding a line of instances
   task automatic test_chain();
     bit locked;
+    int measure_syncs;
+    if (!$value$plusargs("CHAIN_SYNCS=%d", measure_syncs)) measure_syncs = 100;
     start_watchdog(5_000_000);
     build_line(hops, 100.0);
     gm.set_timescale(PTP_EPOCH_SEC, real'($urandom_range(999_999_999)));
@@ -584,10 +586,10 @@ module tb_top;
       inst[i].steps_allowed[0] = inst[i].steps_seen[0];
       inst[i].start_te(15.0 * real'(i + 1));
     end
-    wait_ns(100.0 * SYNC_NS);
+    wait_ns(real'(measure_syncs) * SYNC_NS);
     for (int i = 0; i < hops; i++) begin
-      $display("chain: hop %0d domain 0 max|TE| %0.2f ns (limit %0.1f ns, %0d samples, mean %0.2f ns)",
-               i + 1, inst[i].te_max, 15.0 * real'(i + 1), inst[i].te_samples,
+      $display("chain: hop %0d domain 0 max|TE| %0.2f ns over %0d Syncs (limit %0.1f ns, %0d samples, mean %0.2f ns)",
+               i + 1, inst[i].te_max, measure_syncs, 15.0 * real'(i + 1), inst[i].te_samples,
                (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0);
       if (inst[i].te_samples == 0) inst[i].error("no time error samples");
     end
