@@ -200,8 +200,11 @@ servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Ser
                                                                              max\|TE\| at most 15 ns over 100 Syncs
                                                                              and no step
 chain           ``HOPS`` instances, every oscillator within +/-100 ppm       Every servo locked within 300 Syncs,
-                with a drift ramp                                            then max\|TE\| at hop *n* at most *n* x
-                                                                             15 ns over 100 Syncs
+                with a drift ramp                                            then after 20 more max\|TE\| at hop *n*
+                                                                             at most *n* x 15 ns over
+                                                                             ``+CHAIN_SYNCS`` Syncs (100 unless
+                                                                             given, 50 in the ``chain`` and
+                                                                             ``chain_h4`` lines)
 resets          Core reset, ``PORT_RESET`` inside a PHY TX frame, link       No check fails, the cut frame ends with
                 down, ``DOM_RESET``, each in mid-traffic, followed by an     ``eof`` and ``err``, every access after a
                 APB access and traffic at once                               reset completes normally

@@ -40,12 +40,22 @@ cpu_seconds() {
 # off unless +MUTANT=<id> is given, so the tests and the mutant rows share
 # one build per configuration
 src=$build_abs/src
-mkdir -p "$src"
+mkdir -p "$src/rtl"
 ln -sfn "$root/dv" "$src/dv"
-if ! scripts/mutants_schemata.py "$src/rtl" > "$build_abs/schemata.log" 2>&1; then
+stage=$(mktemp -d "$src/stage.XXXXXX")
+if ! scripts/mutants_schemata.py "$stage/rtl" > "$build_abs/schemata.log" 2>&1; then
     echo "build: not every mutant row is placed in the copy, see $BUILD/schemata.log"
-    [[ -d "$src/rtl" ]] || { echo "build: no schemata copy of rtl/"; echo "0 passed, 1 failed"; exit 1; }
+    [[ -d "$stage/rtl" ]] || { echo "build: no schemata copy of rtl/"; echo "0 passed, 1 failed"; exit 1; }
 fi
+
+# Replace only the files that changed, so Verilator can skip an unchanged build
+for file in "$stage"/rtl/*; do
+    cmp -s "$file" "$src/rtl/${file##*/}" || cp "$file" "$src/rtl/"
+done
+for file in "$src"/rtl/*; do
+    [[ -e "$stage/rtl/${file##*/}" ]] || rm -f "$file"
+done
+rm -rf "$stage"
 
 # Sizes of the top-level testbench: ports, domains, FIFO depth
 declare -A SIZE=([default]="4 4 16" [small]="2 1 8" [large]="8 4 64")
