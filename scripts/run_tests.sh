@@ -28,11 +28,12 @@ export CCACHE_NOHASHDIR=1
 objcache=""
 command -v ccache > /dev/null && objcache=ccache
 
-# Add up the CPU time of the finished child processes
+# Set cpu to the CPU seconds of the finished child processes, in this shell,
+# because a command substitution would count its own children only
 cpu_seconds() {
     local file=$out_abs/times.$BASHPID
     times > "$file"
-    tail -n 1 "$file" | tr 'ms' '  ' | awk '{ printf "%.0f", $1 * 60 + $2 + $3 * 60 + $4 }'
+    cpu=$(tail -n 1 "$file" | tr 'ms' '  ' | awk '{ printf "%.0f", $1 * 60 + $2 + $3 * 60 + $4 }')
     rm -f "$file"
 }
 
@@ -164,7 +165,8 @@ for config in "${!wanted[@]}"; do
     (
         build_config "$config" "$per_build"
         status=$?
-        echo "build: $(cpu_seconds) s of CPU"
+        cpu_seconds
+        echo "build: $cpu s of CPU"
         exit $status
     ) > "$log" 2>&1 &
     build_of_pid[$!]=$config
@@ -190,7 +192,8 @@ run_one() {
     status=$?
 
     # Keep the verdict for the mutant baseline, which takes a pass of the same binary
-    echo "$status $(( SECONDS - begin )) $(cpu_seconds) $config $plusargs" > "$result"
+    cpu_seconds
+    echo "$status $(( SECONDS - begin )) $cpu $config $plusargs" > "$result"
     return $status
 }
 
@@ -273,7 +276,8 @@ while (( ${#queue[@]} > 0 || ${#running[@]} > 0 || ${#build_of_pid[@]} > 0 )); d
     queue=("${waiting[@]}")
     collect
 done
-echo "run: ${#names[@]} runs, $(( $(cpu_seconds) - build_cpu )) s of CPU"
+cpu_seconds
+echo "run: ${#names[@]} runs, $(( cpu - build_cpu )) s of CPU"
 
 # Decode the captures of a whole suite
 if [[ -z "$TEST" ]]; then

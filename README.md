@@ -89,7 +89,7 @@ Each feature below is exercised by a test that passes in `make test`.
 The test command, which CI runs, is:
 
 ```
-make lint elab mutants test
+make lint elab test mutants
 ```
 
 | Target | What it does |
@@ -98,25 +98,37 @@ make lint elab mutants test
 | `make elab` | Yosys (read_slang) elaborates the default build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
 | `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
-| `make mutants` | Every row of dv/mutants/mutants.tsv against its test, from one build of a schemata copy of rtl/ per testbench with `+MUTANT=<id>`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
+| `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
 Rumur, tshark and Python 3 with scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`)
 with OpenSTA for `make synth`. `.ci/run` installs the Debian packages, checks
-that the others are present and runs `make -k`, so every target reports even
-after one fails. `make model`, `make test-long` and `make synth` are not part
+that the others are present and runs the four targets of the test command one
+after the other, so every target reports even after one fails. It takes
+`JOBS` from `nproc`, so `taskset -c 0,1 bash .ci/run` runs two jobs at a time,
+prints the wall and CPU time of each target, and closes with the count of
+passed and failed tests, in which lint, elab and mutants count as one each and
+the known issues as skipped. `make model`, `make test-long` and `make synth` are not part
 of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
 builds the top-level testbench with that many Verilator threads into
 `$(BUILD)/obj/<build>_t<n>`, and `OPT_DESIGN=<level>`, the compiler level of
-the design and checker objects (default that of the rest, -O1). `make test` compiles each build it needs once, in parallel, into
-`$(BUILD)/obj/<build>`, then runs the tests `JOBS` at a time. Every build
-shares one ccache folder (`$(BUILD)/ccache`), which the mutant copy uses as
-well. tb_top starts each test from a process of its own, because Verilator
+the design and checker objects (default that of the models, -O1). The test
+sequences of tb_top are compiled at -O0, because they are half of its
+generated code and little of its run time. `make test` builds every
+testbench from a copy of rtl/ in `$(BUILD)/src/rtl` that holds every row of
+the mutant table, each off unless `+MUTANT=<id>` selects it, so `make
+mutants` runs on the same binaries. Lint, elab and synth read rtl/ itself.
+Each build it needs is compiled once into `$(BUILD)/obj/<build>`, all in
+parallel, and each test starts as soon as its build is done, `JOBS` at a
+time. Every build shares one ccache folder (`$(BUILD)/ccache`, or
+`CCACHE_DIR` when set). tb_top is built with `--no-sched-zero-delay`, because
+its oscillator clocks come from computed delays that are never zero, and it
+samples `s_mac_tx_ready` for the MAC TX model before each rising edge. tb_top starts each test from a process of its own, because Verilator
 inlines every task into the process that calls it and a single test process
 became one C++ function of 19.6 MB.
 
