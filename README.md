@@ -163,6 +163,41 @@ Each figure is from one seed.
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / none / none | +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros | `make synth` |
 | CI time, 8 cores | 10 min | 48 min (mutants 15 min), with one long simulation running on the machine | `.ci/run` |
 
+The CPU time of CI per phase is given below. The figures before come from
+`.ci/run` on the tree before the shared builds, on an idle machine with 8
+cores (34 min of wall time), except lint and elab, which were measured alone
+under load. `.ci/run` now prints the wall and CPU time of each target, but it
+has not been run to the end since the change, so every figure after it except
+lint and elab is an estimate (see known issues).
+
+| Phase | Make target | CPU before | CPU after |
+| --- | --- | --- | --- |
+| lint | `make lint` | 44 s | 44 s, no change |
+| elab | `make elab` | 45 s | 45 s, no change |
+| builds | `make test`, `make mutants` | about 87 min, the rest of the total | estimate 40 to 55 min |
+| tests | `make test` | 79 min | estimate 51 min |
+| mutants, baselines and rows | `make mutants` | 42 min | estimate 21 min |
+| total | `.ci/run` | 3.5 h | estimate 2.0 h |
+
+Simulation rates on the default build, in simulated time per CPU second:
+
+| Test | Make target | Before | With `--no-sched-zero-delay` |
+| --- | --- | --- | --- |
+| passthrough, one instance | `make test TEST=passthrough` | 145 us | not measured |
+| chain, two instances | `make test TEST=chain` | 54 us | 75 us |
+| chain, four instances | `make test TEST=chain HOPS=4 SEED=3` | 25 us | 36 us |
+
+The figures with the option come from the measurement in the known issues,
+on the tree before this change with the option added, where `relay`, `chain`
+and `chain HOPS=4` gave the same printed results.
+
+The wall time of `.ci/run` on two cores (`taskset -c 0,1 bash .ci/run`) is
+estimated at about 65 minutes, and on eight cores at about 20 minutes. The
+estimate adds the serial parts (package install about 1 min, lint and elab
+1.5 min) to the CPU time of the builds and tests divided by the cores, the
+mutant rows likewise, and about 3 min for the last test or row running alone
+at the end of a phase. It has not been measured.
+
 ## Known issues
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
@@ -190,6 +225,11 @@ Each figure is from one seed.
   Verilator does not order against the design, so the read most likely sees
   the value after the edge. The option is not used until that read is free of
   the race, for example by passing the signal into `rising_edge()` from tb_top.
+  tb_top now samples `s_mac_tx_ready` before each rising edge and passes it
+  to `rising_edge()`, every top-level build uses the option, and the other
+  models read design outputs only at the falling edge or 1 ps after it. No
+  top-level test has been run to the end on the new build yet (see the CI
+  time item below).
   Compiling the design and checker objects at -O2 (`OPT_DESIGN=-O2`) took
   7 to 10 % off `passthrough` and 16 % off `relay` in a build where the
   largest of them stayed at -O1, with the same printed results. That object
@@ -243,11 +283,19 @@ Each figure is from one seed.
     other's first Pdelay_Req. The monitors now start before reset release, and
     the tests have not been run to the end since.
 - The CI time is far above the ten-minute aim on 8 cores (see the results
-  table). `make mutants` builds a schemata copy of rtl/ once per testbench on
-  top of the `make test` builds, and the three sizes of tb_top each take
-  several minutes to compile. Two attempts to bring it down (ccache and one
-  build per size, then one mutant build instead of one per row) did not reach
-  the aim.
+  table). `make test` and `make mutants` now share one build per testbench
+  from the schemata copy, tb_top's test sequences are compiled at -O0 (one
+  3.3 MB sequence object took 62.7 s of CPU at -O1 with the precompiled
+  header and 17.5 s at -O0 without it), every test starts when its own build
+  is done, a pass in `make test` serves as the mutant baseline, `chain` and
+  `chain_h4` measure over 50 Syncs after lock instead of 100, and each mutant
+  row names only its cheapest killing test. The new flow was run on the unit
+  testbenches only (rows 4, 10, 15, 25 and 29 killed by `offset`, `clk`,
+  `tsu` and `offset` alone). The top-level builds did not finish on the
+  shared machine in the time available, so the CPU figures after the change
+  in the results are estimates and the CI wall times have not been measured.
+  Compiling the design objects at -O2 and `THREADS` on `chain HOPS=4` were
+  not measured.
 - `tc_transit` (seed 53) fails since the changes of this revision, after
   passing before them, and is listed in dv/known_issues.list. In one of the
   partner model's eight peer delay exchanges with the instance, the two-step
