@@ -1151,37 +1151,40 @@ status 0 only when every row is killed, equivalent or waived.
 The first complete run of ``make mutants`` had one test per row. Its baseline
 passed for all 10 tests, 13 rows were killed and 16 survived, and row 7 ran
 into the wall-clock limit, which was 10 minutes then. Run again by hand, row 7
-ends at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then run again from the same
-schemata binaries with its id and another test, and the table names that
-test as well. The table below gives the result of each row with its present
-tests. These second runs were made by hand from the build of the first run,
-so ``make mutants`` has not yet run the present table to the end.
+ends at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then
+run again from the same schemata binaries with its id and another test, and
+the table named that test as well. Each row now names only the cheapest test
+that killed it in those runs, so ``relay``, ``pdelay`` and ``passthrough`` no
+longer run for the rows that a unit test or a shorter top-level test kills.
+A row that only ``relay`` kills (13, 27) stays on it. With the present table,
+``make mutants ROWS="4 25 15 10 29"`` killed every row it ran. The other rows
+have not been run with their single test on the present design.
 
 ==== ============= ======================= ===================================
-Row  Unit          Tests                   Result
+Row  Unit          Test                    Result
 ==== ============= ======================= ===================================
 1    port_rx       passthrough             equivalent
 2    crc32_16      passthrough             killed
-3    sync_regs     relay, sync             killed by sync
-4    sync_offset   relay, offset           killed by offset
+3    sync_regs     sync                    killed
+4    sync_offset   offset                  killed
 5    bmca          bmca                    killed (assertion)
-6    port_tx       relay, pdelay_flood     killed by pdelay_flood
+6    port_tx       pdelay_flood            killed
 7    io            io_out                  killed (cycle watchdog)
-9    pdelay_regs   pdelay, pdelay_select   killed by pdelay_select
+9    pdelay_regs   pdelay_select           killed
 10   clk           clk                     killed
-11   edit_calc     relay, edit             killed by edit (assertion)
+11   edit_calc     edit                    killed (assertion)
 13   tx_build      relay                   killed
-14   tsu_tx        pdelay, edit            killed by edit
-15   tsu           passthrough, tsu        killed by tsu
+14   tsu_tx        edit                    killed
+15   tsu           tsu                     killed
 16   mon           mon                     killed (cycle watchdog)
 17   servo_dom     servo                   killed
-18   rx_parse      passthrough, corpus     killed by corpus
+18   rx_parse      corpus                  killed
 19   io            gate                    waived
-20   pdelay_regs   pdelay, pdelay_select   killed by pdelay_select
+20   pdelay_regs   pdelay_select           killed
 21   regs          passthrough             equivalent
-23   port_tx       relay, pdelay_flood     killed by pdelay_flood
+23   port_tx       pdelay_flood            killed
 24   fifo          passthrough             killed (assertion)
-25   sync_offset   relay, offset           killed by offset
+25   sync_offset   offset                  killed
 26   tsu           passthrough             equivalent
 27   tx_build      relay                   killed (assertion)
 29   clk_dom       clk                     killed
