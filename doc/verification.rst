@@ -1214,10 +1214,11 @@ relay          3    pass   62 of 62 relayed Follow_Ups within one LSB
 servo_acquire  4    pass   Locked after 50 Syncs, max\|TE\| 0.55 ns, 137
                            relayed Follow_Ups within one LSB
 chain (2 hops) 3    pass   max\|TE\| 0.41 ns at hop 1 and 0.68 ns at hop 2,
-                           138 relayed Follow_Ups per hop within one LSB
+                           138 relayed Follow_Ups per hop within one LSB,
+                           over 100 Syncs (the line now runs 50)
 chain_h4       3    pass   max\|TE\| 0.60, 1.02, 0.95 and 1.31 ns at hops 1
                            to 4, 132 relayed Follow_Ups per hop within one
-                           LSB
+                           LSB, over 100 Syncs (the line now runs 50)
 resets         5    pass   28 relayed Follow_Ups within one LSB
 speed_change   6    pass   82 of 82 relayed Follow_Ups within one LSB, 10
                            responder exchanges checked by the link partner

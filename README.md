@@ -141,10 +141,10 @@ Each figure is from one seed.
 
 | Measurement | Target | Result | Make target |
 | --- | --- | --- | --- |
-| max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.72 / 1.15 ns | `make test TEST=chain SEED=3` |
+| max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.72 / 1.15 ns over 100 Syncs (the line now measures 50, not rerun) | `make test TEST=chain SEED=3` |
 | transit frames of every encapsulation, corrections off the model by more than one LSB, checksum or FCS wrong | 0 | 0 of 41 edited (128 sent) | `make test TEST=tc_transit` |
 | one-step grandmaster Syncs released within four cycles of a second boundary with wrong seconds or nanoseconds | 0 | 0 | `make test TEST=onestep_rollover` |
-| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.92 / 1.28 / 1.59 ns | `make test TEST=chain HOPS=4 SEED=3` |
+| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.92 / 1.28 / 1.59 ns over 100 Syncs (the line now measures 50, not rerun) | `make test TEST=chain HOPS=4 SEED=3` |
 | max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.85 / 1.70 / 2.29 / 3.35 ns (see known issues) | `make test TEST=onestep_chain` |
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.93 / 1.36 / 1.36 / 2.22 ns (see known issues) | `make test TEST=mixed_chain` |
 | max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
