@@ -15,7 +15,11 @@ and 3 are present with their links down.
 
 The testbench is module-based SystemVerilog with tasks and bus-functional
 models. It is written from the interface specification and uses no internal
-signal of the design. Every expected peer delay and relay value comes from
+signal of the design. The models drive and read the design at the falling
+edge, or 1 ps after it. The one value they need at the rising edge,
+``s_mac_tx_ready`` for the MAC TX model, is sampled by the clock process of
+tb_top just before it raises the clock, because a read in a process woken by
+the edge would race with the design's update. Every expected peer delay and relay value comes from
 the reference model package (``atw_ref_pkg``). The testbench itself only keeps
 the LocalClock model that gives the timestamps.
 
