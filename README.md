@@ -297,8 +297,9 @@ at the end of a phase. It has not been measured.
   `make test` on the same builds. The top-level builds did not finish on the
   shared machine in the time available, so the CPU figures after the change
   in the results are estimates and the CI wall times have not been measured.
-  Compiling the design objects at -O2 and `THREADS` on `chain HOPS=4` were
-  not measured.
+  The effect of the -O0 test sequences on the run time has not been
+  measured either (the models they call stay at -O1), nor have compiling
+  the design objects at -O2 and `THREADS` on `chain HOPS=4`.
 - `tc_transit` (seed 53) fails since the changes of this revision, after
   passing before them, and is listed in dv/known_issues.list. In one of the
   partner model's eight peer delay exchanges with the instance, the two-step
