@@ -1160,8 +1160,9 @@ run again from the same schemata binaries with its id and another test, and
 the table named that test as well. Each row now names only the cheapest test
 that killed it in those runs, so ``relay``, ``pdelay`` and ``passthrough`` no
 longer run for the rows that a unit test or a shorter top-level test kills.
-A row that only ``relay`` kills (13, 27) stays on it. With the present table, ``make mutants`` killed rows 3, 4, 5, 10, 15, 17,
-25, 29, 30, 33 and 34, each with its one unit test. The other rows have not
+A row that only ``relay`` kills (13, 27) stays on it. With the present table, ``make mutants MUTANTS=unit`` killed all 13 rows
+of the unit tests (3, 4, 5, 10, 11, 14, 15, 17, 25, 29, 30, 33 and 34), each
+with its one test. The other rows have not
 been run with their single test on the present design.
 
 ==== ============= ======================= ===================================

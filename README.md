@@ -290,11 +290,12 @@ at the end of a phase. It has not been measured.
   is done, a pass in `make test` serves as the mutant baseline, `chain` and
   `chain_h4` measure over 50 Syncs after lock instead of 100, and each mutant
   row names only its cheapest killing test. The new flow was run on the unit
-  testbenches only: `make mutants` with the rows of the unit tests killed
-  rows 3 (`sync`), 4 and 25 (`offset`), 5, 30 and 34 (`bmca`), 10 and 29
-  (`clk`), 15 (`tsu`), and 17 and 33 (`servo`), each row with its one test,
-  and took the baselines of `bmca`, `sync` and `servo` from the passes of
-  `make test` on the same builds. The top-level builds did not finish on the
+  testbenches only: `make test` passed every unit test it ran (`sync`,
+  `offset`, `edit`, `tsu`, `bmca`, `clk`, `servo`, `servo_full_gain`, with
+  `edit_rate_sof` known), and `make mutants MUTANTS=unit` killed all 13 unit
+  rows, each with its one test (rows 3, 4, 5, 10, 11, 14, 15, 17, 25, 29, 30,
+  33 and 34), taking the baselines of `bmca`, `edit`, `servo` and `sync`
+  from the passes of `make test` on the same builds. The top-level builds did not finish on the
   shared machine in the time available, so the CPU figures after the change
   in the results are estimates and the CI wall times have not been measured.
   The effect of the -O0 test sequences on the run time has not been
