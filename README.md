@@ -110,8 +110,8 @@ after the other, so every target reports even after one fails. It takes
 `JOBS` from `nproc`, so `taskset -c 0,1 bash .ci/run` runs two jobs at a time,
 prints the wall and CPU time of each target, and closes with the count of
 passed and failed tests, in which lint, elab and mutants count as one each and
-the known issues as skipped. `make model`, `make test-long` and `make synth` are not part
-of CI.
+the known issues as skipped. `make model`, `make test-long` and `make synth`
+are not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -128,7 +128,8 @@ parallel, and each test starts as soon as its build is done, `JOBS` at a
 time. Every build shares one ccache folder (`$(BUILD)/ccache`, or
 `CCACHE_DIR` when set). tb_top is built with `--no-sched-zero-delay`, because
 its oscillator clocks come from computed delays that are never zero, and it
-samples `s_mac_tx_ready` for the MAC TX model before each rising edge. tb_top starts each test from a process of its own, because Verilator
+samples `s_mac_tx_ready` for the MAC TX model before each rising edge. tb_top
+starts each test from a process of its own, because Verilator
 inlines every task into the process that calls it and a single test process
 became one C++ function of 19.6 MB.
 
@@ -219,17 +220,15 @@ at the end of a phase. It has not been measured.
   the Verilator line of scripts/run_tests.sh they move to the NBA region, and
   `relay`, `chain` and `chain HOPS=4` took 46 s, 227 s and 470 s instead of
   64 s, 315 s and 694 s, with the same printed results (max|TE| and
-  counters). `make test TEST=passthrough` then fails with "s_mac_tx_ready
-  changed between the falling and the rising edge". The MAC TX model reads
-  that signal at the rising edge through its virtual interface, which
-  Verilator does not order against the design, so the read most likely sees
-  the value after the edge. The option is not used until that read is free of
-  the race, for example by passing the signal into `rising_edge()` from tb_top.
-  tb_top now samples `s_mac_tx_ready` before each rising edge and passes it
-  to `rising_edge()`, every top-level build uses the option, and the other
-  models read design outputs only at the falling edge or 1 ps after it. No
-  top-level test has been run to the end on the new build yet (see the CI
-  time item below).
+  counters). `make test TEST=passthrough` then failed with "s_mac_tx_ready
+  changed between the falling and the rising edge", because the MAC TX model
+  read that signal at the rising edge through its virtual interface, which
+  Verilator does not order against the design. tb_top now samples
+  `s_mac_tx_ready` in its clock process just before it raises the clock and
+  passes the value to `rising_edge()`, and every top-level build uses the
+  option. The other models read design outputs only at the falling edge or
+  1 ps after it. No top-level test has been run on the new build yet (see
+  the CI time item below), so the race fix is not yet shown to pass.
   Compiling the design and checker objects at -O2 (`OPT_DESIGN=-O2`) took
   7 to 10 % off `passthrough` and 16 % off `relay` in a build where the
   largest of them stayed at -O1, with the same printed results. That object
@@ -295,9 +294,10 @@ at the end of a phase. It has not been measured.
   `edit_rate_sof` known), and `make mutants MUTANTS=unit` killed all 13 unit
   rows, each with its one test (rows 3, 4, 5, 10, 11, 14, 15, 17, 25, 29, 30,
   33 and 34), taking the baselines of `bmca`, `edit`, `servo` and `sync`
-  from the passes of `make test` on the same builds. The top-level builds did not finish on the
-  shared machine in the time available, so the CPU figures after the change
-  in the results are estimates and the CI wall times have not been measured.
+  from the passes of `make test` on the same builds. The top-level builds
+  did not finish on the shared machine in the time available, so the CPU
+  figures after the change in the results are estimates and the CI wall
+  times have not been measured.
   The effect of the -O0 test sequences on the run time has not been
   measured either (the models they call stay at -O1), nor have compiling
   the design objects at -O2 and `THREADS` on `chain HOPS=4`.
