@@ -1157,10 +1157,10 @@ passed for all 10 tests, 13 rows were killed and 16 survived, and row 7 ran
 into the wall-clock limit, which was 10 minutes then. Run again by hand, row 7
 ends at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then
 run again from the same schemata binaries with its id and another test, and
-the table named that test as well. Each row now names only the cheapest test
-that killed it in those runs, so ``relay``, ``pdelay`` and ``passthrough`` no
-longer run for the rows that a unit test or a shorter top-level test kills.
-A row that only ``relay`` kills (13, 27) stays on it. With the present table, ``make mutants MUTANTS=unit`` killed all 13 rows
+the table named that test as well. Because the first test had let each of
+these faults survive, every such row now names only the second test, the one
+that killed it, so ``relay``, ``pdelay`` and ``passthrough`` no longer run
+for those rows. Rows 13 and 27, which only ``relay`` kills, stay on it. With the present table, ``make mutants MUTANTS=unit`` killed all 13 rows
 of the unit tests (3, 4, 5, 10, 11, 14, 15, 17, 25, 29, 30, 33 and 34), each
 with its one test. The other rows have not
 been run with their single test on the present design.
