@@ -288,7 +288,7 @@ at the end of a phase. It has not been measured.
   header and 17.5 s at -O0 without it), every test starts when its own build
   is done, a pass in `make test` serves as the mutant baseline, `chain` and
   `chain_h4` measure over 50 Syncs after lock instead of 100, and each mutant
-  row names only its cheapest killing test. The new flow was run on the unit
+  row names only the test that kills it. The new flow was run on the unit
   testbenches only: `make test` passed every unit test it ran (`sync`,
   `offset`, `edit`, `tsu`, `bmca`, `clk`, `servo`, `servo_full_gain`, with
   `edit_rate_sof` known), and `make mutants MUTANTS=unit` killed all 13 unit
