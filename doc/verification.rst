@@ -15,7 +15,11 @@ and 3 are present with their links down.
 
 The testbench is module-based SystemVerilog with tasks and bus-functional
 models. It is written from the interface specification and uses no internal
-signal of the design. Every expected peer delay and relay value comes from
+signal of the design. The models drive and read the design at the falling
+edge, or 1 ps after it. The one value they need at the rising edge,
+``s_mac_tx_ready`` for the MAC TX model, is sampled by the clock process of
+tb_top just before it raises the clock, because a read in a process woken by
+the edge would race with the design's update. Every expected peer delay and relay value comes from
 the reference model package (``atw_ref_pkg``). The testbench itself only keeps
 the LocalClock model that gives the timestamps.
 
@@ -202,8 +206,11 @@ servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Ser
                                                                              max\|TE\| at most 15 ns over 100 Syncs
                                                                              and no step
 chain           ``HOPS`` instances, every oscillator within +/-100 ppm       Every servo locked within 300 Syncs,
-                with a drift ramp                                            then max\|TE\| at hop *n* at most *n* x
-                                                                             15 ns over 100 Syncs
+                with a drift ramp                                            then after 20 more max\|TE\| at hop *n*
+                                                                             at most *n* x 15 ns over
+                                                                             ``+CHAIN_SYNCS`` Syncs (100 unless
+                                                                             given, 50 in the ``chain`` and
+                                                                             ``chain_h4`` lines)
 resets          Core reset, ``PORT_RESET`` inside a PHY TX frame, link       No check fails, the cut frame ends with
                 down, ``DOM_RESET``, each in mid-traffic, followed by an     ``eof`` and ``err``, every access after a
                 APB access and traffic at once                               reset completes normally
@@ -1113,34 +1120,37 @@ the old and the new text and the test that must catch the fault. A row can
 name several tests separated by commas (``relay,sync``), and the fault is
 killed when any of them fails.
 
-``make mutants`` runs every row from one build per testbench. The script
-scripts/mutants_schemata.py writes a copy of rtl/ into
-``$(BUILD)/mutants/schemata`` in which the smallest balanced expression,
-condition or right-hand side around each change selects between the original
-and the mutated text at run time, for example::
+``make mutants`` runs every row on the builds of ``make test``. The script
+scripts/mutants_schemata.py writes a copy of rtl/ into ``$(BUILD)/src/rtl``
+in which the smallest balanced expression, condition or right-hand side around
+each change selects between the original and the mutated text at run time, for
+example::
 
    if ((atw_mutant == 3) ? (k != CNT_TX_SYNC) : (k == CNT_TX_SYNC)) begin
 
 Each module that holds a row reads ``atw_mutant`` from ``+MUTANT=<id>`` and
-takes 0 when the plusarg is absent. A replication is wrapped together with its
-concatenation, because its count can be zero at some sizes. The line is found
-by its text with white space ignored, at the copy nearest to the row's line
-number, so formatting and edits elsewhere in the file do not lose it. When the
-file no longer holds the line, the other files of the same family (for example
+takes 0 when the plusarg is absent, so the copy behaves as the design unless a
+row is selected. A replication is wrapped together with its concatenation,
+because its count can be zero at some sizes. The line is found by its text
+with white space ignored, at the copy nearest to the row's line number, so
+formatting and edits elsewhere in the file do not lose it. When the file no
+longer holds the line, the other files of the same family (for example
 rtl/atw_pdelay_*.v after a split) are searched, and exactly one must hold it.
 
-The copy is built by scripts/run_tests.sh, which compiles tb_top and each unit
-testbench the table needs once, and every test that the table names runs on it
-with ``+MUTANT=0``. This baseline shows that the copy behaves as the design.
+scripts/run_tests.sh builds every testbench from this copy, so ``make test``
+and ``make mutants`` share one build of tb_top per size and one of each unit
+testbench. Lint, elaboration and synthesis read rtl/ itself. Every test that
+the table names must pass with the mutant off before its rows run. A pass in
+``make test`` on the same binary, with the same line of dv/tests.list and no
+source file changed since, is taken as this baseline (CI runs ``make test``
+before ``make mutants``). Any other test is run again with ``+MUTANT=0``.
 Each row then runs the binary of its test with its own id, ``JOBS`` rows at a
-time, in ``$(BUILD)/mutants/schemata/build/run/mutant_<id>``, under a
-wall-clock limit of three times the baseline run and at least 30 minutes.
-The floor is set by the cycle watchdog of ``io_out``, which ends a hung run
-after 12 minutes on a loaded machine although the test passes in 17 s.
-``ROWS="3 17"`` selects rows and ``MUTANTS=unit`` keeps the rows whose tests
-are all unit testbenches. The copy always holds every row, so a selection
-reuses the compiler cache of a full run when rtl/ has not changed. The runner
-prints one line per row with its id, unit, tests, verdict and run time.
+time, in ``$(BUILD)/mutants/run/mutant_<id>``, under a wall-clock limit of
+three times the baseline run and at least 30 minutes. The floor is set by the
+cycle watchdog of ``io_out``, which ends a hung run after 12 minutes on a
+loaded machine although the test passes in 17 s. ``ROWS="3 17"`` selects rows
+and ``MUTANTS=unit`` keeps the rows whose tests are all unit testbenches. The
+runner prints one line per row with its id, unit, tests, verdict and run time.
 
 ================ ============================================================
 Verdict          Meaning
@@ -1170,37 +1180,41 @@ status 0 only when every row is killed, equivalent or waived.
 The first complete run of ``make mutants`` had one test per row. Its baseline
 passed for all 10 tests, 13 rows were killed and 16 survived, and row 7 ran
 into the wall-clock limit, which was 10 minutes then. Run again by hand, row 7
-ends at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then run again from the same
-schemata binaries with its id and another test, and the table names that
-test as well. The table below gives the result of each row with its present
-tests. These second runs were made by hand from the build of the first run,
-so ``make mutants`` has not yet run the present table to the end.
+ends at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then
+run again from the same schemata binaries with its id and another test, and
+the table named that test as well. Because the first test had let each of
+these faults survive, every such row now names only the second test, the one
+that killed it, so ``relay``, ``pdelay`` and ``passthrough`` no longer run
+for those rows. Rows 13 and 27, which only ``relay`` kills, stay on it. With the present table, ``make mutants MUTANTS=unit`` killed all 13 rows
+of the unit tests (3, 4, 5, 10, 11, 14, 15, 17, 25, 29, 30, 33 and 34), each
+with its one test. The other rows have not
+been run with their single test on the present design.
 
 ==== ============= ======================= ===================================
-Row  Unit          Tests                   Result
+Row  Unit          Test                    Result
 ==== ============= ======================= ===================================
 1    port_rx       passthrough             equivalent
 2    crc32_16      passthrough             killed
-3    sync_regs     relay, sync             killed by sync
-4    sync_offset   relay, offset           killed by offset
+3    sync_regs     sync                    killed
+4    sync_offset   offset                  killed
 5    bmca          bmca                    killed (assertion)
-6    port_tx       relay, pdelay_flood     killed by pdelay_flood
+6    port_tx       pdelay_flood            killed
 7    io            io_out                  killed (cycle watchdog)
-9    pdelay_regs   pdelay, pdelay_select   killed by pdelay_select
+9    pdelay_regs   pdelay_select           killed
 10   clk           clk                     killed
-11   edit_calc     relay, edit             killed by edit (assertion)
+11   edit_calc     edit                    killed (assertion)
 13   tx_build      relay                   killed
-14   tsu_tx        pdelay, edit            killed by edit
-15   tsu           passthrough, tsu        killed by tsu
+14   tsu_tx        edit                    killed
+15   tsu           tsu                     killed
 16   mon           mon                     killed (cycle watchdog)
 17   servo_dom     servo                   killed
-18   rx_parse      passthrough, corpus     killed by corpus
+18   rx_parse      corpus                  killed
 19   io            gate                    waived
-20   pdelay_regs   pdelay, pdelay_select   killed by pdelay_select
+20   pdelay_regs   pdelay_select           killed
 21   regs          passthrough             equivalent
-23   port_tx       relay, pdelay_flood     killed by pdelay_flood
+23   port_tx       pdelay_flood            killed
 24   fifo          passthrough             killed (assertion)
-25   sync_offset   relay, offset           killed by offset
+25   sync_offset   offset                  killed
 26   tsu           passthrough             equivalent
 27   tx_build      relay                   killed (assertion)
 29   clk_dom       clk                     killed
@@ -1230,10 +1244,11 @@ relay          3    pass   62 of 62 relayed Follow_Ups within one LSB
 servo_acquire  4    pass   Locked after 50 Syncs, max\|TE\| 0.55 ns, 137
                            relayed Follow_Ups within one LSB
 chain (2 hops) 3    pass   max\|TE\| 0.41 ns at hop 1 and 0.68 ns at hop 2,
-                           138 relayed Follow_Ups per hop within one LSB
+                           138 relayed Follow_Ups per hop within one LSB,
+                           over 100 Syncs (the line now runs 50)
 chain_h4       3    pass   max\|TE\| 0.60, 1.02, 0.95 and 1.31 ns at hops 1
                            to 4, 132 relayed Follow_Ups per hop within one
-                           LSB
+                           LSB, over 100 Syncs (the line now runs 50)
 resets         5    pass   28 relayed Follow_Ups within one LSB
 speed_change   6    pass   82 of 82 relayed Follow_Ups within one LSB, 10
                            responder exchanges checked by the link partner

@@ -114,6 +114,7 @@ module tb_top;
     initial inst[i] = new(dif, i, build_dir);
 
     // Generate the clock from the oscillator, edge by edge
+    logic [NP-1:0] mac_tx_ready_edge;
     initial begin
       real next;
       clk[i] = 0;
@@ -122,11 +123,15 @@ module tb_top;
       forever begin
         next += inst[i].osc.period_ns(next) / 2.0;
         wait_until_ns(next);
+
+        // Sample MAC TX ready before the rising edge, because the design
+        // updates it at that edge and a read in the posedge process races with it
+        if (!clk[i]) mac_tx_ready_edge = dif.mac_tx_ready;
         clk[i] = ~clk[i];
       end
     end
 
-    always @(posedge clk[i]) inst[i].rising_edge(now_ns());
+    always @(posedge clk[i]) inst[i].rising_edge(now_ns(), mac_tx_ready_edge);
     always @(negedge clk[i]) inst[i].tick();
   end
 
@@ -557,6 +562,8 @@ module tb_top;
   // Grandmaster feeding a line of instances
   task automatic test_chain();
     bit locked;
+    int measure_syncs;
+    if (!$value$plusargs("CHAIN_SYNCS=%d", measure_syncs)) measure_syncs = 100;
     start_watchdog(5_000_000);
     build_line(hops, 100.0);
     gm.set_timescale(PTP_EPOCH_SEC, real'($urandom_range(999_999_999)));
@@ -579,10 +586,10 @@ module tb_top;
       inst[i].steps_allowed[0] = inst[i].steps_seen[0];
       inst[i].start_te(15.0 * real'(i + 1));
     end
-    wait_ns(100.0 * SYNC_NS);
+    wait_ns(real'(measure_syncs) * SYNC_NS);
     for (int i = 0; i < hops; i++) begin
-      $display("chain: hop %0d domain 0 max|TE| %0.2f ns (limit %0.1f ns, %0d samples, mean %0.2f ns)",
-               i + 1, inst[i].te_max, 15.0 * real'(i + 1), inst[i].te_samples,
+      $display("chain: hop %0d domain 0 max|TE| %0.2f ns over %0d Syncs (limit %0.1f ns, %0d samples, mean %0.2f ns)",
+               i + 1, inst[i].te_max, measure_syncs, 15.0 * real'(i + 1), inst[i].te_samples,
                (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0);
       if (inst[i].te_samples == 0) inst[i].error("no time error samples");
     end

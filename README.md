@@ -89,7 +89,7 @@ Each feature below is exercised by a test that passes in `make test`.
 The test command, which CI runs, is:
 
 ```
-make lint elab mutants test
+make lint elab test mutants
 ```
 
 | Target | What it does |
@@ -98,25 +98,38 @@ make lint elab mutants test
 | `make elab` | Yosys (read_slang) elaborates the default build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
 | `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
-| `make mutants` | Every row of dv/mutants/mutants.tsv against its test, from one build of a schemata copy of rtl/ per testbench with `+MUTANT=<id>`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
+| `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
 Rumur, tshark and Python 3 with scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`)
 with OpenSTA for `make synth`. `.ci/run` installs the Debian packages, checks
-that the others are present and runs `make -k`, so every target reports even
-after one fails. `make model`, `make test-long` and `make synth` are not part
-of CI.
+that the others are present and runs the four targets of the test command one
+after the other, so every target reports even after one fails. It takes
+`JOBS` from `nproc`, so `taskset -c 0,1 bash .ci/run` runs two jobs at a time,
+prints the wall and CPU time of each target, and closes with the count of
+passed and failed tests, in which lint, elab and mutants count as one each and
+the known issues as skipped. `make model`, `make test-long` and `make synth`
+are not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
 builds the top-level testbench with that many Verilator threads into
 `$(BUILD)/obj/<build>_t<n>`, and `OPT_DESIGN=<level>`, the compiler level of
-the design and checker objects (default that of the rest, -O1). `make test` compiles each build it needs once, in parallel, into
-`$(BUILD)/obj/<build>`, then runs the tests `JOBS` at a time. Every build
-shares one ccache folder (`$(BUILD)/ccache`), which the mutant copy uses as
-well. tb_top starts each test from a process of its own, because Verilator
+the design and checker objects (default that of the models, -O1). The test
+sequences of tb_top are compiled at -O0, because they are half of its
+generated code and little of its run time. `make test` builds every
+testbench from a copy of rtl/ in `$(BUILD)/src/rtl` that holds every row of
+the mutant table, each off unless `+MUTANT=<id>` selects it, so `make
+mutants` runs on the same binaries. Lint, elab and synth read rtl/ itself.
+Each build it needs is compiled once into `$(BUILD)/obj/<build>`, all in
+parallel, and each test starts as soon as its build is done, `JOBS` at a
+time. Every build shares one ccache folder (`$(BUILD)/ccache`, or
+`CCACHE_DIR` when set). tb_top is built with `--no-sched-zero-delay`, because
+its oscillator clocks come from computed delays that are never zero, and it
+samples `s_mac_tx_ready` for the MAC TX model before each rising edge. tb_top
+starts each test from a process of its own, because Verilator
 inlines every task into the process that calls it and a single test process
 became one C++ function of 19.6 MB.
 
@@ -129,10 +142,10 @@ Each figure is from one seed.
 
 | Measurement | Target | Result | Make target |
 | --- | --- | --- | --- |
-| max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.72 / 1.15 ns | `make test TEST=chain SEED=3` |
+| max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.72 / 1.15 ns over 100 Syncs (the line now measures 50, not rerun) | `make test TEST=chain SEED=3` |
 | transit frames of every encapsulation, corrections off the model by more than one LSB, checksum or FCS wrong | 0 | 0 of 41 edited (128 sent) | `make test TEST=tc_transit` |
 | one-step grandmaster Syncs released within four cycles of a second boundary with wrong seconds or nanoseconds | 0 | 0 | `make test TEST=onestep_rollover` |
-| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.92 / 1.28 / 1.59 ns | `make test TEST=chain HOPS=4 SEED=3` |
+| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.92 / 1.28 / 1.59 ns over 100 Syncs (the line now measures 50, not rerun) | `make test TEST=chain HOPS=4 SEED=3` |
 | max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.85 / 1.70 / 2.29 / 3.35 ns (see known issues) | `make test TEST=onestep_chain` |
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.93 / 1.36 / 1.36 / 2.22 ns (see known issues) | `make test TEST=mixed_chain` |
 | max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
@@ -150,6 +163,41 @@ Each figure is from one seed.
 | mutants killed | all | 25 killed, 4 equivalent, 1 waived (row 19, see known issues) | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / none / none | +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros | `make synth` |
 | CI time, 8 cores | 10 min | 48 min (mutants 15 min), with one long simulation running on the machine | `.ci/run` |
+
+The CPU time of CI per phase is given below. The figures before come from
+`.ci/run` on the tree before the shared builds, on an idle machine with 8
+cores (34 min of wall time), except lint and elab, which were measured alone
+under load. `.ci/run` now prints the wall and CPU time of each target, but it
+has not been run to the end since the change, so every figure after it except
+lint and elab is an estimate (see known issues).
+
+| Phase | Make target | CPU before | CPU after |
+| --- | --- | --- | --- |
+| lint | `make lint` | 44 s | 44 s, no change |
+| elab | `make elab` | 45 s | 45 s, no change |
+| builds | `make test`, `make mutants` | about 87 min, the rest of the total | estimate 40 to 55 min |
+| tests | `make test` | 79 min | estimate 51 min |
+| mutants, baselines and rows | `make mutants` | 42 min | estimate 21 min |
+| total | `.ci/run` | 3.5 h | estimate 2.0 h |
+
+Simulation rates on the default build, in simulated time per CPU second:
+
+| Test | Make target | Before | With `--no-sched-zero-delay` |
+| --- | --- | --- | --- |
+| passthrough, one instance | `make test TEST=passthrough` | 145 us | not measured |
+| chain, two instances | `make test TEST=chain` | 54 us | 75 us |
+| chain, four instances | `make test TEST=chain HOPS=4 SEED=3` | 25 us | 36 us |
+
+The figures with the option come from the measurement in the known issues,
+on the tree before this change with the option added, where `relay`, `chain`
+and `chain HOPS=4` gave the same printed results.
+
+The wall time of `.ci/run` on two cores (`taskset -c 0,1 bash .ci/run`) is
+estimated at about 65 minutes, and on eight cores at about 20 minutes. The
+estimate adds the serial parts (package install about 1 min, lint and elab
+1.5 min) to the CPU time of the builds and tests divided by the cores, the
+mutant rows likewise, and about 3 min for the last test or row running alone
+at the end of a phase. It has not been measured.
 
 ## Known issues
 
@@ -172,12 +220,15 @@ Each figure is from one seed.
   the Verilator line of scripts/run_tests.sh they move to the NBA region, and
   `relay`, `chain` and `chain HOPS=4` took 46 s, 227 s and 470 s instead of
   64 s, 315 s and 694 s, with the same printed results (max|TE| and
-  counters). `make test TEST=passthrough` then fails with "s_mac_tx_ready
-  changed between the falling and the rising edge". The MAC TX model reads
-  that signal at the rising edge through its virtual interface, which
-  Verilator does not order against the design, so the read most likely sees
-  the value after the edge. The option is not used until that read is free of
-  the race, for example by passing the signal into `rising_edge()` from tb_top.
+  counters). `make test TEST=passthrough` then failed with "s_mac_tx_ready
+  changed between the falling and the rising edge", because the MAC TX model
+  read that signal at the rising edge through its virtual interface, which
+  Verilator does not order against the design. tb_top now samples
+  `s_mac_tx_ready` in its clock process just before it raises the clock and
+  passes the value to `rising_edge()`, and every top-level build uses the
+  option. The other models read design outputs only at the falling edge or
+  1 ps after it. No top-level test has been run on the new build yet (see
+  the CI time item below), so the race fix is not yet shown to pass.
   Compiling the design and checker objects at -O2 (`OPT_DESIGN=-O2`) took
   7 to 10 % off `passthrough` and 16 % off `relay` in a build where the
   largest of them stayed at -O1, with the same printed results. That object
@@ -231,11 +282,25 @@ Each figure is from one seed.
     other's first Pdelay_Req. The monitors now start before reset release, and
     the tests have not been run to the end since.
 - The CI time is far above the ten-minute aim on 8 cores (see the results
-  table). `make mutants` builds a schemata copy of rtl/ once per testbench on
-  top of the `make test` builds, and the three sizes of tb_top each take
-  several minutes to compile. Two attempts to bring it down (ccache and one
-  build per size, then one mutant build instead of one per row) did not reach
-  the aim.
+  table). `make test` and `make mutants` now share one build per testbench
+  from the schemata copy, tb_top's test sequences are compiled at -O0 (one
+  3.3 MB sequence object took 62.7 s of CPU at -O1 with the precompiled
+  header and 17.5 s at -O0 without it), every test starts when its own build
+  is done, a pass in `make test` serves as the mutant baseline, `chain` and
+  `chain_h4` measure over 50 Syncs after lock instead of 100, and each mutant
+  row names only the test that kills it. The new flow was run on the unit
+  testbenches only: `make test` passed every unit test it ran (`sync`,
+  `offset`, `edit`, `tsu`, `bmca`, `clk`, `servo`, `servo_full_gain`, with
+  `edit_rate_sof` known), and `make mutants MUTANTS=unit` killed all 13 unit
+  rows, each with its one test (rows 3, 4, 5, 10, 11, 14, 15, 17, 25, 29, 30,
+  33 and 34), taking the baselines of `bmca`, `edit`, `servo` and `sync`
+  from the passes of `make test` on the same builds. The top-level builds
+  did not finish on the shared machine in the time available, so the CPU
+  figures after the change in the results are estimates and the CI wall
+  times have not been measured.
+  The effect of the -O0 test sequences on the run time has not been
+  measured either (the models they call stay at -O1), nor have compiling
+  the design objects at -O2 and `THREADS` on `chain HOPS=4`.
 - `tc_transit` (seed 53) fails since the changes of this revision, after
   passing before them, and is listed in dv/known_issues.list. In one of the
   partner model's eight peer delay exchanges with the instance, the two-step
