@@ -883,7 +883,7 @@ atw_eng_front     Item selection for the five classes
 atw_sync_seq      Sequencer: item decode, pairing and sequence rules, commands
                   to the state modules, sample register
 atw_sync_calc     Pair and relay arithmetic, multiplier requests
-atw_sync_tx       TX request registers of every port
+atw_sync_tx       TX request registers of every port and the body writer
 atw_sync_slave    Per domain: last accepted and pending Sync, receipt, Follow_Up
                   and grandmaster timers, PTSF-lossSync
 atw_sync_relay    Per domain and port: relay entries and the Sync and Follow_Up
@@ -1027,7 +1027,7 @@ Request field              Value
 ========================== =================================================
 ``ATW_Q_ONE_STEP``         1, with twoStepFlag clear
 ``ATW_Q_ORIGIN_NOW``       0
-``ATW_Q_CORR``             Sync and Follow_Up correctionField
+correctionField (slot)     Sync and Follow_Up correctionField
 ``ATW_Q_REF``              upstreamTxTime (LocalClock)
 ``ATW_Q_RATE``             *r*
 body                       received preciseOriginTimestamp,
@@ -1035,7 +1035,7 @@ body                       received preciseOriginTimestamp,
                            received
 ========================== =================================================
 
-The editor then sets correctionField = ``ATW_Q_CORR`` + (departure -
+The editor then sets correctionField = that correctionField + (departure -
 ``ATW_Q_REF``) x (1 + ``ATW_Q_RATE`` x 2^-41), the value a two-step port puts
 in its Follow_Up. oneStepTxOper is taken when the Sync is requested, so a
 change of the setting applies from the next Sync. A newer accepted Sync
@@ -1052,7 +1052,7 @@ whole nanoseconds of the record's domain egress timestamp in
 preciseOriginTimestamp, the sub-nanosecond part in correctionField, and zero in
 the TLV fields. On a port with
 oneStepTxOper set the Sync is one-step, with ``ATW_Q_ONE_STEP`` and
-``ATW_Q_ORIGIN_NOW`` set, zero in ``ATW_Q_CORR``, ``ATW_Q_REF``,
+``ATW_Q_ORIGIN_NOW`` set, zero in the correctionField, ``ATW_Q_REF``,
 ``ATW_Q_RATE`` and the body, so the editor writes the origin from the domain
 clock at departure. No record is waited for and no Follow_Up is sent.
 
@@ -1933,37 +1933,109 @@ Offset      Name            Access Reset Fields
 Egress requests and frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+An engine posts a message to a port in two parts. The TX request is held by
+the engine on its line until the port takes it, and carries what the builder
+and the editor need in the header and for the edit. The correctionField and the
+body are written, when the request is posted, into a slot of the port's TX body
+memory, and nothing changes them until the builder has sent the frame. A frame
+therefore carries the origin, correction and grandmaster data of the moment its
+request was posted, even when the engine's own state has moved on (the next
+Sync pair of the domain, a BMCA update or a domain reset).
+
+=================== ====== ====================================================
+Request field       Bits   Meaning
+=================== ====== ====================================================
+``HANDLE``          12     Engine, messageType, domain and slot (two-step
+                           records are routed by it)
+``TYPE``            4      messageType
+``DOM``             2      Domain index
+``DOMAIN_NUM``      8      domainNumber
+``MAJOR_SDO``       4      majorSdoId
+``MINOR_SDO``       8      minorSdoId
+``SEQ``             16     sequenceId
+``FLAGS``           16     flagField
+``LOG_INT``         8      logMessageInterval
+``PORT_EPOCH``      4      Port epoch when the request was posted
+``STEP_EPOCH``      4      Step epoch of the domain
+``DOM_EPOCH``       4      Domain epoch
+``ONE_STEP``        1      See the edit fields below
+``ORIGIN_NOW``      1      See the edit fields below
+``HAS_BODY``        1      A body was written for the request. When clear,
+                           correctionField and the body are sent as zeros
+``TR_*``            15     Announce only: pathTrace slot, port, length, valid
+                           and overflow, as in the body of the same name
+``REF``, ``RATE``   126    See the edit fields below
+=================== ====== ====================================================
+
+A port's TX body memory holds 8 slots of 8 words of 64 bits (one
+``atw_ram_2p`` mapped to two 64 x 32 SRAM macros). A slot holds the message
+from correctionField on, in 16-bit message words in wire order and four to a
+word (the first in bits 63:48): correctionField in word 0, then the message
+from byte 34 on. Every line holds at most one request, so at most 7 slots are
+in use (6 lines with a body and the frame in the builder) and a post always
+finds a free slot. A slot is taken by the first word written for a line,
+passes to the builder when the request is taken, and is free again after the
+``eof`` beat of the frame has gone, when a request is dropped, or on a port
+reset.
+
+Each of the three engines writes bodies through one body writer that it
+shares among its ports. The writer copies the body when the request is posted
+and then writes one word a cycle to the port. Its words per body are:
+Follow_Up and one-step Sync 7, Announce 6, Pdelay_Resp, Pdelay_Resp_Follow_Up
+and Signaling 4. Pdelay_Req and a two-step Sync have no body. While its writer
+is busy the sync engine posts nothing and the BMCA posts no Announce or
+Signaling, and each waits as it waits for a busy line. The pdelay engine's
+writer takes the responses in port order after they are posted, from the
+fields that the engine holds for them unchanged until they are taken.
+
+When words for one port meet in a cycle, the pdelay engine wins over the sync
+engine and both win over the BMCA. The loser sees its ready low, keeps the
+word and offers it again in the next cycle. Because each line of a port holds
+at most one body, a loser waits at most 22 cycles in a row (Pdelay_Resp and
+Pdelay_Resp_Follow_Up 4 words each, Sync and Follow_Up 7 each). A word for a
+port in reset is taken and dropped, and the writer drops the rest of that
+body.
+
 The builder takes one TX request at a time, in a cycle in which it is idle and
 the port is not in reset, and raises ``txq_ready`` of the winning line for that
-cycle. The lines win in the order Pdelay_Resp, Sync, then Follow_Up and
-Pdelay_Resp_Follow_Up (these two alternate when both wait), Pdelay_Req,
-Announce, Signaling. Two requests are taken and dropped at once, whatever the
-builder is doing:
+cycle. A request with ``HAS_BODY`` set can be taken or dropped from the cycle
+after its last body word is written. The lines win in the order Pdelay_Resp,
+Sync, then Follow_Up and Pdelay_Resp_Follow_Up (these two alternate when both
+wait), Pdelay_Req, Announce, Signaling. Two requests are taken and dropped at
+once, whatever the builder is doing:
 
 - a request whose PORT_EPOCH is not the port epoch (STALE_DROP),
 - with PD_RESP_SPACING set to *N*, a Pdelay_Resp request that comes less than
   *N* cycles after the last Pdelay_Resp request that was built (RESP_DROP).
 
 On an idle port (no frame in the builder or the editor, and no MAC TX frame in
-progress or waiting) a request is taken in the cycle in which ``txq_valid``
-rises. Its ``sof`` beat enters the editor in the first cycle with
-``m_phy_tx_ready`` high from 3 cycles after the request, and it is accepted on
-PHY TX in the depth-th cycle with ``m_phy_tx_ready`` high after that. With
-ready held high this is 3 + depth cycles (21 up to 4 ports). An Announce with
-a pathTrace TLV starts later, once its first entries are buffered as described
-below. A request that finds the port busy also waits for the
-frame in progress and for the lines that win over it. The two-step record of
-a frame is pushed into the record FIFO six cycles after its ``sof`` beat is
-accepted on PHY TX.
+progress or waiting) a request without a body is taken in the cycle in which
+``txq_valid`` rises. A request posted with a body in cycle *T* rises
+``txq_valid`` in *T* + 1 and, when no other word for the port wins, is taken in
+*T* + 1 + *n* for a body of *n* words, or one cycle later for a pdelay
+response. The ``sof`` beat enters the editor in the first cycle with
+``m_phy_tx_ready`` high from 3 cycles after the request is taken, and it is
+accepted on PHY TX in the depth-th cycle with ``m_phy_tx_ready`` high after
+that. With ready held high this is 3 + depth cycles (21 up to 4 ports). The
+body write adds its *n* cycles ahead of that, which a one-step edit counts as
+residence like any other wait. An Announce with a pathTrace TLV starts later,
+once its first entries are buffered as described below. A request that finds
+the port busy also waits for the frame in progress and for the lines that win
+over it. The two-step record of a frame is pushed into the record FIFO six
+cycles after its ``sof`` beat is accepted on PHY TX.
+
+The builder reads its slot one word ahead of the frame, from the cycle after it
+takes the request, so the body leaves at one beat per cycle without a gap.
 
 A taken request leaves as one frame at one beat per cycle. The messageType
 follows the line, the header fields come from the request (majorSdoId,
-domainNumber, minorSdoId, flagField, correctionField, sequenceId,
+domainNumber, minorSdoId, flagField, sequenceId,
 logMessageInterval), messageTypeSpecific is 0, and controlField is 0 for
 Sync, 2 for Follow_Up and 5 for the others. The twoStepFlag is set in a Sync
 whose request has ONE_STEP clear, and cleared in a Sync or Pdelay_Resp whose
-request has ONE_STEP set. The body is made from the request as below, frames
-below 60 bytes are padded with zeros, and the editor appends the FCS.
+request has ONE_STEP set. The correctionField and body come from the slot, as
+below, frames below 60 bytes are padded with zeros, and the editor appends the
+FCS.
 
 ===================== =========================================================
 Message               Body after the 34-byte header
@@ -1986,8 +2058,8 @@ Signaling             TARGET_ID, then one organization extension TLV (tlvType
                       and 2 zero bytes.
 ===================== =========================================================
 
-An Announce carries a pathTrace TLV when TR_VALID is set, TR_OVERFLOW is clear
-and TR_LEN is at most 64. The TLV holds the TR_LEN entries of slot TR_SLOT of
+An Announce carries a pathTrace TLV when the request's TR_VALID is set,
+TR_OVERFLOW is clear and TR_LEN is at most 64. The TLV holds the TR_LEN entries of slot TR_SLOT of
 port TR_PORT followed by ``CLOCK_ID``, so TR_LEN 0 gives a TLV with this
 instance alone. Any other Announce has no TLV and a messageLength of 64.
 

@@ -183,8 +183,8 @@
 `define ATW_D_DOM_EPOCH     412:409
 `define ATW_D_BODY          668:413
 
-// TX request from an engine to a port
-`define ATW_TXREQ_W         538
+// TX request from an engine to a port, the body waits in the port's TX body memory
+`define ATW_TXREQ_W         234
 `define ATW_Q_HANDLE        11:0
 `define ATW_Q_TYPE          15:12
 `define ATW_Q_DOM           17:16
@@ -193,18 +193,42 @@
 `define ATW_Q_MINOR_SDO     37:30
 `define ATW_Q_SEQ           53:38
 `define ATW_Q_FLAGS         69:54
-`define ATW_Q_CORR          133:70
-`define ATW_Q_LOG_INT       141:134
-`define ATW_Q_PORT_EPOCH    145:142
-`define ATW_Q_STEP_EPOCH    149:146
-`define ATW_Q_DOM_EPOCH     153:150
-`define ATW_Q_ONE_STEP      154
-`define ATW_Q_BODY          410:155
-// One-step edit: correctionField += (departure - REF) x (1 + RATE x 2^-41)
-`define ATW_Q_REF           504:411
-`define ATW_Q_RATE          536:505
+`define ATW_Q_LOG_INT       77:70
+`define ATW_Q_PORT_EPOCH    81:78
+`define ATW_Q_STEP_EPOCH    85:82
+`define ATW_Q_DOM_EPOCH     89:86
+`define ATW_Q_ONE_STEP      90
 // One-step edit: originTimestamp from the domain clock at departure
-`define ATW_Q_ORIGIN_NOW    537
+`define ATW_Q_ORIGIN_NOW    91
+// The correctionField and body are in a body slot; clear means both are zero
+`define ATW_Q_HAS_BODY      92
+// Announce pathTrace to relay, as ATW_B_TR_*
+`define ATW_Q_TR_LEN        99:93
+`define ATW_Q_TR_SLOT       102:100
+`define ATW_Q_TR_PORT       105:103
+`define ATW_Q_TR_VALID      106
+`define ATW_Q_TR_OVERFLOW   107
+// One-step edit: correctionField += (departure - REF) x (1 + RATE x 2^-41)
+`define ATW_Q_REF           201:108
+`define ATW_Q_RATE          233:202
+
+// TX body memory of a port: 8 slots of 8 words, a slot holds the message image
+// from correctionField on, 16-bit message words in wire order, 4 to a word
+`define ATW_TXB_SLOTS       8
+`define ATW_TXB_SLOT_W      3
+`define ATW_TXB_WORDS       8
+`define ATW_TXB_INDEX_W     3
+`define ATW_TXB_DATA_W      64
+`define ATW_TXB_CORR_WORDS  4
+// First message word of the body, after the 34-byte header
+`define ATW_TXB_BODY_WORD   17
+
+// Body write from an engine to a port {last, line, index, data}
+`define ATW_BWR_W           71
+`define ATW_W_DATA          63:0
+`define ATW_W_INDEX         66:64
+`define ATW_W_LINE          69:67
+`define ATW_W_LAST          70
 
 // TX request lines per port, in priority order
 `define ATW_NUM_TXQ         7
