@@ -152,3 +152,19 @@ without a test says so.
        receive streams.
      - assertion in the ``atw_port_tx`` checker, active in every top-level
        test
+   * - DR-19
+     - A one-step relay Sync waits behind a maximum-length frame at 100 Mb/s
+       while the next Sync and Follow_Up overwrite the domain's relay context.
+       A builder that reads live engine state sends the old Sync with the new
+       origin and correction. The same holds for an Announce built across a
+       BMCA update or a domain reset.
+     - high
+     - The correctionField and body are copied when the request is posted
+       and written into a per-port TX body memory slot, which no write
+       reaches until the builder has sent the frame.
+     - assertions of the ``atw_tx_store`` checker (no write to a held or
+       foreign slot, every word read equals the word written for that
+       request) in every top-level test, ``one_step_sync``,
+       ``tx_backpressure``. The directed run at 100 Mb/s behind
+       maximum-length MAC frames with the next Sync pair, a BMCA change and
+       a domain reset arriving meanwhile is not written yet.

@@ -1981,8 +1981,8 @@ reset.
 Each of the three engines writes bodies through one body writer that it
 shares among its ports. The writer copies the body when the request is posted
 and then writes one word a cycle to the port. Its words per body are:
-Follow_Up and one-step Sync 7, Announce 6, Pdelay_Resp, Pdelay_Resp_Follow_Up
-and Signaling 4. Pdelay_Req and a two-step Sync have no body. While its writer
+Follow_Up and one-step Sync 7, Announce 6, Signaling 5, Pdelay_Resp and
+Pdelay_Resp_Follow_Up 4. Pdelay_Req and a two-step Sync have no body. While its writer
 is busy the sync engine posts nothing and the BMCA posts no Announce or
 Signaling, and each waits as it waits for a busy line. The pdelay engine's
 writer takes the responses in port order after they are posted, from the

@@ -520,15 +520,17 @@ Follow_Up requests that port 1 takes from the sync engine. After 40 Syncs the
 link partner sends one message interval request Signaling with
 oneStepReceiveCapable set, and ``ONE_STEP_OPER`` bit 1 must follow within 5
 Sync intervals. From then on every Sync request on port 1 must be one-step with
-twoStepFlag clear, and its ``ATW_Q_CORR``, ``ATW_Q_RATE`` and body must equal the
-relay model of instance 0 (``ATW_Q_REF`` within one LSB of ``atw_upstream_tx_time``).
+twoStepFlag clear, and its ``ATW_Q_RATE`` and the correctionField and body posted
+with it (taken from the sync engine's body writer when it copies them) must equal
+the relay model of instance 0 (``ATW_Q_REF`` within one LSB of
+``atw_upstream_tx_time``).
 The editor formula applied to the request at a random departure 1 to 20 us after
 the upstream ingress must also give the two-step relay correction
 (``atw_relay_corr_spec``) within one LSB. At least 20 requests are checked with
 a two-step grandmaster and 20 more after it switches to one-step. Sequence ids
 must advance by one, and a Follow_Up may only follow a two-step Sync. Last, the
 instance becomes grandmaster with port 0 disabled, and 18 to 21 one-step Sync
-requests with ``ATW_Q_ORIGIN_NOW`` and zero correction, REF, RATE and body must
+requests with ``ATW_Q_ORIGIN_NOW`` set, ``ATW_Q_HAS_BODY`` clear and zero REF and RATE must
 reach port 1 in 20 intervals, with ``TX_FU`` unchanged.
 
 sync (unit)
@@ -815,8 +817,10 @@ edit (unit)
 ~~~~~~~~~~~
 
 The unit testbench dv/unit/edit/tb_edit.sv drives ``atw_edit`` of port 0
-with the builder, the TSU and the arithmetic engine, whose other clients load
-the multiplier. Every frame that leaves PHY TX is compared byte for byte with
+with a body writer, the port's body memory, the builder, the TSU and the
+arithmetic engine, whose other clients load the multiplier. Each local frame's
+correctionField and body are written into a slot before its request is handed
+to the builder, as the engines do. Every frame that leaves PHY TX is compared byte for byte with
 the frame that ``atw_ref_pkg`` builds, and EDITED, CSUM_UPDATED and
 EDIT_SKIPPED must equal the testbench's counts. The testbench holds one bench
 at 4 ports and one at 8 ports. ``make test TEST=edit`` runs the 4-port bench

@@ -49,6 +49,8 @@ rtl/atw_tsu_tx.v
 rtl/atw_tsu_add.v
 rtl/atw_port_tx.v
 rtl/atw_tx_build.v
+rtl/atw_tx_store.v
+rtl/atw_tx_stage.v
 rtl/atw_edit.v
 rtl/atw_edit_calc.v
 rtl/atw_edit_rate.v

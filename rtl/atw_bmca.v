@@ -39,6 +39,10 @@ module atw_bmca #(
     output wire [             NUM_PORTS-1:0] sig_valid,
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] sig_data,
     input  wire [             NUM_PORTS-1:0] sig_ready,
+    output wire                              body_valid,
+    output wire [           `ATW_PORT_W-1:0] body_port,
+    output wire [            `ATW_BWR_W-1:0] body_data,
+    input  wire                              body_ready,
 
     // PathTrace commit and release
     output wire                   tr_valid,
@@ -352,6 +356,10 @@ module atw_bmca #(
         .sig_valid           (sig_valid),
         .sig_data            (sig_data),
         .sig_ready           (sig_ready),
+        .body_valid          (body_valid),
+        .body_port           (body_port),
+        .body_data           (body_data),
+        .body_ready          (body_ready),
         .count_inc           (tx_count_inc)
     );
 

@@ -56,6 +56,12 @@ module atw_bmca_tx #(
     output reg  [NUM_PORTS*`ATW_TXREQ_W-1:0] sig_data,
     input  wire [             NUM_PORTS-1:0] sig_ready,
 
+    // Bodies to the ports
+    output wire                   body_valid,
+    output wire [`ATW_PORT_W-1:0] body_port,
+    output wire [ `ATW_BWR_W-1:0] body_data,
+    input  wire                   body_ready,
+
     output reg [NUM_DOMAINS*8-1:0] count_inc
 );
 
@@ -84,13 +90,14 @@ module atw_bmca_tx #(
     localparam [23:0] SUBTYPE_MSG_INT = `ATW_ORG_SUB_MSG_INT;
 
     localparam [`ATW_ENG_W-1:0] ENGINE = `ATW_ENG_BMCA;
+    localparam [2:0] LINE_ANNOUNCE = `ATW_TXQ_ANNOUNCE;
+    localparam [2:0] LINE_SIGNALING = `ATW_TXQ_SIGNALING;
 
     // The interval request asks for no change of any interval
     localparam [7:0] INTERVAL_KEEP = 8'h80;
 
     integer             d;
     integer             p;
-    integer             e;
 
     // Scanner over domain and port
     reg     [  DMW-1:0] scan_dom_reg;
@@ -102,7 +109,27 @@ module atw_bmca_tx #(
     reg     [     15:0] scan_steps;
     reg     [      7:0] scan_mir_flags;
     reg     [   QW-1:0] request;
-    reg     [   BW-1:0] body;
+    reg     [   QW-1:0] ann_request;
+    reg     [   QW-1:0] sig_request;
+    reg     [   BW-1:0] ann_body;
+    reg     [   BW-1:0] sig_body;
+    reg     [  DMW-1:0] scan_d;
+    reg     [   PW-1:0] scan_p;
+    reg     [     31:0] scan_e;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg     [   NP-1:0] scan_bits;
+    reg     [   NP-1:0] ann_busy_bits;
+    reg     [   NP-1:0] sig_busy_bits;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg                 ann_take;
+    reg                 ann_post;
+    reg                 sig_post;
+    reg                 trace_valid;
+    reg                 trace_overflow;
+    reg     [   PW-1:0] trace_at;
+    reg     [      2:0] trace_in;
+    reg     [      6:0] trace_count;
+    wire                stage_busy;
 
     // Intervals per domain
     reg     [ND*32-1:0] ann_deadline_reg;
@@ -129,6 +156,103 @@ module atw_bmca_tx #(
     reg     [NP*QW-1:0] sig_data_next;
     reg     [ ND*8-1:0] count_inc_next;
 
+    // Scanned domain and port
+    always @(*) begin
+        scan_d = scan_dom_reg;
+        scan_p = scan_port_reg;
+        scan_e = {30'd0, scan_d} * NP + {29'd0, scan_p};
+        scan_bits = one_step_rx_cfg >> scan_p;
+        ann_busy_bits = ann_valid >> scan_p;
+        sig_busy_bits = sig_valid >> scan_p;
+        scan_steps = (gm_steps[scan_d*16+:16] == 16'hFFFF) ? 16'hFFFF : gm_steps[scan_d*16+:16] + 16'd1;
+        scan_mir_flags = 8'd0;
+        scan_mir_flags[`ATW_MIR_COMPUTE_NRR] = 1'b1;
+        scan_mir_flags[`ATW_MIR_COMPUTE_MLD] = 1'b1;
+        scan_mir_flags[`ATW_MIR_ONE_STEP_RX] = scan_bits[0];
+
+        // An Announce goes first, a Signaling waits while the body writer is busy
+        ann_take = ann_pending_reg[scan_e] && !ann_busy_bits[0] && !stage_busy;
+        ann_post = ann_take && (role[scan_e*RW+:RW] == `ATW_ROLE_MASTER) && (is_gm[scan_d] || gm_valid[scan_d]);
+        sig_post = (sig_pending_reg[scan_e] || mir_pending_reg[scan_e]) && !sig_busy_bits[0] &&
+                   !stage_busy && !ann_post;
+
+        // Announce body, the pathTrace reference goes in the request
+        ann_body = {BW{1'b0}};
+        trace_valid = 1'b1;
+        trace_overflow = 1'b0;
+        trace_at = {PW{1'b0}};
+        trace_in = 3'd0;
+        trace_count = 7'd0;
+        if (is_gm[scan_d]) begin
+            ann_body[`ATW_B_UTC_OFFSET]  = cfg_time_source[scan_d*32+:16];
+            ann_body[`ATW_B_TIME_SOURCE] = cfg_time_source[scan_d*32+16+:8];
+            ann_body[`ATW_B_PRIO1]       = cfg_priority1[scan_d*8+:8];
+            ann_body[`ATW_B_PRIO2]       = cfg_priority2[scan_d*8+:8];
+            ann_body[`ATW_B_QUALITY]     = cfg_quality[scan_d*32+:32];
+            ann_body[`ATW_B_GM_ID]       = cfg_clock_id;
+        end else begin
+            ann_body[`ATW_B_UTC_OFFSET]  = gm_utc_offset[scan_d*16+:16];
+            ann_body[`ATW_B_TIME_SOURCE] = gm_time_source[scan_d*8+:8];
+            ann_body[`ATW_B_PRIO1]       = gm_priority1[scan_d*8+:8];
+            ann_body[`ATW_B_PRIO2]       = gm_priority2[scan_d*8+:8];
+            ann_body[`ATW_B_QUALITY]     = gm_quality[scan_d*32+:32];
+            ann_body[`ATW_B_GM_ID]       = gm_id[scan_d*64+:64];
+            ann_body[`ATW_B_STEPS]       = scan_steps;
+            // An empty received trace is relayed as the own clockIdentity only
+            trace_valid                  = !trace_none[scan_d];
+            trace_overflow               = trace_none[scan_d];
+            trace_at                     = trace_port[scan_d*PW+:PW];
+            trace_in                     = trace_slot[scan_d*3+:3];
+            trace_count                  = trace_held[scan_d] ? trace_len[scan_d*7+:7] : 7'd0;
+        end
+        ann_body[`ATW_B_TR_LEN]    = trace_count;
+
+        // Signaling body, a gPTP-capable TLV before an interval request
+        sig_body                   = {BW{1'b0}};
+        sig_body[`ATW_B_TARGET_ID] = TARGET_ALL;
+        if (sig_pending_reg[scan_e]) begin
+            sig_body[`ATW_B_SIG_SUBTYPE] = SUBTYPE_GPTP_CAP[7:0];
+            sig_body[`ATW_B_SIG_INT0]    = cfg_sig_log_interval[scan_d*8+:8];
+        end else begin
+            sig_body[`ATW_B_SIG_SUBTYPE] = SUBTYPE_MSG_INT[7:0];
+            sig_body[`ATW_B_SIG_INT0]    = INTERVAL_KEEP;
+            sig_body[`ATW_B_SIG_INT1]    = INTERVAL_KEEP;
+            sig_body[`ATW_B_SIG_INT2]    = INTERVAL_KEEP;
+            sig_body[`ATW_B_SIG_FLAGS]   = scan_mir_flags;
+        end
+
+        // Request fields of either message
+        request = {QW{1'b0}};
+        request[`ATW_Q_DOM] = scan_d;
+        request[`ATW_Q_DOMAIN_NUM] = cfg_dom_number[scan_d*8+:8];
+        request[`ATW_Q_MAJOR_SDO] = cfg_dom_major_sdo[scan_d*4+:4];
+        request[`ATW_Q_MINOR_SDO] = cfg_dom_minor_sdo[scan_d*8+:8];
+        request[`ATW_Q_PORT_EPOCH] = port_epoch[scan_p*EW+:EW];
+        request[`ATW_Q_DOM_EPOCH] = dom_epoch[scan_d*EW+:EW];
+        request[`ATW_Q_HAS_BODY] = 1'b1;
+
+        ann_request = request;
+        ann_request[`ATW_Q_HANDLE] = {4'd0, scan_d, `ATW_MSG_ANNOUNCE, ENGINE};
+        ann_request[`ATW_Q_TYPE] = `ATW_MSG_ANNOUNCE;
+        ann_request[`ATW_Q_SEQ] = ann_seq_reg[scan_e*16+:16];
+        // The relay passes flags octet 1 on, synchronizationUncertain included
+        ann_request[`ATW_Q_FLAGS] = {
+            8'd0, is_gm[scan_d] ? cfg_time_source[scan_d*32+24+:8] : gm_flags[scan_d*8+:8]
+        };
+        ann_request[`ATW_Q_LOG_INT] = cfg_ann_log_interval[scan_d*8+:8];
+        ann_request[`ATW_Q_TR_LEN] = trace_count;
+        ann_request[`ATW_Q_TR_SLOT] = trace_in;
+        ann_request[`ATW_Q_TR_PORT] = trace_at;
+        ann_request[`ATW_Q_TR_VALID] = trace_valid;
+        ann_request[`ATW_Q_TR_OVERFLOW] = trace_overflow;
+
+        sig_request = request;
+        sig_request[`ATW_Q_HANDLE] = {4'd0, scan_d, `ATW_MSG_SIGNALING, ENGINE};
+        sig_request[`ATW_Q_TYPE] = `ATW_MSG_SIGNALING;
+        sig_request[`ATW_Q_SEQ] = sig_seq_reg[scan_e*16+:16];
+        sig_request[`ATW_Q_LOG_INT] = LOG_INT_SIGNALING;
+    end
+
     always @(*) begin
         ann_deadline_next = ann_deadline_reg;
         sig_deadline_next = sig_deadline_reg;
@@ -146,11 +270,6 @@ module atw_bmca_tx #(
         count_inc_next    = {ND * 8{1'b0}};
         scan_ann_left     = 32'd0;
         scan_sig_left     = 32'd0;
-        scan_steps        = 16'd0;
-        scan_mir_flags    = 8'd0;
-        request           = {QW{1'b0}};
-        body              = {BW{1'b0}};
-        e                 = 0;
 
         // Advance the scanner
         if (scan_port_reg == LAST_PORT) begin
@@ -161,132 +280,63 @@ module atw_bmca_tx #(
         end
 
         for (d = 0; d < ND; d = d + 1) begin
-            if (scan_dom_reg == d[DMW-1:0]) begin
-                // Start the Announce and Signaling intervals of the domain
-                if (scan_port_reg == {PW{1'b0}}) begin
-                    // Restart a wait that is longer than its register, so a lowered interval acts at once
-                    scan_ann_left = ann_deadline_reg[d*32+:32] - now;
-                    scan_sig_left = sig_deadline_reg[d*32+:32] - now;
-                    if (scan_ann_left[31] || (scan_ann_left == 32'd0)) begin
-                        ann_deadline_next[d*32+:32] = now + cfg_ann_interval[d*32+:32];
-                        for (p = 0; p < NP; p = p + 1) begin
-                            if (role[(d*NP+p)*RW+:RW] == `ATW_ROLE_MASTER) begin
-                                ann_pending_next[d*NP+p] = 1'b1;
-                            end
+            // Start the Announce and Signaling intervals of the domain
+            if (scan_dom_reg == d[DMW-1:0] && scan_port_reg == {PW{1'b0}}) begin
+                // Restart a wait that is longer than its register, so a lowered interval acts at once
+                scan_ann_left = ann_deadline_reg[d*32+:32] - now;
+                scan_sig_left = sig_deadline_reg[d*32+:32] - now;
+                if (scan_ann_left[31] || (scan_ann_left == 32'd0)) begin
+                    ann_deadline_next[d*32+:32] = now + cfg_ann_interval[d*32+:32];
+                    for (p = 0; p < NP; p = p + 1) begin
+                        if (role[(d*NP+p)*RW+:RW] == `ATW_ROLE_MASTER) begin
+                            ann_pending_next[d*NP+p] = 1'b1;
                         end
-                    end else if (scan_ann_left > cfg_ann_interval[d*32+:32]) begin
-                        ann_deadline_next[d*32+:32] = now + cfg_ann_interval[d*32+:32];
                     end
-                    if (scan_sig_left[31] || (scan_sig_left == 32'd0)) begin
-                        sig_deadline_next[d*32+:32] = now + cfg_sig_interval[d*32+:32];
-                        for (p = 0; p < NP; p = p + 1) begin
-                            if (cfg_sig_enable[d] && !port_rst[p] && !dom_rst[d]) begin
-                                sig_pending_next[d*NP+p] = 1'b1;
-                                mir_pending_next[d*NP+p] = 1'b1;
-                            end
-                        end
-                    end else if (scan_sig_left > cfg_sig_interval[d*32+:32]) begin
-                        sig_deadline_next[d*32+:32] = now + cfg_sig_interval[d*32+:32];
-                    end
+                end else if (scan_ann_left > cfg_ann_interval[d*32+:32]) begin
+                    ann_deadline_next[d*32+:32] = now + cfg_ann_interval[d*32+:32];
                 end
-
-                for (p = 0; p < NP; p = p + 1) begin
-                    if (scan_port_reg == p[PW-1:0]) begin
-                        e = d * NP + p;
-
-                        // Queue an Announce
-                        scan_steps = (gm_steps[d*16+:16] == 16'hFFFF) ? 16'hFFFF : gm_steps[d*16+:16] + 16'd1;
-                        if (ann_pending_reg[e] && !ann_valid[p]) begin
-                            ann_pending_next[e] = 1'b0;
-                            if ((role[e*RW+:RW] == `ATW_ROLE_MASTER) && (is_gm[d] || gm_valid[d])) begin
-                                body = {BW{1'b0}};
-                                if (is_gm[d]) begin
-                                    body[`ATW_B_UTC_OFFSET]  = cfg_time_source[d*32+:16];
-                                    body[`ATW_B_TIME_SOURCE] = cfg_time_source[d*32+16+:8];
-                                    body[`ATW_B_PRIO1]       = cfg_priority1[d*8+:8];
-                                    body[`ATW_B_PRIO2]       = cfg_priority2[d*8+:8];
-                                    body[`ATW_B_QUALITY]     = cfg_quality[d*32+:32];
-                                    body[`ATW_B_GM_ID]       = cfg_clock_id;
-                                    body[`ATW_B_STEPS]       = 16'd0;
-                                    body[`ATW_B_TR_VALID]    = 1'b1;
-                                end else begin
-                                    body[`ATW_B_UTC_OFFSET] = gm_utc_offset[d*16+:16];
-                                    body[`ATW_B_TIME_SOURCE] = gm_time_source[d*8+:8];
-                                    body[`ATW_B_PRIO1] = gm_priority1[d*8+:8];
-                                    body[`ATW_B_PRIO2] = gm_priority2[d*8+:8];
-                                    body[`ATW_B_QUALITY] = gm_quality[d*32+:32];
-                                    body[`ATW_B_GM_ID] = gm_id[d*64+:64];
-                                    body[`ATW_B_STEPS] = scan_steps;
-                                    // An empty received trace is relayed as the own clockIdentity only
-                                    body[`ATW_B_TR_VALID] = !trace_none[d];
-                                    body[`ATW_B_TR_OVERFLOW] = trace_none[d];
-                                    body[`ATW_B_TR_PORT] = trace_port[d*PW+:PW];
-                                    body[`ATW_B_TR_SLOT] = trace_slot[d*3+:3];
-                                    body[`ATW_B_TR_LEN] = trace_held[d] ? trace_len[d*7+:7] : 7'd0;
-                                end
-                                request = {QW{1'b0}};
-                                request[`ATW_Q_HANDLE] = {
-                                    4'd0, d[DMW-1:0], `ATW_MSG_ANNOUNCE, ENGINE
-                                };
-                                request[`ATW_Q_TYPE] = `ATW_MSG_ANNOUNCE;
-                                request[`ATW_Q_DOM] = d[DMW-1:0];
-                                request[`ATW_Q_DOMAIN_NUM] = cfg_dom_number[d*8+:8];
-                                request[`ATW_Q_MAJOR_SDO] = cfg_dom_major_sdo[d*4+:4];
-                                request[`ATW_Q_MINOR_SDO] = cfg_dom_minor_sdo[d*8+:8];
-                                request[`ATW_Q_SEQ] = ann_seq_reg[e*16+:16];
-                                // The relay passes flags octet 1 on, synchronizationUncertain included
-                                request[`ATW_Q_FLAGS] = {
-                                    8'd0, is_gm[d] ? cfg_time_source[d*32+24+:8] : gm_flags[d*8+:8]
-                                };
-                                request[`ATW_Q_LOG_INT] = cfg_ann_log_interval[d*8+:8];
-                                request[`ATW_Q_PORT_EPOCH] = port_epoch[p*EW+:EW];
-                                request[`ATW_Q_DOM_EPOCH] = dom_epoch[d*EW+:EW];
-                                request[`ATW_Q_BODY] = body;
-                                ann_valid_next[p] = 1'b1;
-                                ann_data_next[p*QW+:QW] = request;
-                                ann_seq_next[e*16+:16] = ann_seq_reg[e*16+:16] + 16'd1;
-                                count_inc_next[d*8+C_TX_ANNOUNCE] = 1'b1;
-                            end
-                        end
-
-                        // Queue a gPTP-capable TLV, then an interval request
-                        scan_mir_flags[`ATW_MIR_COMPUTE_NRR] = 1'b1;
-                        scan_mir_flags[`ATW_MIR_COMPUTE_MLD] = 1'b1;
-                        scan_mir_flags[`ATW_MIR_ONE_STEP_RX] = one_step_rx_cfg[p];
-                        if ((sig_pending_reg[e] || mir_pending_reg[e]) && !sig_valid[p]) begin
-                            body                   = {BW{1'b0}};
-                            body[`ATW_B_TARGET_ID] = TARGET_ALL;
-                            if (sig_pending_reg[e]) begin
-                                sig_pending_next[e]      = 1'b0;
-                                body[`ATW_B_SIG_SUBTYPE] = SUBTYPE_GPTP_CAP[7:0];
-                                body[`ATW_B_SIG_INT0]    = cfg_sig_log_interval[d*8+:8];
-                            end else begin
-                                mir_pending_next[e]      = 1'b0;
-                                body[`ATW_B_SIG_SUBTYPE] = SUBTYPE_MSG_INT[7:0];
-                                body[`ATW_B_SIG_INT0]    = INTERVAL_KEEP;
-                                body[`ATW_B_SIG_INT1]    = INTERVAL_KEEP;
-                                body[`ATW_B_SIG_INT2]    = INTERVAL_KEEP;
-                                body[`ATW_B_SIG_FLAGS]   = scan_mir_flags;
-                            end
-                            request = {QW{1'b0}};
-                            request[`ATW_Q_HANDLE] = {4'd0, d[DMW-1:0], `ATW_MSG_SIGNALING, ENGINE};
-                            request[`ATW_Q_TYPE] = `ATW_MSG_SIGNALING;
-                            request[`ATW_Q_DOM] = d[DMW-1:0];
-                            request[`ATW_Q_DOMAIN_NUM] = cfg_dom_number[d*8+:8];
-                            request[`ATW_Q_MAJOR_SDO] = cfg_dom_major_sdo[d*4+:4];
-                            request[`ATW_Q_MINOR_SDO] = cfg_dom_minor_sdo[d*8+:8];
-                            request[`ATW_Q_SEQ] = sig_seq_reg[e*16+:16];
-                            request[`ATW_Q_LOG_INT] = LOG_INT_SIGNALING;
-                            request[`ATW_Q_PORT_EPOCH] = port_epoch[p*EW+:EW];
-                            request[`ATW_Q_DOM_EPOCH] = dom_epoch[d*EW+:EW];
-                            request[`ATW_Q_BODY] = body;
-                            sig_valid_next[p] = 1'b1;
-                            sig_data_next[p*QW+:QW] = request;
-                            sig_seq_next[e*16+:16] = sig_seq_reg[e*16+:16] + 16'd1;
-                            count_inc_next[d*8+C_TX_SIGNALING] = 1'b1;
+                if (scan_sig_left[31] || (scan_sig_left == 32'd0)) begin
+                    sig_deadline_next[d*32+:32] = now + cfg_sig_interval[d*32+:32];
+                    for (p = 0; p < NP; p = p + 1) begin
+                        if (cfg_sig_enable[d] && !port_rst[p] && !dom_rst[d]) begin
+                            sig_pending_next[d*NP+p] = 1'b1;
+                            mir_pending_next[d*NP+p] = 1'b1;
                         end
                     end
+                end else if (scan_sig_left > cfg_sig_interval[d*32+:32]) begin
+                    sig_deadline_next[d*32+:32] = now + cfg_sig_interval[d*32+:32];
                 end
+            end
+        end
+
+        // Queue an Announce of the scanned domain and port
+        if (ann_take) begin
+            ann_pending_next[scan_e] = 1'b0;
+        end
+        if (ann_post) begin
+            ann_seq_next[scan_e*16+:16]            = ann_seq_reg[scan_e*16+:16] + 16'd1;
+            count_inc_next[scan_d*8+C_TX_ANNOUNCE] = 1'b1;
+        end
+
+        // Queue a gPTP-capable TLV, then an interval request
+        if (sig_post) begin
+            if (sig_pending_reg[scan_e]) begin
+                sig_pending_next[scan_e] = 1'b0;
+            end else begin
+                mir_pending_next[scan_e] = 1'b0;
+            end
+            sig_seq_next[scan_e*16+:16]             = sig_seq_reg[scan_e*16+:16] + 16'd1;
+            count_inc_next[scan_d*8+C_TX_SIGNALING] = 1'b1;
+        end
+
+        for (p = 0; p < NP; p = p + 1) begin
+            if (scan_p == p[PW-1:0] && ann_post) begin
+                ann_valid_next[p]       = 1'b1;
+                ann_data_next[p*QW+:QW] = ann_request;
+            end
+            if (scan_p == p[PW-1:0] && sig_post) begin
+                sig_valid_next[p]       = 1'b1;
+                sig_data_next[p*QW+:QW] = sig_request;
             end
         end
 
@@ -325,6 +375,27 @@ module atw_bmca_tx #(
             end
         end
     end
+
+    // Copy the body of the posted message into the port's body slot
+    atw_tx_stage #(
+        .NUM_PORTS   (NP),
+        .PORT_INDEX_W(PW)
+    ) u_stage (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .load           (ann_post || sig_post),
+        .load_port      (scan_p),
+        .load_line      (ann_post ? LINE_ANNOUNCE : LINE_SIGNALING),
+        .load_origin_now(1'b0),
+        .load_body      (ann_post ? ann_body : sig_body),
+        .load_corr      ({`ATW_IVL_W{1'b0}}),
+        .busy           (stage_busy),
+        .m_valid        (body_valid),
+        .m_port         (body_port),
+        .m_data         (body_data),
+        .m_ready        (body_ready)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -513,11 +513,9 @@ module atw_pdelay_init #(
                 .slot        (ex_slot_reg[g]),
                 .seq         (ex_seq_reg[g]),
                 .flags       (16'd0),
-                .corr        (64'd0),
                 .log_interval(req_log_reg[g]),
                 .epoch       (req_epoch_reg[g]),
-                .body_ts     ({WW{1'b0}}),
-                .body_id     ({IDW{1'b0}}),
+                .has_body    (1'b0),
                 .one_step    (1'b0),
                 .ref_ts      ({TW{1'b0}}),
                 .word        (m_req_data[g*QW+:QW])

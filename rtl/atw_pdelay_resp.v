@@ -36,6 +36,12 @@ module atw_pdelay_resp #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_rfu_data,
     input  wire [             NUM_PORTS-1:0] m_rfu_ready,
 
+    // Bodies to the ports
+    output wire                   m_body_valid,
+    output wire [`ATW_PORT_W-1:0] m_body_port,
+    output wire [ `ATW_BWR_W-1:0] m_body_data,
+    input  wire                   m_body_ready,
+
     output wire [NUM_PORTS*NUM_CNT-1:0] count_inc
 );
 
@@ -45,6 +51,9 @@ module atw_pdelay_resp #(
     localparam TW = `ATW_TS_W;
     localparam WW = `ATW_WTS_W;
     localparam IDW = `ATW_PORTID_W;
+    localparam PW = PORT_INDEX_W;
+    localparam [2:0] LINE_RESP = `ATW_TXQ_PD_RESP;
+    localparam [2:0] LINE_RFU = `ATW_TXQ_PD_RFU;
 
     // Counters
     localparam CNT_RX_REQ = 5;
@@ -53,42 +62,61 @@ module atw_pdelay_resp #(
     localparam CNT_REQ_REPEAT = 9;
 
     // Pdelay_Resp per port
-    reg [        NP-1:0] rsp_wait_reg;
-    reg [        NP-1:0] rsp_wait_next;
-    reg [        NP-1:0] rsp_answered_reg;
-    reg [        NP-1:0] rsp_answered_next;
-    reg [        NP-1:0] rsp_one_step_reg;
-    reg [        NP-1:0] rsp_one_step_next;
-    reg [          15:0] rsp_seq_reg       [0:NP-1];
-    reg [          15:0] rsp_seq_next      [0:NP-1];
-    reg [           3:0] rsp_slot_reg      [0:NP-1];
-    reg [           3:0] rsp_slot_next     [0:NP-1];
-    reg [       IDW-1:0] rsp_req_id_reg    [0:NP-1];
-    reg [       IDW-1:0] rsp_req_id_next   [0:NP-1];
-    reg [        TW-1:0] rsp_ts_reg        [0:NP-1];
-    reg [        TW-1:0] rsp_ts_next       [0:NP-1];
-    reg [        EW-1:0] rsp_epoch_reg     [0:NP-1];
-    reg [        EW-1:0] rsp_epoch_next    [0:NP-1];
+    reg  [          NP-1:0] rsp_wait_reg;
+    reg  [          NP-1:0] rsp_wait_next;
+    reg  [          NP-1:0] rsp_answered_reg;
+    reg  [          NP-1:0] rsp_answered_next;
+    reg  [          NP-1:0] rsp_one_step_reg;
+    reg  [          NP-1:0] rsp_one_step_next;
+    reg  [            15:0] rsp_seq_reg       [0:NP-1];
+    reg  [            15:0] rsp_seq_next      [0:NP-1];
+    reg  [             3:0] rsp_slot_reg      [0:NP-1];
+    reg  [             3:0] rsp_slot_next     [0:NP-1];
+    reg  [         IDW-1:0] rsp_req_id_reg    [0:NP-1];
+    reg  [         IDW-1:0] rsp_req_id_next   [0:NP-1];
+    reg  [          TW-1:0] rsp_ts_reg        [0:NP-1];
+    reg  [          TW-1:0] rsp_ts_next       [0:NP-1];
+    reg  [          EW-1:0] rsp_epoch_reg     [0:NP-1];
+    reg  [          EW-1:0] rsp_epoch_next    [0:NP-1];
 
     // Pdelay_Resp_Follow_Up per port
-    reg [          15:0] rfu_seq_reg       [0:NP-1];
-    reg [          15:0] rfu_seq_next      [0:NP-1];
-    reg [           3:0] rfu_slot_reg      [0:NP-1];
-    reg [           3:0] rfu_slot_next     [0:NP-1];
-    reg [       IDW-1:0] rfu_req_id_reg    [0:NP-1];
-    reg [       IDW-1:0] rfu_req_id_next   [0:NP-1];
-    reg [        TW-1:0] rfu_ts_reg        [0:NP-1];
-    reg [        TW-1:0] rfu_ts_next       [0:NP-1];
-    reg [        EW-1:0] rfu_epoch_reg     [0:NP-1];
-    reg [        EW-1:0] rfu_epoch_next    [0:NP-1];
+    reg  [            15:0] rfu_seq_reg       [0:NP-1];
+    reg  [            15:0] rfu_seq_next      [0:NP-1];
+    reg  [             3:0] rfu_slot_reg      [0:NP-1];
+    reg  [             3:0] rfu_slot_next     [0:NP-1];
+    reg  [         IDW-1:0] rfu_req_id_reg    [0:NP-1];
+    reg  [         IDW-1:0] rfu_req_id_next   [0:NP-1];
+    reg  [          TW-1:0] rfu_ts_reg        [0:NP-1];
+    reg  [          TW-1:0] rfu_ts_next       [0:NP-1];
+    reg  [          EW-1:0] rfu_epoch_reg     [0:NP-1];
+    reg  [          EW-1:0] rfu_epoch_next    [0:NP-1];
 
     // Request valid flags and events
-    reg [        NP-1:0] resp_valid_reg;
-    reg [        NP-1:0] resp_valid_next;
-    reg [        NP-1:0] rfu_valid_reg;
-    reg [        NP-1:0] rfu_valid_next;
-    reg [NP*NUM_CNT-1:0] count_reg;
-    reg [NP*NUM_CNT-1:0] count_next;
+    reg  [          NP-1:0] resp_valid_reg;
+    reg  [          NP-1:0] resp_valid_next;
+    reg  [          NP-1:0] rfu_valid_reg;
+    reg  [          NP-1:0] rfu_valid_next;
+    reg  [  NP*NUM_CNT-1:0] count_reg;
+    reg  [  NP*NUM_CNT-1:0] count_next;
+
+    // Bodies still to be written, Pdelay_Resp first
+    reg  [        2*NP-1:0] body_due_reg;
+    reg  [        2*NP-1:0] body_due_next;
+    wire                    body_busy;
+    wire                    body_found;
+    wire [$clog2(2*NP)-1:0] body_pick;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [$clog2(2*NP)-1:0] body_entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [          PW-1:0] body_port;
+    wire                    body_rfu;
+    wire [       NP*WW-1:0] resp_body_all;
+    wire [       NP*WW-1:0] rfu_body_all;
+    wire [       NP*64-1:0] resp_corr_all;
+    wire [       NP*64-1:0] rfu_corr_all;
+    wire [          PW-1:0] stage_port;
+    reg  [ `ATW_BODY_W-1:0] body;
+    reg  [            63:0] body_corr;
 
     // Next state of every port
     always @(*) begin : port_next
@@ -103,6 +131,12 @@ module atw_pdelay_resp #(
         rsp_one_step_next = rsp_one_step_reg;
         resp_valid_next   = resp_valid_reg;
         rfu_valid_next    = rfu_valid_reg;
+        body_due_next     = body_due_reg;
+
+        // Hand the picked body to the writer
+        if (body_found && !body_busy) begin
+            body_due_next[body_pick] = 1'b0;
+        end
 
         for (p = 0; p < NP; p = p + 1) begin
             rsp_seq_next[p] = rsp_seq_reg[p];
@@ -137,12 +171,13 @@ module atw_pdelay_resp #(
                 if (rec_match && rsp_wait_reg[p]) begin
                     rsp_wait_next[p] = 1'b0;
                     if (!rfu_valid_reg[p]) begin
-                        rfu_valid_next[p]  = 1'b1;
-                        rfu_seq_next[p]    = rsp_seq_reg[p];
-                        rfu_slot_next[p]   = rsp_slot_reg[p];
-                        rfu_req_id_next[p] = rsp_req_id_reg[p];
-                        rfu_ts_next[p]     = rec_ts;
-                        rfu_epoch_next[p]  = item_epoch;
+                        rfu_valid_next[p]   = 1'b1;
+                        body_due_next[NP+p] = 1'b1;
+                        rfu_seq_next[p]     = rsp_seq_reg[p];
+                        rfu_slot_next[p]    = rsp_slot_reg[p];
+                        rfu_req_id_next[p]  = rsp_req_id_reg[p];
+                        rfu_ts_next[p]      = rec_ts;
+                        rfu_epoch_next[p]   = item_epoch;
                     end
                 end else if (!one_step_rec) begin
                     count_next[p*NUM_CNT+CNT_REC_MISMATCH] = 1'b1;
@@ -165,6 +200,7 @@ module atw_pdelay_resp #(
                     rsp_ts_next[p]       = desc_ts;
                     rsp_epoch_next[p]    = item_epoch;
                     resp_valid_next[p]   = 1'b1;
+                    body_due_next[p]     = 1'b1;
                 end
             end
 
@@ -174,6 +210,8 @@ module atw_pdelay_resp #(
                 rsp_answered_next[p] = 1'b0;
                 resp_valid_next[p]   = 1'b0;
                 rfu_valid_next[p]    = 1'b0;
+                body_due_next[p]     = 1'b0;
+                body_due_next[NP+p]  = 1'b0;
             end
         end
     end
@@ -188,6 +226,7 @@ module atw_pdelay_resp #(
             rsp_one_step_reg <= {NP{1'b0}};
             resp_valid_reg   <= {NP{1'b0}};
             rfu_valid_reg    <= {NP{1'b0}};
+            body_due_reg     <= {2 * NP{1'b0}};
             count_reg        <= {NP * NUM_CNT{1'b0}};
             for (p = 0; p < NP; p = p + 1) begin
                 rsp_slot_reg[p] <= 4'd0;
@@ -198,6 +237,7 @@ module atw_pdelay_resp #(
             rsp_one_step_reg <= rsp_one_step_next;
             resp_valid_reg   <= resp_valid_next;
             rfu_valid_reg    <= rfu_valid_next;
+            body_due_reg     <= body_due_next;
             count_reg        <= count_next;
             for (p = 0; p < NP; p = p + 1) begin
                 rsp_slot_reg[p] <= rsp_slot_next[p];
@@ -245,16 +285,19 @@ module atw_pdelay_resp #(
             assign rsp_ref = rsp_one_step_reg[g] ?
                 {rsp_ts[`ATW_TS_SEC], rsp_ts[`ATW_TS_NS], 16'd0} : {TW{1'b0}};
 
+            assign resp_body_all[g*WW+:WW] = rsp_body_ts;
+            assign rfu_body_all[g*WW+:WW] = rfu_body_ts;
+            assign resp_corr_all[g*64+:64] = rsp_corr;
+            assign rfu_corr_all[g*64+:64] = {48'd0, rfu_ts[`ATW_TS_FRAC]};
+
             atw_pdelay_txreq u_resp_word (
                 .msg_type    (`ATW_MSG_PDELAY_RESP),
                 .slot        (rsp_slot_reg[g]),
                 .seq         (rsp_seq_reg[g]),
                 .flags       (rsp_flags),
-                .corr        (rsp_corr),
                 .log_interval(8'h7F),
                 .epoch       (rsp_epoch_reg[g]),
-                .body_ts     (rsp_body_ts),
-                .body_id     (rsp_req_id_reg[g]),
+                .has_body    (1'b1),
                 .one_step    (rsp_one_step_reg[g]),
                 .ref_ts      (rsp_ref),
                 .word        (m_resp_data[g*QW+:QW])
@@ -265,11 +308,9 @@ module atw_pdelay_resp #(
                 .slot        (rfu_slot_reg[g]),
                 .seq         (rfu_seq_reg[g]),
                 .flags       (16'd0),
-                .corr        ({48'd0, rfu_ts[`ATW_TS_FRAC]}),
                 .log_interval(8'h7F),
                 .epoch       (rfu_epoch_reg[g]),
-                .body_ts     (rfu_body_ts),
-                .body_id     (rfu_req_id_reg[g]),
+                .has_body    (1'b1),
                 .one_step    (1'b0),
                 .ref_ts      ({TW{1'b0}}),
                 .word        (m_rfu_data[g*QW+:QW])
@@ -277,6 +318,50 @@ module atw_pdelay_resp #(
         end
     endgenerate
 
+    // Write each response body from the fields held while its request waits
+    atw_pick_lowest #(
+        .N(2 * NP)
+    ) u_body_pick (
+        .request(body_due_reg),
+        .found  (body_found),
+        .index  (body_pick)
+    );
+
+    assign body_rfu   = ({{(32 - $clog2(2 * NP)) {1'b0}}, body_pick} >= NP);
+    assign body_entry = body_rfu ? body_pick - NP[$clog2(2*NP)-1:0] : body_pick;
+    assign body_port  = body_entry[PW-1:0];
+
+    always @(*) begin
+        body = {`ATW_BODY_W{1'b0}};
+        if (body_rfu) begin
+            body[159:0] = {rfu_req_id_reg[body_port], rfu_body_all[body_port*WW+:WW]};
+            body_corr   = rfu_corr_all[body_port*64+:64];
+        end else begin
+            body[159:0] = {rsp_req_id_reg[body_port], resp_body_all[body_port*WW+:WW]};
+            body_corr   = resp_corr_all[body_port*64+:64];
+        end
+    end
+
+    atw_tx_stage #(
+        .NUM_PORTS(NP)
+    ) u_stage (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .load           (body_found && !body_busy),
+        .load_port      (body_port),
+        .load_line      (body_rfu ? LINE_RFU : LINE_RESP),
+        .load_origin_now(1'b0),
+        .load_body      (body),
+        .load_corr      (body_corr),
+        .busy           (body_busy),
+        .m_valid        (m_body_valid),
+        .m_port         (stage_port),
+        .m_data         (m_body_data),
+        .m_ready        (m_body_ready)
+    );
+
+    assign m_body_port  = {{(`ATW_PORT_W - PW) {1'b0}}, stage_port};
     assign m_resp_valid = resp_valid_reg;
     assign m_rfu_valid  = rfu_valid_reg;
     assign count_inc    = count_reg;

@@ -42,6 +42,10 @@ module atw_pdelay_seq #(
     output wire [             NUM_PORTS-1:0] m_rfu_valid,
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_rfu_data,
     input  wire [             NUM_PORTS-1:0] m_rfu_ready,
+    output wire                              m_body_valid,
+    output wire [           `ATW_PORT_W-1:0] m_body_port,
+    output wire [            `ATW_BWR_W-1:0] m_body_data,
+    input  wire                              m_body_ready,
     output wire [             NUM_PORTS-1:0] m_req_valid,
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_req_data,
     input  wire [             NUM_PORTS-1:0] m_req_ready,
@@ -236,6 +240,10 @@ module atw_pdelay_seq #(
         .m_rfu_valid (m_rfu_valid),
         .m_rfu_data  (m_rfu_data),
         .m_rfu_ready (m_rfu_ready),
+        .m_body_valid(m_body_valid),
+        .m_body_port (m_body_port),
+        .m_body_data (m_body_data),
+        .m_body_ready(m_body_ready),
         .count_inc   (resp_count_inc)
     );
 

@@ -85,9 +85,12 @@ module atw_port #(
     input  wire [            `ATW_NUM_CLASSES-1:0] desc_ready,
 
     // TX requests from the engines
-    input  wire [             `ATW_NUM_TXQ-1:0] txq_valid,
-    input  wire [`ATW_NUM_TXQ*`ATW_TXREQ_W-1:0] txq_data,
-    output wire [             `ATW_NUM_TXQ-1:0] txq_ready,
+    input  wire [               `ATW_NUM_TXQ-1:0] txq_valid,
+    input  wire [  `ATW_NUM_TXQ*`ATW_TXREQ_W-1:0] txq_data,
+    output wire [               `ATW_NUM_TXQ-1:0] txq_ready,
+    input  wire [           `ATW_NUM_ENGINES-1:0] body_valid,
+    input  wire [`ATW_NUM_ENGINES*`ATW_BWR_W-1:0] body_data,
+    output wire [           `ATW_NUM_ENGINES-1:0] body_ready,
 
     // Two-step records to the engines
     output wire [`ATW_NUM_ENGINES-1:0] rec_valid,
@@ -316,6 +319,9 @@ module atw_port #(
         .txq_valid       (txq_valid),
         .txq_data        (txq_data),
         .txq_ready       (txq_ready),
+        .s_body_valid    (body_valid),
+        .s_body_data     (body_data),
+        .s_body_ready    (body_ready),
         .s_mac_tx_valid  (s_mac_tx_valid),
         .s_mac_tx_data   (s_mac_tx_data),
         .s_mac_tx_sof    (s_mac_tx_sof),

@@ -25,6 +25,10 @@ module atw_port_tx #(
     input  wire [`ATW_NUM_TXQ*`ATW_TXREQ_W-1:0] txq_data,
     output reg  [             `ATW_NUM_TXQ-1:0] txq_ready,
 
+    input  wire [           `ATW_NUM_ENGINES-1:0] s_body_valid,
+    input  wire [`ATW_NUM_ENGINES*`ATW_BWR_W-1:0] s_body_data,
+    output wire [           `ATW_NUM_ENGINES-1:0] s_body_ready,
+
     input  wire                   s_mac_tx_valid,
     input  wire [`ATW_BEAT_W-1:0] s_mac_tx_data,
     input  wire                   s_mac_tx_sof,
@@ -131,6 +135,7 @@ module atw_port_tx #(
     reg mac_ready_next;
 
     reg [NQ-1:0] stale;
+    reg [NQ-1:0] posted;
     reg [NQ-1:0] drop;
     reg [NQ-1:0] want;
     reg [2:0] pick;
@@ -156,6 +161,12 @@ module atw_port_tx #(
     wire build_err;
     wire [QW-1:0] build_req;
     wire build_underrun;
+    wire [NQ-1:0] body_full;
+    wire [`ATW_TXB_SLOT_W-1:0] build_slot;
+    wire body_rd_en;
+    wire [`ATW_TXB_SLOT_W+`ATW_TXB_INDEX_W-1:0] body_rd_addr;
+    wire [`ATW_TXB_DATA_W-1:0] body_rd_data;
+    wire build_done;
     wire build_take = pick_valid && build_ready;
     wire build_fire = build_valid && (sel_reg == SEL_LOCAL) && m_ready;
     wire mac_valid = (skid_count_reg != 2'd0);
@@ -203,6 +214,24 @@ module atw_port_tx #(
         .grant_valid(follow_valid)
     );
 
+    atw_tx_store u_store (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .port_rst  (port_rst),
+        .s_valid   (s_body_valid),
+        .s_data    (s_body_data),
+        .s_ready   (s_body_ready),
+        .line_full (body_full),
+        .take      (build_take),
+        .take_line (pick),
+        .take_slot (build_slot),
+        .drop      (drop),
+        .build_done(build_done),
+        .rd_en     (body_rd_en),
+        .rd_addr   (body_rd_addr),
+        .rd_data   (body_rd_data)
+    );
+
     atw_tx_build #(
         .PORT_INDEX(PORT_INDEX)
     ) u_build (
@@ -215,6 +244,11 @@ module atw_port_tx #(
         .s_ready      (build_ready),
         .s_line       (pick),
         .s_req        (pick_req),
+        .s_slot       (build_slot),
+        .body_rd_en   (body_rd_en),
+        .body_rd_addr (body_rd_addr),
+        .body_rd_data (body_rd_data),
+        .done         (build_done),
         .tr_rd_valid  (tr_rd_valid),
         .tr_rd_ready  (tr_rd_ready),
         .tr_rd_port   (tr_rd_port),
@@ -240,11 +274,14 @@ module atw_port_tx #(
     always @(*) begin
         too_soon = (spacing_reg != 32'd0) && (since_resp_reg < spacing_reg);
         for (i = 0; i < NQ; i = i + 1) begin
-            line_req = txq_data[i*QW+:QW];
-            stale[i] = line_req[`ATW_Q_PORT_EPOCH] != port_epoch;
+            line_req  = txq_data[i*QW+:QW];
+            stale[i]  = line_req[`ATW_Q_PORT_EPOCH] != port_epoch;
+
+            // A request counts once its body is in the slot
+            posted[i] = txq_valid[i] && (!line_req[`ATW_Q_HAS_BODY] || body_full[i]);
         end
-        drop       = txq_valid & (stale | ({{(NQ - 1) {1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
-        want       = txq_valid & ~drop;
+        drop       = posted & (stale | ({{(NQ - 1) {1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
+        want       = posted & ~drop;
 
         pick_valid = 1'b1;
         if (want[`ATW_TXQ_PD_RESP]) begin
@@ -440,10 +477,13 @@ module atw_port_tx #(
         end
         resp_drop_next = count_up(resp_drop_next,
                                   !port_rst && drop[`ATW_TXQ_PD_RESP] && !stale[`ATW_TXQ_PD_RESP]);
-        stale_drop_next = count_up(stale_drop_next, !port_rst && |(drop & stale));
-        headless_next = count_up(headless_next, headless && mac_pop);
+        // Count every stale request, two lines can drop in one cycle
+        for (i = 0; i < NQ; i = i + 1) begin
+            stale_drop_next = count_up(stale_drop_next, !port_rst && drop[i] && stale[i]);
+        end
+        headless_next   = count_up(headless_next, headless && mac_pop);
         mac_frames_next = count_up(mac_frames_next, mac_fire && mac_sof && sel_reg == SEL_MAC);
-        underrun_next = count_up(underrun_next, build_underrun);
+        underrun_next   = count_up(underrun_next, build_underrun);
     end
 
     always @(posedge clk) begin

@@ -97,170 +97,179 @@ module atw_ptp #(
     localparam NUM_UNITS = 8 + NUM_PORTS;
 
     // Register bus
-    wire                                 reg_valid;
-    wire                                 reg_write;
-    wire [          `ATW_REG_ADDR_W-1:0] reg_addr;
-    wire [          `ATW_REG_DATA_W-1:0] reg_wdata;
-    wire [NUM_UNITS*`ATW_REG_DATA_W-1:0] unit_rdata;
-    wire [                NUM_UNITS-1:0] unit_hit;
-    reg  [          `ATW_REG_DATA_W-1:0] reg_rdata;
-    wire                                 reg_hit;
+    wire                                    reg_valid;
+    wire                                    reg_write;
+    wire [             `ATW_REG_ADDR_W-1:0] reg_addr;
+    wire [             `ATW_REG_DATA_W-1:0] reg_wdata;
+    wire [   NUM_UNITS*`ATW_REG_DATA_W-1:0] unit_rdata;
+    wire [                   NUM_UNITS-1:0] unit_hit;
+    reg  [             `ATW_REG_DATA_W-1:0] reg_rdata;
+    wire                                    reg_hit;
 
     // Global configuration and resets
-    wire [             `ATW_CLKID_W-1:0] cfg_clock_id;
-    wire                                 cfg_clock_id_set;
-    wire [                       ND-1:0] cfg_dom_enable;
-    wire [                     ND*8-1:0] cfg_dom_number;
-    wire [                     ND*4-1:0] cfg_dom_major_sdo;
-    wire [                     ND*8-1:0] cfg_dom_minor_sdo;
-    wire [                       NP-1:0] port_rst;
-    wire [                       ND-1:0] dom_rst;
-    wire [                    NP*EW-1:0] port_epoch;
-    wire [                    ND*EW-1:0] dom_epoch;
+    wire [                `ATW_CLKID_W-1:0] cfg_clock_id;
+    wire                                    cfg_clock_id_set;
+    wire [                          ND-1:0] cfg_dom_enable;
+    wire [                        ND*8-1:0] cfg_dom_number;
+    wire [                        ND*4-1:0] cfg_dom_major_sdo;
+    wire [                        ND*8-1:0] cfg_dom_minor_sdo;
+    wire [                          NP-1:0] port_rst;
+    wire [                          ND-1:0] dom_rst;
+    wire [                       NP*EW-1:0] port_epoch;
+    wire [                       ND*EW-1:0] dom_epoch;
 
     // Interrupt sources
-    wire [               `ATW_IRQ_W-1:0] irq_clk;
-    wire [               `ATW_IRQ_W-1:0] irq_pdelay;
-    wire [               `ATW_IRQ_W-1:0] irq_sync;
-    wire [               `ATW_IRQ_W-1:0] irq_servo;
-    wire [               `ATW_IRQ_W-1:0] irq_bmca;
-    wire [               `ATW_IRQ_W-1:0] irq_mon;
-    wire [               `ATW_IRQ_W-1:0] irq_io;
-    wire [            NP*`ATW_IRQ_W-1:0] irq_port;
-    reg  [               `ATW_IRQ_W-1:0] irq_event;
+    wire [                  `ATW_IRQ_W-1:0] irq_clk;
+    wire [                  `ATW_IRQ_W-1:0] irq_pdelay;
+    wire [                  `ATW_IRQ_W-1:0] irq_sync;
+    wire [                  `ATW_IRQ_W-1:0] irq_servo;
+    wire [                  `ATW_IRQ_W-1:0] irq_bmca;
+    wire [                  `ATW_IRQ_W-1:0] irq_mon;
+    wire [                  `ATW_IRQ_W-1:0] irq_io;
+    wire [               NP*`ATW_IRQ_W-1:0] irq_port;
+    reg  [                  `ATW_IRQ_W-1:0] irq_event;
 
     // Clock broadcast
-    wire [              `ATW_TIME_W-1:0] local_time;
-    wire [           ND*`ATW_TIME_W-1:0] dom_time;
-    wire [                    ND*EW-1:0] dom_step_epoch;
+    wire [                 `ATW_TIME_W-1:0] local_time;
+    wire [              ND*`ATW_TIME_W-1:0] dom_time;
+    wire [                       ND*EW-1:0] dom_step_epoch;
 
     // Clock commands from the servo
-    wire                                 clk_cmd_valid;
-    wire [               `ATW_DOM_W-1:0] clk_cmd_dom;
-    wire [             `ATW_CLKOP_W-1:0] clk_cmd_op;
-    wire [              `ATW_TIME_W-1:0] clk_cmd_value;
+    wire                                    clk_cmd_valid;
+    wire [                  `ATW_DOM_W-1:0] clk_cmd_dom;
+    wire [                `ATW_CLKOP_W-1:0] clk_cmd_op;
+    wire [                 `ATW_TIME_W-1:0] clk_cmd_value;
 
     // Arithmetic engine clients
-    wire [                  NUM_MUL-1:0] mul_req_valid;
-    wire [                  NUM_MUL-1:0] mul_req_ready;
-    wire [     NUM_MUL*`ATW_MUL_A_W-1:0] mul_req_a;
-    wire [     NUM_MUL*`ATW_MUL_B_W-1:0] mul_req_b;
-    wire [             NUM_MUL*TAGW-1:0] mul_req_tag;
-    wire [                  NUM_MUL-1:0] mul_rsp_valid;
-    wire [             `ATW_MUL_P_W-1:0] mul_rsp_product;
-    wire [                     TAGW-1:0] mul_rsp_tag;
-    wire [                  NUM_DIV-1:0] div_req_valid;
-    wire [                  NUM_DIV-1:0] div_req_ready;
-    wire [     NUM_DIV*`ATW_DIV_N_W-1:0] div_req_num;
-    wire [     NUM_DIV*`ATW_DIV_D_W-1:0] div_req_den;
-    wire [             NUM_DIV*TAGW-1:0] div_req_tag;
-    wire [                  NUM_DIV-1:0] div_rsp_valid;
-    wire [             `ATW_DIV_Q_W-1:0] div_rsp_quot;
-    wire [             `ATW_DIV_D_W-1:0] div_rsp_rem;
-    wire                                 div_rsp_ovf;
-    wire [                     TAGW-1:0] div_rsp_tag;
+    wire [                     NUM_MUL-1:0] mul_req_valid;
+    wire [                     NUM_MUL-1:0] mul_req_ready;
+    wire [        NUM_MUL*`ATW_MUL_A_W-1:0] mul_req_a;
+    wire [        NUM_MUL*`ATW_MUL_B_W-1:0] mul_req_b;
+    wire [                NUM_MUL*TAGW-1:0] mul_req_tag;
+    wire [                     NUM_MUL-1:0] mul_rsp_valid;
+    wire [                `ATW_MUL_P_W-1:0] mul_rsp_product;
+    wire [                        TAGW-1:0] mul_rsp_tag;
+    wire [                     NUM_DIV-1:0] div_req_valid;
+    wire [                     NUM_DIV-1:0] div_req_ready;
+    wire [        NUM_DIV*`ATW_DIV_N_W-1:0] div_req_num;
+    wire [        NUM_DIV*`ATW_DIV_D_W-1:0] div_req_den;
+    wire [                NUM_DIV*TAGW-1:0] div_req_tag;
+    wire [                     NUM_DIV-1:0] div_rsp_valid;
+    wire [                `ATW_DIV_Q_W-1:0] div_rsp_quot;
+    wire [                `ATW_DIV_D_W-1:0] div_rsp_rem;
+    wire                                    div_rsp_ovf;
+    wire [                        TAGW-1:0] div_rsp_tag;
 
     // Descriptors per port and class
-    wire [      NP*`ATW_NUM_CLASSES-1:0] desc_valid;
-    wire [   NP*`ATW_NUM_CLASSES*DW-1:0] desc_data;
-    wire [      NP*`ATW_NUM_CLASSES-1:0] desc_ready;
-    wire [                       NP-1:0] pd_desc_valid;
-    wire [                    NP*DW-1:0] pd_desc_data;
-    wire [                       NP-1:0] pd_desc_ready;
-    wire [                       NP-1:0] sy_desc_valid;
-    wire [                    NP*DW-1:0] sy_desc_data;
-    wire [                       NP-1:0] sy_desc_ready;
-    wire [                       NP-1:0] an_desc_valid;
-    wire [                    NP*DW-1:0] an_desc_data;
-    wire [                       NP-1:0] an_desc_ready;
+    wire [         NP*`ATW_NUM_CLASSES-1:0] desc_valid;
+    wire [      NP*`ATW_NUM_CLASSES*DW-1:0] desc_data;
+    wire [         NP*`ATW_NUM_CLASSES-1:0] desc_ready;
+    wire [                          NP-1:0] pd_desc_valid;
+    wire [                       NP*DW-1:0] pd_desc_data;
+    wire [                          NP-1:0] pd_desc_ready;
+    wire [                          NP-1:0] sy_desc_valid;
+    wire [                       NP*DW-1:0] sy_desc_data;
+    wire [                          NP-1:0] sy_desc_ready;
+    wire [                          NP-1:0] an_desc_valid;
+    wire [                       NP*DW-1:0] an_desc_data;
+    wire [                          NP-1:0] an_desc_ready;
 
     // TX requests per port and line
-    wire [          NP*`ATW_NUM_TXQ-1:0] txq_valid;
-    wire [          NP*`ATW_NUM_TXQ-1:0] txq_valid_held;
-    wire [       NP*`ATW_NUM_TXQ*QW-1:0] txq_data;
-    wire [          NP*`ATW_NUM_TXQ-1:0] txq_ready;
-    wire [                       NP-1:0] pd_resp_valid;
-    wire [                    NP*QW-1:0] pd_resp_data;
-    wire [                       NP-1:0] pd_resp_ready;
-    wire [                       NP-1:0] pd_rfu_valid;
-    wire [                    NP*QW-1:0] pd_rfu_data;
-    wire [                       NP-1:0] pd_rfu_ready;
-    wire [                       NP-1:0] pd_req_valid;
-    wire [                    NP*QW-1:0] pd_req_data;
-    wire [                       NP-1:0] pd_req_ready;
-    wire [                       NP-1:0] sy_sync_valid;
-    wire [                    NP*QW-1:0] sy_sync_data;
-    wire [                       NP-1:0] sy_sync_ready;
-    wire [                       NP-1:0] sy_fu_valid;
-    wire [                    NP*QW-1:0] sy_fu_data;
-    wire [                       NP-1:0] sy_fu_ready;
-    wire [                       NP-1:0] bm_ann_valid;
-    wire [                    NP*QW-1:0] bm_ann_data;
-    wire [                       NP-1:0] bm_ann_ready;
-    wire [                       NP-1:0] bm_sig_valid;
-    wire [                    NP*QW-1:0] bm_sig_data;
-    wire [                       NP-1:0] bm_sig_ready;
+    wire [             NP*`ATW_NUM_TXQ-1:0] txq_valid;
+    wire [             NP*`ATW_NUM_TXQ-1:0] txq_valid_held;
+    wire [          NP*`ATW_NUM_TXQ*QW-1:0] txq_data;
+    wire [             NP*`ATW_NUM_TXQ-1:0] txq_ready;
+    wire [                          NP-1:0] pd_resp_valid;
+    wire [                       NP*QW-1:0] pd_resp_data;
+    wire [                          NP-1:0] pd_resp_ready;
+    wire [                          NP-1:0] pd_rfu_valid;
+    wire [                       NP*QW-1:0] pd_rfu_data;
+    wire [                          NP-1:0] pd_rfu_ready;
+    wire [                          NP-1:0] pd_req_valid;
+    wire [                       NP*QW-1:0] pd_req_data;
+    wire [                          NP-1:0] pd_req_ready;
+    wire [                          NP-1:0] sy_sync_valid;
+    wire [                       NP*QW-1:0] sy_sync_data;
+    wire [                          NP-1:0] sy_sync_ready;
+    wire [                          NP-1:0] sy_fu_valid;
+    wire [                       NP*QW-1:0] sy_fu_data;
+    wire [                          NP-1:0] sy_fu_ready;
+    wire [                          NP-1:0] bm_ann_valid;
+    wire [                       NP*QW-1:0] bm_ann_data;
+    wire [                          NP-1:0] bm_ann_ready;
+    wire [                          NP-1:0] bm_sig_valid;
+    wire [                       NP*QW-1:0] bm_sig_data;
+    wire [                          NP-1:0] bm_sig_ready;
+
+    // Body writes of the engines, steered to the port each names
+    wire [            `ATW_NUM_ENGINES-1:0] eng_body_valid;
+    wire [`ATW_NUM_ENGINES*`ATW_PORT_W-1:0] eng_body_port;
+    wire [ `ATW_NUM_ENGINES*`ATW_BWR_W-1:0] eng_body_data;
+    wire [            `ATW_NUM_ENGINES-1:0] eng_body_ready;
+    wire [         NP*`ATW_NUM_ENGINES-1:0] body_valid;
+    wire [         NP*`ATW_NUM_ENGINES-1:0] body_ready;
 
     // Two-step egress records per port, steered by handle
-    wire [      NP*`ATW_NUM_ENGINES-1:0] rec_valid;
-    wire [                    NP*RW-1:0] rec_data;
-    wire [      NP*`ATW_NUM_ENGINES-1:0] rec_ready;
-    wire [                       NP-1:0] pd_rec_valid;
-    wire [                       NP-1:0] pd_rec_ready;
-    wire [                       NP-1:0] sy_rec_valid;
-    wire [                       NP-1:0] sy_rec_ready;
+    wire [         NP*`ATW_NUM_ENGINES-1:0] rec_valid;
+    wire [                       NP*RW-1:0] rec_data;
+    wire [         NP*`ATW_NUM_ENGINES-1:0] rec_ready;
+    wire [                          NP-1:0] pd_rec_valid;
+    wire [                          NP-1:0] pd_rec_ready;
+    wire [                          NP-1:0] sy_rec_valid;
+    wire [                          NP-1:0] sy_rec_ready;
 
     // PathTrace store
-    wire [                       NP-1:0] tr_alloc_req;
-    wire [                       NP-1:0] tr_alloc_grant;
-    wire [                     NP*3-1:0] tr_alloc_slot;
-    wire [                       NP-1:0] tr_wr_valid;
-    wire [                     NP*3-1:0] tr_wr_slot;
-    wire [                     NP*6-1:0] tr_wr_index;
-    wire [                    NP*64-1:0] tr_wr_data;
-    wire [                       NP-1:0] tr_done_valid;
-    wire [                     NP*3-1:0] tr_done_slot;
-    wire [                       NP-1:0] tr_done_keep;
-    wire [                       NP-1:0] tr_rd_valid;
-    wire [                       NP-1:0] tr_rd_ready;
-    wire [                    NP*PW-1:0] tr_rd_port;
-    wire [                     NP*3-1:0] tr_rd_slot;
-    wire [                     NP*6-1:0] tr_rd_index;
-    wire [                       NP-1:0] tr_rsp_valid;
-    wire [                    NP*64-1:0] tr_rsp_data;
-    wire [                       NP-1:0] tr_hold_valid;
-    wire [                    NP*PW-1:0] tr_hold_port;
-    wire [                     NP*3-1:0] tr_hold_slot;
-    wire [                       NP-1:0] tr_hold_set;
-    wire                                 bm_tr_valid;
-    wire [                       PW-1:0] bm_tr_port;
-    wire [                          2:0] bm_tr_slot;
-    wire [               `ATW_DOM_W-1:0] bm_tr_dom;
-    wire                                 bm_tr_commit;
+    wire [                          NP-1:0] tr_alloc_req;
+    wire [                          NP-1:0] tr_alloc_grant;
+    wire [                        NP*3-1:0] tr_alloc_slot;
+    wire [                          NP-1:0] tr_wr_valid;
+    wire [                        NP*3-1:0] tr_wr_slot;
+    wire [                        NP*6-1:0] tr_wr_index;
+    wire [                       NP*64-1:0] tr_wr_data;
+    wire [                          NP-1:0] tr_done_valid;
+    wire [                        NP*3-1:0] tr_done_slot;
+    wire [                          NP-1:0] tr_done_keep;
+    wire [                          NP-1:0] tr_rd_valid;
+    wire [                          NP-1:0] tr_rd_ready;
+    wire [                       NP*PW-1:0] tr_rd_port;
+    wire [                        NP*3-1:0] tr_rd_slot;
+    wire [                        NP*6-1:0] tr_rd_index;
+    wire [                          NP-1:0] tr_rsp_valid;
+    wire [                       NP*64-1:0] tr_rsp_data;
+    wire [                          NP-1:0] tr_hold_valid;
+    wire [                       NP*PW-1:0] tr_hold_port;
+    wire [                        NP*3-1:0] tr_hold_slot;
+    wire [                          NP-1:0] tr_hold_set;
+    wire                                    bm_tr_valid;
+    wire [                          PW-1:0] bm_tr_port;
+    wire [                             2:0] bm_tr_slot;
+    wire [                  `ATW_DOM_W-1:0] bm_tr_dom;
+    wire                                    bm_tr_commit;
 
     // Protocol state shared between engines
-    wire [            NP*`ATW_IVL_W-1:0] pd_link_delay;
-    wire [           NP*`ATW_RATE_W-1:0] pd_nrr;
-    wire [           ND*`ATW_RATE_W-1:0] dom_rate_ratio;
-    wire [                       NP-1:0] pd_as_capable;
-    wire [        ND*NP*`ATW_ROLE_W-1:0] bmca_role;
-    wire [                       ND-1:0] bmca_is_gm;
-    wire [                       ND-1:0] sync_loss;
-    wire [                       ND-1:0] servo_unusable;
-    wire [                       ND-1:0] sync_uncertain;
-    wire [                       NP-1:0] one_step_rx_cfg;
-    wire [                    ND*NP-1:0] nbr_one_step_rx;
-    wire [          ND*`ATW_SERVO_W-1:0] servo_state;
+    wire [               NP*`ATW_IVL_W-1:0] pd_link_delay;
+    wire [              NP*`ATW_RATE_W-1:0] pd_nrr;
+    wire [              ND*`ATW_RATE_W-1:0] dom_rate_ratio;
+    wire [                          NP-1:0] pd_as_capable;
+    wire [           ND*NP*`ATW_ROLE_W-1:0] bmca_role;
+    wire [                          ND-1:0] bmca_is_gm;
+    wire [                          ND-1:0] sync_loss;
+    wire [                          ND-1:0] servo_unusable;
+    wire [                          ND-1:0] sync_uncertain;
+    wire [                          NP-1:0] one_step_rx_cfg;
+    wire [                       ND*NP-1:0] nbr_one_step_rx;
+    wire [             ND*`ATW_SERVO_W-1:0] servo_state;
 
     // Offset samples
-    wire                                 smp_valid;
-    wire [               `ATW_SMP_W-1:0] smp_data;
-    wire                                 smp_ready;
-    wire                                 mon_smp_valid;
-    wire [               `ATW_DOM_W-1:0] mon_smp_dom;
-    wire [               `ATW_IVL_W-1:0] mon_smp_offset;
+    wire                                    smp_valid;
+    wire [                  `ATW_SMP_W-1:0] smp_data;
+    wire                                    smp_ready;
+    wire                                    mon_smp_valid;
+    wire [                  `ATW_DOM_W-1:0] mon_smp_dom;
+    wire [                  `ATW_IVL_W-1:0] mon_smp_offset;
 
     genvar p;
+    genvar e;
     integer u;
 
     // Merge register responses, every unit drives zero when not addressed
@@ -399,6 +408,10 @@ module atw_ptp #(
         .rfu_valid      (pd_rfu_valid),
         .rfu_data       (pd_rfu_data),
         .rfu_ready      (pd_rfu_ready),
+        .body_valid     (eng_body_valid[`ATW_ENG_PDELAY]),
+        .body_port      (eng_body_port[`ATW_ENG_PDELAY*`ATW_PORT_W+:`ATW_PORT_W]),
+        .body_data      (eng_body_data[`ATW_ENG_PDELAY*`ATW_BWR_W+:`ATW_BWR_W]),
+        .body_ready     (eng_body_ready[`ATW_ENG_PDELAY]),
         .req_valid      (pd_req_valid),
         .req_data       (pd_req_data),
         .req_ready      (pd_req_ready),
@@ -458,6 +471,10 @@ module atw_ptp #(
         .fu_valid         (sy_fu_valid),
         .fu_data          (sy_fu_data),
         .fu_ready         (sy_fu_ready),
+        .body_valid       (eng_body_valid[`ATW_ENG_SYNC]),
+        .body_port        (eng_body_port[`ATW_ENG_SYNC*`ATW_PORT_W+:`ATW_PORT_W]),
+        .body_data        (eng_body_data[`ATW_ENG_SYNC*`ATW_BWR_W+:`ATW_BWR_W]),
+        .body_ready       (eng_body_ready[`ATW_ENG_SYNC]),
         .link_delay       (pd_link_delay),
         .nrr              (pd_nrr),
         .as_capable       (pd_as_capable),
@@ -549,6 +566,10 @@ module atw_ptp #(
         .sig_valid        (bm_sig_valid),
         .sig_data         (bm_sig_data),
         .sig_ready        (bm_sig_ready),
+        .body_valid       (eng_body_valid[`ATW_ENG_BMCA]),
+        .body_port        (eng_body_port[`ATW_ENG_BMCA*`ATW_PORT_W+:`ATW_PORT_W]),
+        .body_data        (eng_body_data[`ATW_ENG_BMCA*`ATW_BWR_W+:`ATW_BWR_W]),
+        .body_ready       (eng_body_ready[`ATW_ENG_BMCA]),
         .tr_valid         (bm_tr_valid),
         .tr_port          (bm_tr_port),
         .tr_slot          (bm_tr_slot),
@@ -693,6 +714,11 @@ module atw_ptp #(
             assign bm_ann_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_ANNOUNCE];
             assign bm_sig_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_SIGNALING];
 
+            for (e = 0; e < `ATW_NUM_ENGINES; e = e + 1) begin : g_body
+                assign body_valid[p*`ATW_NUM_ENGINES+e] =
+                    eng_body_valid[e] && (eng_body_port[e*`ATW_PORT_W+:`ATW_PORT_W] == p);
+            end
+
             assign pd_rec_valid[p] = rec_valid[p*`ATW_NUM_ENGINES+`ATW_ENG_PDELAY];
             assign sy_rec_valid[p] = rec_valid[p*`ATW_NUM_ENGINES+`ATW_ENG_SYNC];
             assign rec_ready[p*`ATW_NUM_ENGINES+`ATW_ENG_PDELAY] = pd_rec_ready[p];
@@ -767,6 +793,9 @@ module atw_ptp #(
                 .txq_valid           (txq_valid_held[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
                 .txq_data            (txq_data[p*`ATW_NUM_TXQ*QW+:`ATW_NUM_TXQ*QW]),
                 .txq_ready           (txq_ready[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
+                .body_valid          (body_valid[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
+                .body_data           (eng_body_data),
+                .body_ready          (body_ready[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
                 .rec_valid           (rec_valid[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
                 .rec_data            (rec_data[p*RW+:RW]),
                 .rec_ready           (rec_ready[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
@@ -803,6 +832,11 @@ module atw_ptp #(
                 .mul_rsp_tag         (mul_rsp_tag),
                 .irq_event           (irq_port[p*`ATW_IRQ_W+:`ATW_IRQ_W])
             );
+        end
+
+        // Return the ready of the port each engine writes to
+        for (e = 0; e < `ATW_NUM_ENGINES; e = e + 1) begin : g_body_ready
+            assign eng_body_ready[e] = body_ready[eng_body_port[e*`ATW_PORT_W+:`ATW_PORT_W]*`ATW_NUM_ENGINES+e];
         end
     endgenerate
 

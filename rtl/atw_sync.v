@@ -38,6 +38,10 @@ module atw_sync #(
     output wire [             NUM_PORTS-1:0] fu_valid,
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] fu_data,
     input  wire [             NUM_PORTS-1:0] fu_ready,
+    output wire                              body_valid,
+    output wire [           `ATW_PORT_W-1:0] body_port,
+    output wire [            `ATW_BWR_W-1:0] body_data,
+    input  wire                              body_ready,
 
     input wire [             NUM_PORTS*`ATW_IVL_W-1:0] link_delay,
     input wire [            NUM_PORTS*`ATW_RATE_W-1:0] nrr,
@@ -214,6 +218,7 @@ module atw_sync #(
     wire [    `ATW_TS_W-1:0] post_ref;
     wire [  `ATW_RATE_W-1:0] post_rate;
     wire [           NP-1:0] fu_busy_next;
+    wire                     body_busy;
 
     // Decode roles
     always @(*) begin : role_decode
@@ -459,8 +464,8 @@ module atw_sync #(
         .offset            (offset),
         .offset_fit        (offset_fit),
         .relay_corr        (relay_corr),
-        .sync_busy         (sync_valid),
-        .fu_busy           (fu_valid),
+        .sync_busy         (sync_valid | {NP{body_busy}}),
+        .fu_busy           (fu_valid | {NP{body_busy}}),
         .post_sync         (post_sync),
         .post_fu           (post_fu),
         .post_port         (post_port),
@@ -564,7 +569,12 @@ module atw_sync #(
         .fu_data          (fu_data),
         .fu_ready         (fu_ready),
         .sync_busy_next   (sync_busy_next),
-        .fu_busy_next     (fu_busy_next)
+        .fu_busy_next     (fu_busy_next),
+        .body_busy        (body_busy),
+        .body_valid       (body_valid),
+        .body_port        (body_port),
+        .body_data        (body_data),
+        .body_ready       (body_ready)
     );
 
     // Count Sync and Follow_Up requests taken, per domain

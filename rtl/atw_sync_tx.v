@@ -39,7 +39,14 @@ module atw_sync_tx #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] fu_data,
     input  wire [             NUM_PORTS-1:0] fu_ready,
     output wire [             NUM_PORTS-1:0] sync_busy_next,
-    output wire [             NUM_PORTS-1:0] fu_busy_next
+    output wire [             NUM_PORTS-1:0] fu_busy_next,
+
+    // Bodies to the ports
+    output wire                   body_busy,
+    output wire                   body_valid,
+    output wire [`ATW_PORT_W-1:0] body_port,
+    output wire [ `ATW_BWR_W-1:0] body_data,
+    input  wire                   body_ready
 );
 
     localparam NP = NUM_PORTS;
@@ -48,6 +55,8 @@ module atw_sync_tx #(
     localparam DOMW = `ATW_DOM_W;
     localparam EW = `ATW_EPOCH_W;
     localparam QW = `ATW_TXREQ_W;
+    localparam [2:0] LINE_SYNC = `ATW_TXQ_SYNC;
+    localparam [2:0] LINE_FOLLOW_UP = `ATW_TXQ_FOLLOW_UP;
 
     reg  [  NP-1:0] sync_valid_reg;
     reg  [  NP-1:0] sync_valid_next;
@@ -60,8 +69,13 @@ module atw_sync_tx #(
     reg  [  QW-1:0] request;
     reg  [DOMW-1:0] dom_wide;
     wire [     3:0] msg_type;
+    wire            has_body;
+    wire [  PW-1:0] stage_port;
 
     assign msg_type = post_sync ? `ATW_MSG_SYNC : `ATW_MSG_FOLLOW_UP;
+
+    // A Sync has a body only when a relay sends it one-step
+    assign has_body = post_fu || (post_one_step && !post_origin_now);
 
     // Build the request word
     always @(*) begin : request_build
@@ -76,13 +90,12 @@ module atw_sync_tx #(
         request[`ATW_Q_MINOR_SDO] = cfg_dom_minor_sdo[post_dom*8+:8];
         request[`ATW_Q_SEQ] = post_seq;
         request[`ATW_Q_FLAGS]       = (post_sync && !post_one_step) ? (16'd1 << `ATW_FLAG_TWO_STEP) : 16'd0;
-        request[`ATW_Q_CORR] = post_corr;
         request[`ATW_Q_LOG_INT] = cfg_log_interval[post_dom*8+:8];
         request[`ATW_Q_PORT_EPOCH] = port_epoch[post_port*EW+:EW];
         request[`ATW_Q_STEP_EPOCH] = dom_step_epoch[post_dom*EW+:EW];
         request[`ATW_Q_DOM_EPOCH] = dom_epoch[post_dom*EW+:EW];
         request[`ATW_Q_ONE_STEP] = post_one_step;
-        request[`ATW_Q_BODY] = post_body;
+        request[`ATW_Q_HAS_BODY] = has_body;
         request[`ATW_Q_REF] = post_ref;
         request[`ATW_Q_RATE] = post_rate;
         request[`ATW_Q_ORIGIN_NOW] = post_origin_now;
@@ -131,6 +144,28 @@ module atw_sync_tx #(
             fu_data_reg[p]   <= fu_data_next[p];
         end
     end
+
+    // Copy the body and correction into the port's body slot
+    atw_tx_stage #(
+        .NUM_PORTS(NP)
+    ) u_stage (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .load           ((post_sync || post_fu) && has_body),
+        .load_port      (post_port),
+        .load_line      (post_sync ? LINE_SYNC : LINE_FOLLOW_UP),
+        .load_origin_now(post_origin_now),
+        .load_body      (post_body),
+        .load_corr      (post_corr),
+        .busy           (body_busy),
+        .m_valid        (body_valid),
+        .m_port         (stage_port),
+        .m_data         (body_data),
+        .m_ready        (body_ready)
+    );
+
+    assign body_port = {{(`ATW_PORT_W - PW) {1'b0}}, stage_port};
 
     genvar g;
     generate

@@ -12,10 +12,16 @@ module atw_tx_build #(
     input wire [`ATW_CLKID_W-1:0] cfg_clock_id,
     input wire [            47:0] src_mac,
 
-    input  wire                    s_valid,
-    output wire                    s_ready,
-    input  wire [             2:0] s_line,
-    input  wire [`ATW_TXREQ_W-1:0] s_req,
+    input  wire                       s_valid,
+    output wire                       s_ready,
+    input  wire [                2:0] s_line,
+    input  wire [   `ATW_TXREQ_W-1:0] s_req,
+    input  wire [`ATW_TXB_SLOT_W-1:0] s_slot,
+
+    output wire                                        body_rd_en,
+    output wire [`ATW_TXB_SLOT_W+`ATW_TXB_INDEX_W-1:0] body_rd_addr,
+    input  wire [                 `ATW_TXB_DATA_W-1:0] body_rd_data,
+    output wire                                        done,
 
     output wire                   tr_rd_valid,
     input  wire                   tr_rd_ready,
@@ -56,9 +62,8 @@ module atw_tx_build #(
     localparam [7:0] ETH_WORDS = 8'd7;
     localparam [15:0] PORT_NUMBER = PORT_INDEX + 1;
     localparam [47:0] PTP_DA = `ATW_PTP_DA;
-    localparam [23:0] ORG_ID = `ATW_ORG_ID_8021;
-    localparam [23:0] FU_INFO = `ATW_ORG_SUB_FU_INFO;
-    localparam [23:0] GPTP_CAP = `ATW_ORG_SUB_GPTP_CAP;
+    localparam XW = `ATW_TXB_INDEX_W;
+    localparam BODY_DEPTH = 2;
 
     reg [1:0] state_reg;
     reg [1:0] state_next;
@@ -100,13 +105,22 @@ module atw_tx_build #(
     reg bad_next;
     reg underrun_reg;
     reg underrun_next;
+    reg has_body_reg;
+    reg has_body_next;
+    reg [`ATW_TXB_SLOT_W-1:0] slot_reg;
+    reg [`ATW_TXB_SLOT_W-1:0] slot_next;
+    reg [XW-1:0] body_last_reg;
+    reg [XW-1:0] body_last_next;
+    reg [XW:0] body_count_reg;
+    reg [XW:0] body_count_next;
+    reg body_inflight_reg;
+    reg body_inflight_next;
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [`ATW_BODY_W-1:0] s_body = s_req[`ATW_Q_BODY];
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [`ATW_BODY_W-1:0] body = req_reg[`ATW_Q_BODY];
-    wire [63:0] corr = req_reg[`ATW_Q_CORR];
     wire one_step = req_reg[`ATW_Q_ONE_STEP];
+    wire body_valid;
+    wire body_ready;
+    wire [`ATW_TXB_DATA_W-1:0] body_data;
+    wire [1:0] body_level;
     wire fifo_valid;
     wire fifo_ready;
     wire [63:0] fifo_data;
@@ -125,15 +139,17 @@ module atw_tx_build #(
     reg trace_pop;
     reg [8:0] trace_offset;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [8:0] body_index;
     reg [15:0] frame_bytes;
+    reg [8:0] image_index;
     /* verilator lint_on UNUSEDSIGNAL */
+    reg image_word;
+    reg body_pop;
+    reg body_late;
+    reg body_room;
     reg [6:0] trace_entry;
     reg [1:0] trace_part;
     reg [63:0] entry;
     reg [3:0] msg_type;
-    reg [2:0] body_line;
-    reg [`ATW_BODY_W-1:0] body_fields;
     reg [7:0] control;
     reg [15:0] flags;
     reg announce_tlv;
@@ -141,7 +157,14 @@ module atw_tx_build #(
     reg [LEVEL_W:0] room;
     reg [LEVEL_W-1:0] need;
 
+    // A slot word still in flight when the frame ends is refused by the cleared FIFO
     assign s_ready = (state_reg == ST_IDLE) && (inflight_reg == {LEVEL_W{1'b0}}) && !port_rst;
+
+    // Read the slot ahead of the frame, one word in flight at most
+    assign body_rd_en = (state_reg != ST_IDLE) && has_body_reg && body_room &&
+                        (body_count_reg <= {1'b0, body_last_reg}) && !port_rst;
+    assign body_rd_addr = {slot_reg, body_count_reg[XW-1:0]};
+    assign done = out_fire && out_eof_reg;
 
     assign tr_rd_valid = (state_reg != ST_IDLE) && tlv_reg && (rd_count_reg != tr_len_reg) &&
                          (room < TRACE_DEPTH) && !port_rst;
@@ -178,9 +201,39 @@ module atw_tx_build #(
         .level  (fifo_level)
     );
 
+    // Slot words of the frame
+    atw_fifo #(
+        .WIDTH(`ATW_TXB_DATA_W),
+        .DEPTH(BODY_DEPTH)
+    ) u_body_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .clear  (port_rst || (state_reg == ST_IDLE)),
+        .s_valid(body_inflight_reg),
+        .s_ready(body_ready),
+        .s_data (body_rd_data),
+        .m_valid(body_valid),
+        .m_ready(body_pop),
+        .m_data (body_data),
+        .level  (body_level)
+    );
+
     /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_fifo = fifo_ready;
+    wire unused_fifo = fifo_ready ^ body_ready;
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Last slot word of a line, a Sync has a body only when one-step
+    function [XW-1:0] body_last;
+        input [2:0] line;
+        begin
+            case (line)
+                `ATW_TXQ_SYNC, `ATW_TXQ_FOLLOW_UP: body_last = 3'd6;
+                `ATW_TXQ_ANNOUNCE:                 body_last = 3'd5;
+                `ATW_TXQ_SIGNALING:                body_last = 3'd4;
+                default:                           body_last = 3'd3;
+            endcase
+        end
+    endfunction
 
     // Message type, control field and flags of the line
     always @(*) begin
@@ -205,20 +258,13 @@ module atw_tx_build #(
         if (line_reg == `ATW_TXQ_PD_RESP && one_step) begin
             flags[`ATW_FLAG_TWO_STEP] = 1'b0;
         end
-
-        // A one-step Sync carries the Follow_Up body, its origin zero when the editor fills it
-        body_line   = (line_reg == `ATW_TXQ_SYNC && one_step) ? `ATW_TXQ_FOLLOW_UP : line_reg;
-        body_fields = body;
-        if (req_reg[`ATW_Q_ORIGIN_NOW]) begin
-            body_fields[`ATW_B_ORIGIN] = {`ATW_WTS_W{1'b0}};
-        end
     end
 
     // Length of a new request
     always @(*) begin
-        announce_tlv = s_body[`ATW_B_TR_VALID] && !s_body[`ATW_B_TR_OVERFLOW] &&
-                       ({1'b0, s_body[`ATW_B_TR_LEN]} <= TRACE_MAX[7:0]);
-        announce_len = `ATW_LEN_ANNOUNCE + (announce_tlv ? 16'd12 + {6'd0, s_body[`ATW_B_TR_LEN], 3'd0} : 16'd0);
+        announce_tlv = s_req[`ATW_Q_TR_VALID] && !s_req[`ATW_Q_TR_OVERFLOW] &&
+                       ({1'b0, s_req[`ATW_Q_TR_LEN]} <= TRACE_MAX[7:0]);
+        announce_len = `ATW_LEN_ANNOUNCE + (announce_tlv ? 16'd12 + {6'd0, s_req[`ATW_Q_TR_LEN], 3'd0} : 16'd0);
         case (s_line)
             `ATW_TXQ_SYNC:
             msg_len_next = s_req[`ATW_Q_ONE_STEP] ? `ATW_LEN_SYNC_1STEP : `ATW_LEN_SYNC_2STEP;
@@ -242,7 +288,6 @@ module atw_tx_build #(
         gen_beat = start ? 10'd0 : beat_reg + 10'd1;
         gen_word = gen_beat[8:0] - {1'b0, ETH_WORDS};
         trace_offset = gen_word - {1'b0, W_TRACE};
-        body_index = gen_word - {1'b0, W_BODY};
         trace_entry = trace_offset[8:2];
         trace_part = trace_offset[1:0];
         trace_word = tlv_reg && gen_beat >= 10'd7 && gen_word >= {1'b0, W_TRACE} &&
@@ -250,6 +295,14 @@ module atw_tx_build #(
         entry = (trace_entry < tr_len_reg) ? fifo_data : cfg_clock_id;
         trace_pop = load && trace_word && (trace_entry < tr_len_reg) && (trace_part == 2'd3) && fifo_valid;
         underrun_next = load && trace_word && (trace_entry < tr_len_reg) && !fifo_valid;
+
+        // Slot image from correctionField (message word 4) and from the body on
+        image_index = (gen_word < {1'b0, W_BODY}) ? gen_word - 9'd4 : gen_word - (9'd17 - 9'd4);
+        image_word = has_body_reg && gen_beat >= 10'd7 && {gen_word, 1'b0} < msg_len_reg[9:0] &&
+                     ((gen_word >= 9'd4 && gen_word < 9'd8) || (gen_word >= {1'b0, W_BODY} && !trace_word));
+        body_pop = load && image_word && (image_index[1:0] == 2'd3);
+        body_late = load && image_word && !body_valid;
+        body_room = ({1'b0, body_level} + {2'd0, body_inflight_reg}) < BODY_DEPTH;
     end
 
     // Up to PREFETCH entries before the frame starts
@@ -280,10 +333,8 @@ module atw_tx_build #(
                 5'd1: word = msg_len_reg;
                 5'd2: word = {req_reg[`ATW_Q_DOMAIN_NUM], req_reg[`ATW_Q_MINOR_SDO]};
                 5'd3: word = flags;
-                5'd4: word = corr[63:48];
-                5'd5: word = corr[47:32];
-                5'd6: word = corr[31:16];
-                5'd7: word = corr[15:0];
+                5'd4, 5'd5, 5'd6, 5'd7:
+                word = image_word ? body_data[{~image_index[1:0], 4'd0}+:BW] : 16'd0;
                 5'd10: word = cfg_clock_id[63:48];
                 5'd11: word = cfg_clock_id[47:32];
                 5'd12: word = cfg_clock_id[31:16];
@@ -295,126 +346,38 @@ module atw_tx_build #(
             endcase
         end else if (trace_word) begin
             word = entry[{~trace_part, 4'd0}+:BW];
-        end else begin
-            word = body_word(body_line, body_index[4:0], body_fields, tr_len_reg);
+        end else if (image_word) begin
+            word = body_data[{~image_index[1:0], 4'd0}+:BW];
         end
     end
 
-    // Body words after the common header
-    function [BW-1:0] body_word;
-        input [2:0] line;
-        input [4:0] index;
-        input [`ATW_BODY_W-1:0] fields;
-        input [6:0] trace_len;
-        reg [7:0] subtype;
-        begin
-            body_word = 16'd0;
-            subtype   = fields[`ATW_B_SIG_SUBTYPE];
-            case (line)
-                `ATW_TXQ_FOLLOW_UP: begin
-                    case (index)
-                        5'd0:    body_word = fields[79:64];
-                        5'd1:    body_word = fields[63:48];
-                        5'd2:    body_word = fields[47:32];
-                        5'd3:    body_word = fields[31:16];
-                        5'd4:    body_word = fields[15:0];
-                        5'd5:    body_word = `ATW_TLV_ORG_EXT;
-                        5'd6:    body_word = 16'd28;
-                        5'd7:    body_word = ORG_ID[23:8];
-                        5'd8:    body_word = {ORG_ID[7:0], FU_INFO[23:16]};
-                        5'd9:    body_word = FU_INFO[15:0];
-                        5'd10:   body_word = fields[111:96];
-                        5'd11:   body_word = fields[95:80];
-                        5'd12:   body_word = fields[127:112];
-                        5'd13:   body_word = fields[223:208];
-                        5'd14:   body_word = fields[207:192];
-                        5'd15:   body_word = fields[191:176];
-                        5'd16:   body_word = fields[175:160];
-                        5'd17:   body_word = fields[159:144];
-                        5'd18:   body_word = fields[143:128];
-                        5'd19:   body_word = fields[255:240];
-                        5'd20:   body_word = fields[239:224];
-                        default: body_word = 16'd0;
-                    endcase
-                end
-                `ATW_TXQ_PD_RESP, `ATW_TXQ_PD_RFU: begin
-                    case (index)
-                        5'd0:    body_word = fields[79:64];
-                        5'd1:    body_word = fields[63:48];
-                        5'd2:    body_word = fields[47:32];
-                        5'd3:    body_word = fields[31:16];
-                        5'd4:    body_word = fields[15:0];
-                        5'd5:    body_word = fields[159:144];
-                        5'd6:    body_word = fields[143:128];
-                        5'd7:    body_word = fields[127:112];
-                        5'd8:    body_word = fields[111:96];
-                        5'd9:    body_word = fields[95:80];
-                        default: body_word = 16'd0;
-                    endcase
-                end
-                `ATW_TXQ_ANNOUNCE: begin
-                    case (index)
-                        5'd5:    body_word = fields[`ATW_B_UTC_OFFSET];
-                        5'd6:    body_word = {8'h00, fields[`ATW_B_PRIO1]};
-                        5'd7:    body_word = fields[55:40];
-                        5'd8:    body_word = fields[39:24];
-                        5'd9:    body_word = {fields[`ATW_B_PRIO2], fields[127:120]};
-                        5'd10:   body_word = fields[119:104];
-                        5'd11:   body_word = fields[103:88];
-                        5'd12:   body_word = fields[87:72];
-                        5'd13:   body_word = {fields[71:64], fields[143:136]};
-                        5'd14:   body_word = {fields[135:128], fields[`ATW_B_TIME_SOURCE]};
-                        5'd15:   body_word = `ATW_TLV_PATH_TRACE;
-                        5'd16:   body_word = {6'd0, trace_len + 7'd1, 3'd0};
-                        default: body_word = 16'd0;
-                    endcase
-                end
-                `ATW_TXQ_SIGNALING: begin
-                    case (index)
-                        5'd0: body_word = fields[79:64];
-                        5'd1: body_word = fields[63:48];
-                        5'd2: body_word = fields[47:32];
-                        5'd3: body_word = fields[31:16];
-                        5'd4: body_word = fields[15:0];
-                        5'd5: body_word = `ATW_TLV_ORG_EXT;
-                        5'd6: body_word = 16'd12;
-                        5'd7: body_word = ORG_ID[23:8];
-                        5'd8: body_word = {ORG_ID[7:0], 8'h00};
-                        5'd9: body_word = {8'h00, subtype};
-                        5'd10:
-                        body_word = ({16'd0, subtype} == GPTP_CAP) ?
-                                           {fields[`ATW_B_SIG_INT0], fields[`ATW_B_SIG_FLAGS]} :
-                                           {fields[`ATW_B_SIG_INT0], fields[`ATW_B_SIG_INT1]};
-                        5'd11:
-                        body_word = ({16'd0, subtype} == GPTP_CAP) ?
-                                           16'd0 : {fields[`ATW_B_SIG_INT2], fields[`ATW_B_SIG_FLAGS]};
-                        default: body_word = 16'd0;
-                    endcase
-                end
-                default: body_word = 16'd0;
-            endcase
-        end
-    endfunction
-
     // Request, trace reads and output beats
     always @(*) begin
-        state_next      = state_reg;
-        line_next       = line_reg;
-        req_next        = req_reg;
-        tlv_next        = tlv_reg;
-        tr_port_next    = tr_port_reg;
-        tr_slot_next    = tr_slot_reg;
-        tr_len_next     = tr_len_reg;
-        rd_count_next   = rd_count_reg;
-        inflight_next   = inflight_reg;
-        hold_valid_next = 1'b0;
-        hold_set_next   = 1'b0;
-        beat_next       = beat_reg;
-        out_valid_next  = out_valid_reg;
-        out_data_next   = out_data_reg;
-        out_sof_next    = out_sof_reg;
-        out_eof_next    = out_eof_reg;
-        bad_next        = bad_reg;
+        state_next         = state_reg;
+        line_next          = line_reg;
+        req_next           = req_reg;
+        tlv_next           = tlv_reg;
+        tr_port_next       = tr_port_reg;
+        tr_slot_next       = tr_slot_reg;
+        tr_len_next        = tr_len_reg;
+        rd_count_next      = rd_count_reg;
+        inflight_next      = inflight_reg;
+        hold_valid_next    = 1'b0;
+        hold_set_next      = 1'b0;
+        beat_next          = beat_reg;
+        out_valid_next     = out_valid_reg;
+        out_data_next      = out_data_reg;
+        out_sof_next       = out_sof_reg;
+        out_eof_next       = out_eof_reg;
+        bad_next           = bad_reg;
+        has_body_next      = has_body_reg;
+        slot_next          = slot_reg;
+        body_last_next     = body_last_reg;
+        body_count_next    = body_count_reg;
+        body_inflight_next = body_rd_en;
+        if (body_rd_en) begin
+            body_count_next = body_count_reg + 1'b1;
+        end
 
         // Latch the request and its source trace
         if (take) begin
@@ -422,12 +385,16 @@ module atw_tx_build #(
             line_next = s_line;
             req_next = s_req;
             tlv_next = (s_line == `ATW_TXQ_ANNOUNCE) && announce_tlv;
-            tr_port_next = s_body[`ATW_B_TR_PORT];
-            tr_slot_next = s_body[`ATW_B_TR_SLOT];
-            tr_len_next = s_body[`ATW_B_TR_LEN];
+            tr_port_next = s_req[`ATW_Q_TR_PORT];
+            tr_slot_next = s_req[`ATW_Q_TR_SLOT];
+            tr_len_next = s_req[`ATW_Q_TR_LEN];
             rd_count_next = 7'd0;
             bad_next = 1'b0;
-            hold_valid_next = (s_line == `ATW_TXQ_ANNOUNCE) && announce_tlv && (s_body[`ATW_B_TR_LEN] != 7'd0);
+            hold_valid_next = (s_line == `ATW_TXQ_ANNOUNCE) && announce_tlv && (s_req[`ATW_Q_TR_LEN] != 7'd0);
+            has_body_next = s_req[`ATW_Q_HAS_BODY];
+            slot_next = s_slot;
+            body_last_next = body_last(s_line);
+            body_count_next = {(XW + 1) {1'b0}};
             hold_set_next = 1'b1;
         end
 
@@ -458,54 +425,65 @@ module atw_tx_build #(
             out_sof_next   = start;
             out_eof_next   = (gen_beat == last_beat_reg);
         end
-        if (underrun_next) begin
+        // End the frame with err rather than send a word that is not there
+        if (underrun_next || body_late) begin
             bad_next = 1'b1;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n || port_rst) begin
-            state_reg      <= ST_IDLE;
-            line_reg       <= 3'd0;
-            req_reg        <= {`ATW_TXREQ_W{1'b0}};
-            tlv_reg        <= 1'b0;
-            tr_port_reg    <= {`ATW_PORT_W{1'b0}};
-            tr_slot_reg    <= 3'd0;
-            tr_len_reg     <= 7'd0;
-            rd_count_reg   <= 7'd0;
-            inflight_reg   <= {LEVEL_W{1'b0}};
-            hold_valid_reg <= 1'b0;
-            hold_set_reg   <= 1'b0;
-            msg_len_reg    <= 16'd0;
-            last_beat_reg  <= 10'd0;
-            beat_reg       <= 10'd0;
-            out_valid_reg  <= 1'b0;
-            out_data_reg   <= {BW{1'b0}};
-            out_sof_reg    <= 1'b0;
-            out_eof_reg    <= 1'b0;
-            bad_reg        <= 1'b0;
-            underrun_reg   <= 1'b0;
+            state_reg         <= ST_IDLE;
+            line_reg          <= 3'd0;
+            req_reg           <= {`ATW_TXREQ_W{1'b0}};
+            tlv_reg           <= 1'b0;
+            tr_port_reg       <= {`ATW_PORT_W{1'b0}};
+            tr_slot_reg       <= 3'd0;
+            tr_len_reg        <= 7'd0;
+            rd_count_reg      <= 7'd0;
+            inflight_reg      <= {LEVEL_W{1'b0}};
+            hold_valid_reg    <= 1'b0;
+            hold_set_reg      <= 1'b0;
+            msg_len_reg       <= 16'd0;
+            last_beat_reg     <= 10'd0;
+            beat_reg          <= 10'd0;
+            out_valid_reg     <= 1'b0;
+            out_data_reg      <= {BW{1'b0}};
+            out_sof_reg       <= 1'b0;
+            out_eof_reg       <= 1'b0;
+            bad_reg           <= 1'b0;
+            underrun_reg      <= 1'b0;
+            has_body_reg      <= 1'b0;
+            slot_reg          <= {`ATW_TXB_SLOT_W{1'b0}};
+            body_last_reg     <= {XW{1'b0}};
+            body_count_reg    <= {(XW + 1) {1'b0}};
+            body_inflight_reg <= 1'b0;
         end else begin
-            state_reg      <= state_next;
-            line_reg       <= line_next;
-            req_reg        <= req_next;
-            tlv_reg        <= tlv_next;
-            tr_port_reg    <= tr_port_next;
-            tr_slot_reg    <= tr_slot_next;
-            tr_len_reg     <= tr_len_next;
-            rd_count_reg   <= rd_count_next;
-            inflight_reg   <= inflight_next;
-            hold_valid_reg <= hold_valid_next;
-            hold_set_reg   <= hold_set_next;
-            msg_len_reg    <= msg_len_next;
-            last_beat_reg  <= last_beat_next;
-            beat_reg       <= beat_next;
-            out_valid_reg  <= out_valid_next;
-            out_data_reg   <= out_data_next;
-            out_sof_reg    <= out_sof_next;
-            out_eof_reg    <= out_eof_next;
-            bad_reg        <= bad_next;
-            underrun_reg   <= underrun_next;
+            state_reg         <= state_next;
+            line_reg          <= line_next;
+            req_reg           <= req_next;
+            tlv_reg           <= tlv_next;
+            tr_port_reg       <= tr_port_next;
+            tr_slot_reg       <= tr_slot_next;
+            tr_len_reg        <= tr_len_next;
+            rd_count_reg      <= rd_count_next;
+            inflight_reg      <= inflight_next;
+            hold_valid_reg    <= hold_valid_next;
+            hold_set_reg      <= hold_set_next;
+            msg_len_reg       <= msg_len_next;
+            last_beat_reg     <= last_beat_next;
+            beat_reg          <= beat_next;
+            out_valid_reg     <= out_valid_next;
+            out_data_reg      <= out_data_next;
+            out_sof_reg       <= out_sof_next;
+            out_eof_reg       <= out_eof_next;
+            bad_reg           <= bad_next;
+            underrun_reg      <= underrun_next;
+            has_body_reg      <= has_body_next;
+            slot_reg          <= slot_next;
+            body_last_reg     <= body_last_next;
+            body_count_reg    <= body_count_next;
+            body_inflight_reg <= body_inflight_next;
         end
     end
 

@@ -74,19 +74,11 @@ module atw_bmca_chk #(
             logic [QW-1:0]            sig_prev;
             logic                     ann_waiting;
             logic                     sig_waiting;
-            /* verilator lint_off UNUSEDSIGNAL */
-            logic [`ATW_BODY_W-1:0]   ann_body;
-            logic [`ATW_BODY_W-1:0]   sig_body;
-            logic [7:0]               sig_flags;
-            /* verilator lint_on UNUSEDSIGNAL */
             logic [`ATW_DOM_W-1:0]    ann_dom;
             logic [RW-1:0]            ann_role;
 
             assign ann_request = ann_data[p*QW +: QW];
             assign sig_request = sig_data[p*QW +: QW];
-            assign ann_body = ann_request[`ATW_Q_BODY];
-            assign sig_body = sig_request[`ATW_Q_BODY];
-            assign sig_flags = sig_body[`ATW_B_SIG_FLAGS];
             assign ann_dom = ann_request[`ATW_Q_DOM];
             assign ann_role = role_prev[(ann_dom*NP + p)*RW +: RW];
 
@@ -117,18 +109,11 @@ module atw_bmca_chk #(
                 sig_valid[p] |-> sig_request[`ATW_Q_TYPE] == `ATW_MSG_SIGNALING &&
                                  sig_request[`ATW_Q_HANDLE] == {4'd0, sig_request[`ATW_Q_DOM], `ATW_MSG_SIGNALING, `ATW_ENG_BMCA});
 
-            // Signaling carries the gPTP-capable TLV or an interval request that keeps every interval
-            a_sig_tlv: assert property (@(posedge clk) disable iff (!rst_n)
-                sig_valid[p] |-> sig_body[`ATW_B_SIG_SUBTYPE] == 8'h04 ||
-                                 (sig_body[`ATW_B_SIG_SUBTYPE] == 8'h02 &&
-                                  sig_body[`ATW_B_SIG_INT0] == 8'h80 && sig_body[`ATW_B_SIG_INT1] == 8'h80 &&
-                                  sig_body[`ATW_B_SIG_INT2] == 8'h80 && sig_flags[7:3] == 5'd0 &&
-                                  sig_flags[1:0] == 2'b11));
             a_ann_trace_flags: assert property (@(posedge clk) disable iff (!rst_n)
-                ann_valid[p] |-> ann_body[`ATW_B_TR_VALID] != ann_body[`ATW_B_TR_OVERFLOW]);
+                ann_valid[p] |-> ann_request[`ATW_Q_TR_VALID] != ann_request[`ATW_Q_TR_OVERFLOW]);
             a_gm_announce: assert property (@(posedge clk) disable iff (!rst_n)
                 ann_valid[p] && !$past(ann_valid[p]) && is_gm_prev[ann_dom] |->
-                    ann_body[`ATW_B_STEPS] == 16'd0 && ann_body[`ATW_B_TR_VALID] && ann_body[`ATW_B_TR_LEN] == 7'd0);
+                    ann_request[`ATW_Q_TR_VALID] && ann_request[`ATW_Q_TR_LEN] == 7'd0);
 
             // Announce leaves only master ports
             a_ann_master: assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,6 +153,55 @@ bind atw_bmca atw_bmca_chk #(
     .auto_gm       (auto_gm),
     .role          (role),
     .is_gm         (is_gm)
+);
+
+// Bodies of the posted Announce and Signaling messages
+module atw_bmca_tx_chk #(
+    parameter NUM_DOMAINS = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     ann_post,
+    input logic                     sig_post,
+    input logic [1:0]               scan_d,
+    input logic [NUM_DOMAINS-1:0]   is_gm,
+    input logic [`ATW_BODY_W-1:0]   ann_body,
+    input logic [`ATW_BODY_W-1:0]   sig_body,
+    input logic                     stage_busy
+);
+
+    logic [7:0] sig_flags;
+
+    assign sig_flags = sig_body[`ATW_B_SIG_FLAGS];
+
+    // Signaling carries the gPTP-capable TLV or an interval request that keeps every interval
+    a_sig_tlv: assert property (@(posedge clk) disable iff (!rst_n)
+        sig_post |-> sig_body[`ATW_B_SIG_SUBTYPE] == 8'h04 ||
+                     (sig_body[`ATW_B_SIG_SUBTYPE] == 8'h02 &&
+                      sig_body[`ATW_B_SIG_INT0] == 8'h80 && sig_body[`ATW_B_SIG_INT1] == 8'h80 &&
+                      sig_body[`ATW_B_SIG_INT2] == 8'h80 && sig_flags[7:3] == 5'd0 &&
+                      sig_flags[1:0] == 2'b11));
+    a_gm_steps: assert property (@(posedge clk) disable iff (!rst_n)
+        ann_post && is_gm[scan_d] |-> ann_body[`ATW_B_STEPS] == 16'd0 && ann_body[`ATW_B_TR_LEN] == 7'd0);
+
+    // One body at a time goes to the writer
+    a_one_post: assert property (@(posedge clk) disable iff (!rst_n)
+        !(ann_post && sig_post) && !((ann_post || sig_post) && stage_busy));
+
+endmodule
+
+bind atw_bmca_tx atw_bmca_tx_chk #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_bmca_tx_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ann_post  (ann_post),
+    .sig_post  (sig_post),
+    .scan_d    (scan_d),
+    .is_gm     (is_gm),
+    .ann_body  (ann_body),
+    .sig_body  (sig_body),
+    .stage_busy(stage_busy)
 );
 
 module atw_bmca_rx_chk #(

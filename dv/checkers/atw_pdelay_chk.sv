@@ -237,7 +237,10 @@ module atw_pdelay_resp_chk #(
     input logic                              clk,
     input logic                              rst_n,
     input logic [NUM_PORTS-1:0]              m_resp_valid,
-    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0] m_resp_data
+    input logic [NUM_PORTS*`ATW_TXREQ_W-1:0] m_resp_data,
+    input logic                              body_load,
+    input logic                              body_one_step,
+    input logic [63:0]                       body_corr
 );
 
     localparam QW = `ATW_TXREQ_W;
@@ -251,12 +254,21 @@ module atw_pdelay_resp_chk #(
     generate
         for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
             // A one-step Pdelay_Resp is sent with twoStepFlag clear and no correction
-            assert property (m_resp_valid[p] && m_resp_data[p*QW+`ATW_Q_ONE_STEP]
-                             |-> !m_resp_data[p*QW+54+`ATW_FLAG_TWO_STEP]
-                                 && (m_resp_data[p*QW+70+:64] == 64'd0))
-                else $error("atw_pdelay_resp: one-step Pdelay_Resp on port %0d has twoStepFlag or correctionField set", p);
+            logic [QW-1:0] resp_request;
+            logic [15:0]   resp_flags;
+
+            assign resp_request = m_resp_data[p*QW+:QW];
+            assign resp_flags   = resp_request[`ATW_Q_FLAGS];
+
+            assert property (m_resp_valid[p] && resp_request[`ATW_Q_ONE_STEP]
+                             |-> !resp_flags[`ATW_FLAG_TWO_STEP])
+                else $error("atw_pdelay_resp: one-step Pdelay_Resp on port %0d has twoStepFlag set", p);
         end
     endgenerate
+
+    // A one-step Pdelay_Resp is written with no correction
+    assert property (body_load && body_one_step |-> body_corr == 64'd0)
+        else $error("atw_pdelay_resp: one-step Pdelay_Resp body with correctionField set");
 
 endmodule
 
@@ -266,7 +278,10 @@ bind atw_pdelay_resp atw_pdelay_resp_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .m_resp_valid(m_resp_valid),
-    .m_resp_data (m_resp_data)
+    .m_resp_data (m_resp_data),
+    .body_load   (body_found && !body_busy && !body_rfu),
+    .body_one_step(rsp_one_step_reg[body_port]),
+    .body_corr   (body_corr)
 );
 
 // Peer delay result store checker

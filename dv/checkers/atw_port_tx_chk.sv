@@ -22,7 +22,11 @@ module atw_port_tx_chk (
     input logic                                 tr_rd_valid,
     input logic                                 tr_rd_ready,
     input logic                                 tr_rsp_valid,
-    input logic                                 build_underrun
+    input logic                                 build_underrun,
+    input logic                                 build_take,
+    input logic [2:0]                           pick,
+    input logic [`ATW_NUM_TXQ-1:0]              drop,
+    input logic [`ATW_NUM_TXQ-1:0]              stale
 );
 
     localparam QW = `ATW_TXREQ_W;
@@ -59,6 +63,14 @@ module atw_port_tx_chk (
                 else $error("atw_port_tx: TX request line %0d changed before it was taken", q);
         end
     endgenerate
+
+    // Every request handed over is either built or dropped and counted, never both
+    a_take_or_drop: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        txq_ready == (drop | ({{(`ATW_NUM_TXQ - 1) {1'b0}}, build_take} << pick)) && !(build_take && drop[pick]))
+        else $error("atw_port_tx: TX request handed over without a build or a drop");
+    a_drop_counted: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        (drop & ~stale & ~(`ATW_NUM_TXQ'(1) << `ATW_TXQ_PD_RESP)) == '0)
+        else $error("atw_port_tx: TX request dropped with no counter for it");
 
     // No MAC TX transfer while the port is in reset
     a_mac_reset: assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,5 +125,9 @@ bind atw_port_tx atw_port_tx_chk u_atw_port_tx_chk (
     .tr_rd_valid   (tr_rd_valid),
     .tr_rd_ready   (tr_rd_ready),
     .tr_rsp_valid  (tr_rsp_valid),
-    .build_underrun(build_underrun)
+    .build_underrun(build_underrun),
+    .build_take    (build_take),
+    .pick          (pick),
+    .drop          (drop),
+    .stale         (stale)
 );

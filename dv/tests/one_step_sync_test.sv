@@ -16,8 +16,14 @@ bit one_step_seq_valid;
 logic [15:0] one_step_last_seq;
 bit one_step_seq_two_step[logic [15:0]];
 
+// Correction and body posted with the Sync request of the watched port, from the engine's body writer
+logic [`ATW_BODY_W-1:0] one_step_body;
+logic [63:0] one_step_corr;
+
 // Compare one taken Sync request of the relay with the relay model of instance 0
-function automatic void one_step_check_relay(logic [`ATW_TXREQ_W-1:0] request);
+function automatic void one_step_check_relay(logic [`ATW_TXREQ_W-1:0] request,
+                                            logic [`ATW_BODY_W-1:0] posted_body,
+                                            logic [63:0] posted_corr);
   logic [`ATW_BODY_W-1:0] body;
   atw_fine_t origin;
   atw_fine_t ref_time;
@@ -27,10 +33,11 @@ function automatic void one_step_check_relay(logic [`ATW_TXREQ_W-1:0] request);
   bit matched;
   string detail;
 
-  body = request[`ATW_Q_BODY];
+  body = posted_body;
+  if (!request[`ATW_Q_HAS_BODY]) inst[0].error("relayed one-step Sync without a body");
   origin = atw_wts_to_fine(body[`ATW_B_ORIGIN]);
   ref_time = atw_ts_to_fine(atw_ts_unpack(request[`ATW_Q_REF]));
-  corr = atw_ivl_t'(request[`ATW_Q_CORR]);
+  corr = atw_ivl_t'(posted_corr);
   rate = int'(request[`ATW_Q_RATE]);
   if (request[`ATW_Q_ORIGIN_NOW]) inst[0].error("relayed one-step Sync asks for the origin at departure");
   if (body[`ATW_B_CSRO] != request[`ATW_Q_RATE]) begin
@@ -78,8 +85,7 @@ endfunction
 
 function automatic void one_step_check_gm(logic [`ATW_TXREQ_W-1:0] request);
   if (!request[`ATW_Q_ORIGIN_NOW]) inst[0].error("grandmaster one-step Sync without origin at departure");
-  if (request[`ATW_Q_CORR] != 0 || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0
-      || request[`ATW_Q_BODY] != 0) begin
+  if (request[`ATW_Q_HAS_BODY] || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0) begin
     inst[0].error("grandmaster one-step Sync with a non-zero correction, REF, RATE or body");
   end
   one_step_checked++;
@@ -93,6 +99,12 @@ task automatic one_step_monitor();
     logic [15:0] seq;
     @(negedge clk[0]);
     if (!one_step_watch) continue;
+    if (g_node[0].dut.u_sync.u_tx.u_stage.load && !g_node[0].dut.u_sync.u_tx.u_stage.busy
+        && g_node[0].dut.u_sync.u_tx.u_stage.load_port == ONE_STEP_PORT
+        && g_node[0].dut.u_sync.u_tx.u_stage.load_line == `ATW_TXQ_SYNC) begin
+      one_step_body = g_node[0].dut.u_sync.u_tx.u_stage.load_body;
+      one_step_corr = g_node[0].dut.u_sync.u_tx.u_stage.load_corr;
+    end
     if (g_node[0].dut.sy_sync_valid[ONE_STEP_PORT] && g_node[0].dut.sy_sync_ready[ONE_STEP_PORT]) begin
       request = g_node[0].dut.sy_sync_data[ONE_STEP_PORT*`ATW_TXREQ_W+:`ATW_TXREQ_W];
       flags = request[`ATW_Q_FLAGS];
@@ -110,7 +122,7 @@ task automatic one_step_monitor();
       if (!request[`ATW_Q_ONE_STEP]) begin
         one_step_two_step_syncs++;
       end else if (one_step_mode == ONE_STEP_RELAY) begin
-        one_step_check_relay(request);
+        one_step_check_relay(request, one_step_body, one_step_corr);
       end else begin
         one_step_check_gm(request);
       end

@@ -6,7 +6,9 @@ rtl/atw_bmca_cmp.v
 rtl/atw_bmca_qual.v
 rtl/atw_bmca_rx.v
 rtl/atw_bmca_tx.v
+rtl/atw_tx_stage.v
 rtl/atw_bmca.v
 dv/checkers/atw_bmca_chk.sv
+dv/checkers/atw_tx_store_chk.sv
 dv/ref/atw_ref_pkg.sv
 dv/unit/bmca/tb_bmca.sv

@@ -73,6 +73,10 @@ module tb_bmca;
     logic [NP-1:0]               sig_valid;
     logic [NP*QW-1:0]            sig_data;
     logic [NP-1:0]               sig_ready = '0;
+    logic                        body_valid;
+    logic [2:0]                  body_port;
+    logic [`ATW_BWR_W-1:0]       body_data;
+    logic                        body_ready = '0;
     logic                        tr_valid;
     logic [2:0]                  tr_port;
     logic [2:0]                  tr_slot;
@@ -117,6 +121,10 @@ module tb_bmca;
         .sig_valid        (sig_valid),
         .sig_data         (sig_data),
         .sig_ready        (sig_ready),
+        .body_valid       (body_valid),
+        .body_port        (body_port),
+        .body_data        (body_data),
+        .body_ready       (body_ready),
         .tr_valid         (tr_valid),
         .tr_port          (tr_port),
         .tr_slot          (tr_slot),
@@ -146,6 +154,21 @@ module tb_bmca;
     trace_cmd_t     trace_cmds[$];
     logic [QW-1:0]  ann_seen [NP][$];
     logic [QW-1:0]  sig_seen [NP][$];
+
+    // Bodies posted with the requests, from the body writer, with the request's pathTrace fields
+    logic [`ATW_BODY_W-1:0] posted_body [NP][2];
+    logic [`ATW_BODY_W-1:0] ann_body_seen [NP][$];
+    logic [`ATW_BODY_W-1:0] sig_body_seen [NP][$];
+
+    function automatic logic [`ATW_BODY_W-1:0] with_trace(input logic [QW-1:0] request,
+                                                          input logic [`ATW_BODY_W-1:0] body);
+        body[`ATW_B_TR_LEN] = request[`ATW_Q_TR_LEN];
+        body[`ATW_B_TR_SLOT] = request[`ATW_Q_TR_SLOT];
+        body[`ATW_B_TR_PORT] = request[`ATW_Q_TR_PORT];
+        body[`ATW_B_TR_VALID] = request[`ATW_Q_TR_VALID];
+        body[`ATW_B_TR_OVERFLOW] = request[`ATW_Q_TR_OVERFLOW];
+        return body;
+    endfunction
     int             role_irqs = 0;
     int             timeout_irqs = 0;
     int             cycle = 0;
@@ -156,9 +179,19 @@ module tb_bmca;
         cycle++;
         if (rst_n) begin
             if (tr_valid) trace_cmds.push_back('{port: tr_port, slot: tr_slot, dom: tr_dom, commit: tr_commit});
+            if (dut.u_tx.u_stage.load && !dut.u_tx.u_stage.busy) begin
+                posted_body[dut.u_tx.u_stage.load_port][dut.u_tx.u_stage.load_line == `ATW_TXQ_SIGNALING] =
+                    dut.u_tx.u_stage.load_body;
+            end
             for (int p = 0; p < NP; p++) begin
-                if (ann_valid[p] && ann_ready[p]) ann_seen[p].push_back(ann_data[p*QW +: QW]);
-                if (sig_valid[p] && sig_ready[p]) sig_seen[p].push_back(sig_data[p*QW +: QW]);
+                if (ann_valid[p] && ann_ready[p]) begin
+                    ann_seen[p].push_back(ann_data[p*QW +: QW]);
+                    ann_body_seen[p].push_back(with_trace(ann_data[p*QW +: QW], posted_body[p][0]));
+                end
+                if (sig_valid[p] && sig_ready[p]) begin
+                    sig_seen[p].push_back(sig_data[p*QW +: QW]);
+                    sig_body_seen[p].push_back(posted_body[p][1]);
+                end
             end
             if (irq_event[`ATW_IRQ_ROLE]) role_irqs++;
             if (irq_event[`ATW_IRQ_ANN_TIMEOUT]) timeout_irqs++;
@@ -169,6 +202,7 @@ module tb_bmca;
     always @(negedge clk) begin
         ann_ready = NP'($urandom) | NP'($urandom);
         sig_ready = NP'($urandom);
+        body_ready = 1'($urandom);
     end
 
     task automatic fail(input string reason);
@@ -291,6 +325,8 @@ module tb_bmca;
         for (int p = 0; p < NP; p++) begin
             ann_seen[p].delete();
             sig_seen[p].delete();
+            ann_body_seen[p].delete();
+            sig_body_seen[p].delete();
         end
     endtask
 
@@ -303,7 +339,7 @@ module tb_bmca;
         int last_seq = -1;
         foreach (ann_seen[port][i]) begin
             logic [QW-1:0] request = ann_seen[port][i];
-            logic [`ATW_BODY_W-1:0] body = request[`ATW_Q_BODY];
+            logic [`ATW_BODY_W-1:0] body = ann_body_seen[port][i];
             if (int'(request[`ATW_Q_DOM]) != dom) continue;
             count++;
             expect_equal({what, " type"}, 64'(request[`ATW_Q_TYPE]), 64'(`ATW_MSG_ANNOUNCE));
@@ -483,14 +519,14 @@ module tb_bmca;
                 fail($sformatf("%0d Signaling messages on port %0d", sig_seen[p].size(), p));
             foreach (sig_seen[p][i]) begin
                 automatic logic [QW-1:0] request = sig_seen[p][i];
-                automatic logic [`ATW_BODY_W-1:0] body = request[`ATW_Q_BODY];
+                automatic logic [`ATW_BODY_W-1:0] body = sig_body_seen[p][i];
                 expect_equal("Signaling type", 64'(request[`ATW_Q_TYPE]), 64'(`ATW_MSG_SIGNALING));
                 expect_equal("Signaling domain", 64'(request[`ATW_Q_DOM]), 64'd1);
                 expect_equal("Signaling target", 64'(body[`ATW_B_TARGET_ID]), 64'hFFFF_FFFF_FFFF_FFFF);
                 expect_equal("Signaling log interval", 64'(request[`ATW_Q_LOG_INT]), 64'h7F);
                 // Every interval sends the gPTP-capable TLV and then the interval request
                 if (i > 0) begin
-                    automatic logic [`ATW_BODY_W-1:0] previous = sig_seen[p][i-1][`ATW_Q_BODY];
+                    automatic logic [`ATW_BODY_W-1:0] previous = sig_body_seen[p][i-1];
                     if (body[`ATW_B_SIG_SUBTYPE] == previous[`ATW_B_SIG_SUBTYPE])
                         fail($sformatf("two Signaling messages of subtype %0d in a row on port %0d",
                                        body[`ATW_B_SIG_SUBTYPE], p));
@@ -887,7 +923,7 @@ module tb_bmca;
         begin
             automatic bit found = 1'b0;
             foreach (sig_seen[0][i]) begin
-                automatic logic [`ATW_BODY_W-1:0] body = sig_seen[0][i][`ATW_Q_BODY];
+                automatic logic [`ATW_BODY_W-1:0] body = sig_body_seen[0][i];
                 if (body[`ATW_B_SIG_SUBTYPE] == 8'd2) begin
                     expect_equal("one-step interval request flags", 64'(body[`ATW_B_SIG_FLAGS]), 64'h07);
                     found = 1'b1;
@@ -895,7 +931,7 @@ module tb_bmca;
             end
             if (!found) fail("no interval request after the one-step setting changed");
             foreach (sig_seen[1][i]) begin
-                automatic logic [`ATW_BODY_W-1:0] body = sig_seen[1][i][`ATW_Q_BODY];
+                automatic logic [`ATW_BODY_W-1:0] body = sig_body_seen[1][i];
                 if (body[`ATW_B_SIG_SUBTYPE] == 8'd2) fail("interval request on a port whose setting kept");
             end
         end

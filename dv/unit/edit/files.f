@@ -7,7 +7,10 @@ rtl/atw_tsu.v
 rtl/atw_tsu_rx.v
 rtl/atw_tsu_tx.v
 rtl/atw_tsu_add.v
+rtl/atw_pick_lowest.v
 rtl/atw_tx_build.v
+rtl/atw_tx_store.v
+rtl/atw_tx_stage.v
 rtl/atw_edit.v
 rtl/atw_edit_calc.v
 rtl/atw_edit_rate.v
@@ -17,5 +20,6 @@ dv/checkers/atw_fifo_chk.sv
 dv/checkers/atw_arith_chk.sv
 dv/checkers/atw_tsu_chk.sv
 dv/checkers/atw_edit_chk.sv
+dv/checkers/atw_tx_store_chk.sv
 dv/ref/atw_ref_pkg.sv
 dv/unit/edit/tb_edit.sv

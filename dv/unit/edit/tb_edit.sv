@@ -100,6 +100,23 @@ module tb_edit_bench #(
     logic                  bld_err;
     logic [QW-1:0]         bld_req;
 
+    // Body writer and body memory in front of the builder
+    logic                        stg_load = 1'b0;
+    logic [2:0]                  stg_line = '0;
+    logic                        stg_origin_now = 1'b0;
+    logic [`ATW_BODY_W-1:0]      stg_body = '0;
+    logic [63:0]                 stg_corr = '0;
+    logic                        stg_busy;
+    logic                        stg_valid;
+    logic [`ATW_BWR_W-1:0]       stg_data;
+    logic [`ATW_NUM_ENGINES-1:0] store_ready;
+    logic [`ATW_NUM_TXQ-1:0]     store_full;
+    logic [2:0]                  store_slot;
+    logic                        body_rd_en;
+    logic [5:0]                  body_rd_addr;
+    logic [63:0]                 body_rd_data;
+    logic                        bld_done;
+
     // PHY TX
     logic                  phy_valid;
     logic [15:0]           phy_data;
@@ -145,6 +162,43 @@ module tb_edit_bench #(
     assign e_err = sel_local ? bld_err : 1'b0;
     assign e_req = bld_req;
 
+    atw_tx_stage #(
+        .NUM_PORTS(1)
+    ) u_stage (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (1'b0),
+        .load           (stg_load),
+        .load_port      (1'b0),
+        .load_line      (stg_line),
+        .load_origin_now(stg_origin_now),
+        .load_body      (stg_body),
+        .load_corr      (stg_corr),
+        .busy           (stg_busy),
+        .m_valid        (stg_valid),
+        .m_port         (),
+        .m_data         (stg_data),
+        .m_ready        (store_ready[0])
+    );
+
+    atw_tx_store u_store (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .port_rst  (1'b0),
+        .s_valid   ({{(`ATW_NUM_ENGINES - 1) {1'b0}}, stg_valid}),
+        .s_data    ({{((`ATW_NUM_ENGINES - 1) * `ATW_BWR_W) {1'b0}}, stg_data}),
+        .s_ready   (store_ready),
+        .line_full (store_full),
+        .take      (bld_s_valid && bld_s_ready),
+        .take_line (bld_s_line),
+        .take_slot (store_slot),
+        .drop      ('0),
+        .build_done(bld_done),
+        .rd_en     (body_rd_en),
+        .rd_addr   (body_rd_addr),
+        .rd_data   (body_rd_data)
+    );
+
     atw_tx_build #(
         .PORT_INDEX(0)
     ) u_build (
@@ -157,6 +211,11 @@ module tb_edit_bench #(
         .s_ready      (bld_s_ready),
         .s_line       (bld_s_line),
         .s_req        (bld_s_req),
+        .s_slot       (store_slot),
+        .body_rd_en   (body_rd_en),
+        .body_rd_addr (body_rd_addr),
+        .body_rd_data (body_rd_data),
+        .done         (bld_done),
         .tr_rd_valid  (),
         .tr_rd_ready  (1'b0),
         .tr_rd_port   (),
@@ -767,6 +826,7 @@ module tb_edit_bench #(
     task automatic local_frame(int force_kind = -1, int force_dom = -1);
         logic [QW-1:0] req;
         logic [`ATW_BODY_W-1:0] body;
+        logic [63:0] corr;
         atw_msg_t msg;
         expect_t x;
         int kind;
@@ -789,9 +849,9 @@ module tb_edit_bench #(
         req[`ATW_Q_MINOR_SDO] = 8'd0;
         req[`ATW_Q_SEQ] = 16'($urandom);
         req[`ATW_Q_FLAGS] = 16'h0208;
-        req[`ATW_Q_CORR] = (($urandom % 2) == 0) ? 64'($urandom) : {$urandom, $urandom};
+        corr = (($urandom % 2) == 0) ? 64'($urandom) : {$urandom, $urandom};
         req[`ATW_Q_LOG_INT] = 8'hF3;
-        req[`ATW_Q_BODY] = body;
+        req[`ATW_Q_HAS_BODY] = 1'b1;
         req[`ATW_Q_REF] = atw_ts_pack(atw_fine_to_ts(atw_ts_to_fine(now) -
                                       (atw_fine_t'(200 + $urandom % 300000) <<< 32) -
                                       atw_fine_t'($urandom)));
@@ -812,8 +872,9 @@ module tb_edit_bench #(
             x.one_step = 1'b1;
             n_one_step++;
         end else if (kind < 7) begin
-            // two-step Sync
+            // two-step Sync, whose origin is zero
             x.one_step = 1'b0;
+            body[`ATW_B_ORIGIN] = 80'd0;
         end else begin
             // one-step Pdelay_Resp, REF is t2 with the fraction cleared
             msg = atw_msg_default(`ATW_MSG_PDELAY_RESP);
@@ -831,7 +892,7 @@ module tb_edit_bench #(
         msg.minor_sdo = 8'd0;
         msg.flags = req[`ATW_Q_FLAGS];
         msg.flags[`ATW_FLAG_TWO_STEP] = (msg.msg_type == `ATW_MSG_SYNC) && !x.one_step;
-        msg.corr = req[`ATW_Q_CORR];
+        msg.corr = corr;
         msg.src_id = {CLOCK_ID, 16'd1};
         msg.seq = req[`ATW_Q_SEQ];
         msg.log_int = req[`ATW_Q_LOG_INT];
@@ -852,10 +913,21 @@ module tb_edit_bench #(
         x.msg = msg;
 
         entry_queue.push_back(x);
+
+        // Write the body, then hand the request to the builder
         @(negedge clk);
+        while (stg_busy) @(negedge clk);
+        stg_load = 1'b1;
+        stg_line = (msg.msg_type == `ATW_MSG_SYNC) ? `ATW_TXQ_SYNC : `ATW_TXQ_PD_RESP;
+        stg_origin_now = req[`ATW_Q_ORIGIN_NOW];
+        stg_body = body;
+        stg_corr = corr;
+        @(negedge clk);
+        stg_load = 1'b0;
+        while (!store_full[stg_line]) @(negedge clk);
         sel_local = 1'b1;
         bld_s_valid = 1'b1;
-        bld_s_line = (msg.msg_type == `ATW_MSG_SYNC) ? `ATW_TXQ_SYNC : `ATW_TXQ_PD_RESP;
+        bld_s_line = stg_line;
         bld_s_req = req;
         @(posedge clk);
         while (!bld_s_ready) @(posedge clk);

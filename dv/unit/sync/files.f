@@ -5,6 +5,7 @@ rtl/atw_sync.v
 rtl/atw_sync_seq.v
 rtl/atw_sync_calc.v
 rtl/atw_sync_tx.v
+rtl/atw_tx_stage.v
 rtl/atw_interval_step.v
 rtl/atw_sync_slave.v
 rtl/atw_sync_relay.v
@@ -12,5 +13,6 @@ rtl/atw_sync_regs.v
 rtl/atw_sync_offset.v
 dv/checkers/atw_eng_front_chk.sv
 dv/checkers/atw_sync_chk.sv
+dv/checkers/atw_tx_store_chk.sv
 dv/ref/atw_ref_pkg.sv
 dv/unit/sync/tb_sync.sv

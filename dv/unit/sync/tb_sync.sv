@@ -51,6 +51,10 @@ module tb_sync;
   logic [NP-1:0]                      fu_valid;
   logic [NP*QW-1:0]                   fu_data;
   logic [NP-1:0]                      fu_ready;
+  logic                               body_valid;
+  logic [`ATW_PORT_W-1:0]             body_port;
+  logic [`ATW_BWR_W-1:0]              body_data;
+  logic                               body_ready;
   logic [NP*`ATW_IVL_W-1:0]           link_delay;
   logic [NP*`ATW_RATE_W-1:0]          nrr;
   logic [ND*NP*`ATW_ROLE_W-1:0]       role;
@@ -102,6 +106,10 @@ module tb_sync;
       .fu_valid         (fu_valid),
       .fu_data          (fu_data),
       .fu_ready         (fu_ready),
+      .body_valid       (body_valid),
+      .body_port        (body_port),
+      .body_data        (body_data),
+      .body_ready       (body_ready),
       .link_delay       (link_delay),
       .nrr              (nrr),
       .as_capable       ('1),
@@ -240,6 +248,7 @@ module tb_sync;
     mul_req_ready <= ($urandom_range(3) != 0);
     sync_ready <= NP'($urandom);
     fu_ready <= NP'($urandom);
+    body_ready <= 1'($urandom);
   end
 
   always @(*) begin
@@ -252,7 +261,17 @@ module tb_sync;
   end
 
   // Check the TX requests the ports take
+  // Correction and body posted with each request, taken from the engine's body writer
+  logic [`ATW_BODY_W-1:0] posted_body[NP][2];
+  atw_ivl_t posted_corr[NP][2];
+
   always @(posedge clk) begin
+    if (rst_n && dut.u_tx.u_stage.load && !dut.u_tx.u_stage.busy) begin
+      posted_body[dut.u_tx.u_stage.load_port][dut.u_tx.u_stage.load_line == `ATW_TXQ_FOLLOW_UP] =
+          dut.u_tx.u_stage.load_body;
+      posted_corr[dut.u_tx.u_stage.load_port][dut.u_tx.u_stage.load_line == `ATW_TXQ_FOLLOW_UP] =
+          dut.u_tx.u_stage.load_corr;
+    end
     for (int p = 0; p < NP; p++) begin
       if (rst_n && sync_valid[p] && sync_ready[p]) take_sync(p, sync_data[p*QW+:QW]);
       if (rst_n && fu_valid[p] && fu_ready[p]) take_fu(p, fu_data[p*QW+:QW]);
@@ -268,13 +287,13 @@ module tb_sync;
     d = int'(request[`ATW_Q_DOM]);
     seq = request[`ATW_Q_SEQ];
     flags = request[`ATW_Q_FLAGS];
-    body = request[`ATW_Q_BODY];
+    body = request[`ATW_Q_HAS_BODY] ? posted_body[p][0] : '0;
     sync_two_step[d][p][seq] = flags[`ATW_FLAG_TWO_STEP];
     if (request[`ATW_Q_ONE_STEP] == flags[`ATW_FLAG_TWO_STEP]) error($sformatf("port %0d Sync with ONE_STEP equal to twoStepFlag", p));
     if (d == 0 && p == RELAY_ONE_STEP) begin
-      check_one_step_relay(request);
+      check_one_step_relay(request, body, posted_corr[p][0]);
     end else if (d == GM_DOMAIN && p == GM_ONE_STEP) begin
-      if (!request[`ATW_Q_ONE_STEP] || !request[`ATW_Q_ORIGIN_NOW] || request[`ATW_Q_CORR] != 0
+      if (!request[`ATW_Q_ONE_STEP] || !request[`ATW_Q_ORIGIN_NOW] || request[`ATW_Q_HAS_BODY]
           || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0 || body != 0) begin
         error("grandmaster one-step Sync fields");
       end
@@ -300,8 +319,8 @@ module tb_sync;
     end
   endfunction
 
-  function automatic void check_one_step_relay(logic [QW-1:0] request);
-    logic [`ATW_BODY_W-1:0] body;
+  function automatic void check_one_step_relay(logic [QW-1:0] request, logic [`ATW_BODY_W-1:0] body,
+                                              atw_ivl_t corr);
     atw_fine_t origin;
     upstream_t up;
     int rr;
@@ -310,9 +329,8 @@ module tb_sync;
     atw_fine_t depart;
     atw_ivl_t edited;
     atw_ivl_t two_step;
-    body = request[`ATW_Q_BODY];
     origin = atw_wts_to_fine(body[`ATW_B_ORIGIN]);
-    if (!request[`ATW_Q_ONE_STEP] || request[`ATW_Q_ORIGIN_NOW]) error("relay one-step Sync flags");
+    if (!request[`ATW_Q_ONE_STEP] || request[`ATW_Q_ORIGIN_NOW] || !request[`ATW_Q_HAS_BODY]) error("relay one-step Sync flags");
     if (!upstream.exists(origin)) begin
       error("one-step Sync with an unknown origin");
       return;
@@ -321,7 +339,7 @@ module tb_sync;
     rr = atw_rate_ratio(up.csro, nrr_eps);
     ref_model = atw_upstream_tx_time(up.t_in, mean_delay, nrr_eps);
     ref_time = atw_ts_to_fine(atw_ts_unpack(request[`ATW_Q_REF]));
-    if (atw_ivl_t'(request[`ATW_Q_CORR]) != up.corr) error("one-step Sync CORR");
+    if (corr != up.corr) error("one-step Sync CORR");
     if (int'(request[`ATW_Q_RATE]) != rr || int'(body[`ATW_B_CSRO]) != rr) error("one-step Sync RATE or CSRO");
     if (ref_time - ref_model > atw_ivl_to_fine(TOLERANCE) || ref_model - ref_time > atw_ivl_to_fine(TOLERANCE)) begin
       error($sformatf("one-step Sync REF off by %0d (2^-32 ns)", ref_time - ref_model));
@@ -329,7 +347,7 @@ module tb_sync;
 
     // The editor's correction equals the two-step relay correction
     depart = up.t_in + atw_ivl_to_fine(atw_ivl_t'($urandom_range(20000, 1000)) <<< 16);
-    edited = atw_ivl_t'(request[`ATW_Q_CORR]) + atw_rate_apply(atw_ivl_between(depart, ref_time), rr);
+    edited = corr + atw_rate_apply(atw_ivl_between(depart, ref_time), rr);
     two_step = atw_relay_corr_spec(up.corr, rr, nrr_eps, mean_delay, depart, up.t_in);
     if (edited - two_step > TOLERANCE || two_step - edited > TOLERANCE) begin
       error($sformatf("one-step edit gives %0d, two-step relay %0d", edited, two_step));
@@ -341,9 +359,12 @@ module tb_sync;
     int d;
     logic [15:0] seq;
     logic [`ATW_BODY_W-1:0] body;
+    atw_ivl_t corr;
     d = int'(request[`ATW_Q_DOM]);
     seq = request[`ATW_Q_SEQ];
-    body = request[`ATW_Q_BODY];
+    body = posted_body[p][1];
+    corr = posted_corr[p][1];
+    if (!request[`ATW_Q_HAS_BODY]) error($sformatf("port %0d Follow_Up without a body", p));
     if (!sync_two_step[d][p].exists(seq) || !sync_two_step[d][p][seq]) begin
       error($sformatf("port %0d Follow_Up seq %0d without a two-step Sync", p, seq));
       return;
@@ -351,7 +372,7 @@ module tb_sync;
     if (d == GM_DOMAIN) begin
       atw_ts_t dom_ts;
       dom_ts = atw_fine_to_ts(egress_local[d][p][seq] + (atw_fine_t'(d + 1) * 777 * ATW_FINE_PER_NS) + 12345);
-      if (body[`ATW_B_ORIGIN] != {dom_ts.sec, 2'b00, dom_ts.ns} || request[`ATW_Q_CORR] != {48'd0, dom_ts.frac}) begin
+      if (body[`ATW_B_ORIGIN] != {dom_ts.sec, 2'b00, dom_ts.ns} || corr != {48'd0, dom_ts.frac}) begin
         error("grandmaster Follow_Up origin or correction");
       end
       gm_fu++;
@@ -368,8 +389,8 @@ module tb_sync;
       up = upstream[origin];
       rr = atw_rate_ratio(up.csro, nrr_eps);
       model = atw_relay_corr_spec(up.corr, rr, nrr_eps, mean_delay, egress_local[d][p][seq], up.t_in);
-      if (atw_ivl_t'(request[`ATW_Q_CORR]) - model > TOLERANCE || model - atw_ivl_t'(request[`ATW_Q_CORR]) > TOLERANCE) begin
-        error($sformatf("relayed correction %0d, model %0d", atw_ivl_t'(request[`ATW_Q_CORR]), model));
+      if (corr - model > TOLERANCE || model - corr > TOLERANCE) begin
+        error($sformatf("relayed correction %0d, model %0d", corr, model));
       end
       if (int'(body[`ATW_B_CSRO]) != rr) error("relayed cumulativeScaledRateOffset");
       relayed_fu++;
@@ -457,6 +478,7 @@ module tb_sync;
     mul_rsp_tag = 0;
     sync_ready = 0;
     fu_ready = 0;
+    body_ready = 0;
     is_gm = 0;
     mean_delay = (atw_ivl_t'($urandom_range(600, 300)) <<< 16) + atw_ivl_t'($urandom_range(65535));
     nrr_eps = int'($urandom_range(400_000_000, 0)) - 200_000_000;
