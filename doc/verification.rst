@@ -820,8 +820,8 @@ The unit testbench dv/unit/edit/tb_edit.sv drives ``atw_edit`` of port 0
 with a body writer, the port's body memory, the builder, the TSU and the
 arithmetic engine, whose other clients load the multiplier. Each local frame's
 correctionField and body are written into a slot before its request is handed
-to the builder, as the engines do. Every frame that leaves PHY TX is compared byte for byte with
-the frame that ``atw_ref_pkg`` builds, and EDITED, CSUM_UPDATED and
+to the builder, as the engines do. Every frame that leaves PHY TX is compared
+byte for byte with the frame that ``atw_ref_pkg`` builds, and EDITED, CSUM_UPDATED and
 EDIT_SKIPPED must equal the testbench's counts. The testbench holds one bench
 at 4 ports and one at 8 ports. ``make test TEST=edit`` runs the 4-port bench
 with four edits across a second boundary and 1,200 random frames.

@@ -120,6 +120,10 @@ module atw_bmca_tx #(
     reg     [   NP-1:0] scan_bits;
     reg     [   NP-1:0] ann_busy_bits;
     reg     [   NP-1:0] sig_busy_bits;
+    reg     [   ND-1:0] scan_gm;
+    reg     [   ND-1:0] scan_gm_valid;
+    reg     [   ND-1:0] scan_none;
+    reg     [   ND-1:0] scan_held;
     /* verilator lint_on UNUSEDSIGNAL */
     reg                 ann_take;
     reg                 ann_post;
@@ -164,6 +168,10 @@ module atw_bmca_tx #(
         scan_bits = one_step_rx_cfg >> scan_p;
         ann_busy_bits = ann_valid >> scan_p;
         sig_busy_bits = sig_valid >> scan_p;
+        scan_gm = is_gm >> scan_d;
+        scan_gm_valid = gm_valid >> scan_d;
+        scan_none = trace_none >> scan_d;
+        scan_held = trace_held >> scan_d;
         scan_steps = (gm_steps[scan_d*16+:16] == 16'hFFFF) ? 16'hFFFF : gm_steps[scan_d*16+:16] + 16'd1;
         scan_mir_flags = 8'd0;
         scan_mir_flags[`ATW_MIR_COMPUTE_NRR] = 1'b1;
@@ -172,7 +180,7 @@ module atw_bmca_tx #(
 
         // An Announce goes first, a Signaling waits while the body writer is busy
         ann_take = ann_pending_reg[scan_e] && !ann_busy_bits[0] && !stage_busy;
-        ann_post = ann_take && (role[scan_e*RW+:RW] == `ATW_ROLE_MASTER) && (is_gm[scan_d] || gm_valid[scan_d]);
+        ann_post = ann_take && (role[scan_e*RW+:RW] == `ATW_ROLE_MASTER) && (scan_gm[0] || scan_gm_valid[0]);
         sig_post = (sig_pending_reg[scan_e] || mir_pending_reg[scan_e]) && !sig_busy_bits[0] &&
                    !stage_busy && !ann_post;
 
@@ -183,7 +191,7 @@ module atw_bmca_tx #(
         trace_at = {PW{1'b0}};
         trace_in = 3'd0;
         trace_count = 7'd0;
-        if (is_gm[scan_d]) begin
+        if (scan_gm[0]) begin
             ann_body[`ATW_B_UTC_OFFSET]  = cfg_time_source[scan_d*32+:16];
             ann_body[`ATW_B_TIME_SOURCE] = cfg_time_source[scan_d*32+16+:8];
             ann_body[`ATW_B_PRIO1]       = cfg_priority1[scan_d*8+:8];
@@ -199,11 +207,11 @@ module atw_bmca_tx #(
             ann_body[`ATW_B_GM_ID]       = gm_id[scan_d*64+:64];
             ann_body[`ATW_B_STEPS]       = scan_steps;
             // An empty received trace is relayed as the own clockIdentity only
-            trace_valid                  = !trace_none[scan_d];
-            trace_overflow               = trace_none[scan_d];
+            trace_valid                  = !scan_none[0];
+            trace_overflow               = scan_none[0];
             trace_at                     = trace_port[scan_d*PW+:PW];
             trace_in                     = trace_slot[scan_d*3+:3];
-            trace_count                  = trace_held[scan_d] ? trace_len[scan_d*7+:7] : 7'd0;
+            trace_count                  = scan_held[0] ? trace_len[scan_d*7+:7] : 7'd0;
         end
         ann_body[`ATW_B_TR_LEN]    = trace_count;
 
@@ -237,7 +245,7 @@ module atw_bmca_tx #(
         ann_request[`ATW_Q_SEQ] = ann_seq_reg[scan_e*16+:16];
         // The relay passes flags octet 1 on, synchronizationUncertain included
         ann_request[`ATW_Q_FLAGS] = {
-            8'd0, is_gm[scan_d] ? cfg_time_source[scan_d*32+24+:8] : gm_flags[scan_d*8+:8]
+            8'd0, scan_gm[0] ? cfg_time_source[scan_d*32+24+:8] : gm_flags[scan_d*8+:8]
         };
         ann_request[`ATW_Q_LOG_INT] = cfg_ann_log_interval[scan_d*8+:8];
         ann_request[`ATW_Q_TR_LEN] = trace_count;

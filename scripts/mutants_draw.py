@@ -39,6 +39,7 @@ UNIT_TEST = {
     "pdelay_calc": "pdelay", "pdelay_select": "pdelay_select", "edit_rate": "edit",
     "edit_regs": "edit", "bmca_rx": "bmca", "bmca_tx": "bmca",
     "fifo": "passthrough", "crc32_16": "passthrough", "rr_arb": "arith",
+    "tx_store": "relay", "tx_stage": "relay",
 }
 
 CONTROL = re.compile(r"\b(if|case|else)\b|_state|state_|\?")
