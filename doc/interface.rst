@@ -294,6 +294,9 @@ Two engines on one port's       Fixed priority per line: Pdelay_Resp, Sync,
 egress                          Follow_Up and Pdelay_Resp_Follow_Up (round
                                 robin between the two), Pdelay_Req,
                                 Announce, Signaling.
+Two engines write bodies to one The pdelay engine, then the sync engine,
+port's TX body memory           then the BMCA. The loser keeps its word and
+                                offers it again, at most 22 cycles in a row.
 Clients of the multiplier       Round robin, one issue per cycle; a client
                                 waits at most NUM_MUL - 1 cycles.
 Clients of the divider          Round robin, one divide at a time; a client

@@ -181,6 +181,16 @@ Time error               Domain 0 time of each instance minus the
 Responder                The link partner and grandmaster compute
                          meanLinkDelay from the design's responses and
                          compare it with the true link delay (2.5 ns)
+TX body memory           Bound checker ``atw_tx_store_chk``: no write reaches
+                         a slot held by the builder or owned by another line,
+                         a body opens a free slot and fills it in order, a
+                         slot passes to the builder or is dropped only with
+                         its body complete, the used slots are exactly those
+                         of the open lines and the builder, and every word
+                         the builder reads equals the word last written to
+                         it. ``atw_port_tx_chk`` requires every request
+                         handed over to be built or dropped with a counter,
+                         never both
 ======================== =====================================================
 
 Tests
