@@ -296,7 +296,7 @@ egress                          Follow_Up and Pdelay_Resp_Follow_Up (round
                                 Announce, Signaling.
 Two engines write bodies to one The pdelay engine, then the sync engine,
 port's TX body memory           then the BMCA. The loser keeps its word and
-                                offers it again, at most 22 cycles in a row.
+                                offers it again in the next cycle.
 Clients of the multiplier       Round robin, one issue per cycle; a client
                                 waits at most NUM_MUL - 1 cycles.
 Clients of the divider          Round robin, one divide at a time; a client
@@ -1993,8 +1993,9 @@ fields that the engine holds for them unchanged until they are taken.
 
 When words for one port meet in a cycle, the pdelay engine wins over the sync
 engine and both win over the BMCA. The loser sees its ready low, keeps the
-word and offers it again in the next cycle. Because each line of a port holds
-at most one body, a loser waits at most 22 cycles in a row (Pdelay_Resp and
+word and offers it again in the next cycle. Each line of a port holds at most
+one body, so between two requests that the builder takes, the winners can
+write at most 22 words to the port ahead of a loser (Pdelay_Resp and
 Pdelay_Resp_Follow_Up 4 words each, Sync and Follow_Up 7 each). A word for a
 port in reset is taken and dropped, and the writer drops the rest of that
 body.
