@@ -1998,7 +1998,10 @@ one body, so between two requests that the builder takes, the winners can
 write at most 22 words to the port ahead of a loser (Pdelay_Resp and
 Pdelay_Resp_Follow_Up 4 words each, Sync and Follow_Up 7 each). A word for a
 port in reset is taken and dropped, and the writer drops the rest of that
-body.
+body. The word write is a valid and ready handshake from the engines to
+the port. A register stage on it at a block boundary needs a skid buffer, and
+each stage delays only the cycle in which the request can be taken, never the
+builder's reads or the editor.
 
 The builder takes one TX request at a time, in a cycle in which it is idle and
 the port is not in reset, and raises ``txq_ready`` of the winning line for that
