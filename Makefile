@@ -14,7 +14,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test test-long model mutants synth clean
+.PHONY: all lint elab test test-long model formal mutants synth clean
 
 all: lint elab test
 
@@ -56,6 +56,10 @@ test-long:
 # Model-check the timestamp pairing rules
 model:
 	@scripts/run_model.sh $(BUILD)/model
+
+# Prove the unit invariants of dv/formal with SymbiYosys
+formal:
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_formal.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -6,7 +6,8 @@ module atw_arith_fv #(
     parameter NUM_MUL   = 3,
     parameter NUM_DIV   = 2,
     parameter CHECK_MUL = 1,
-    parameter CHECK_DIV = 1
+    parameter CHECK_DIV = 1,
+    parameter QUIET_EXIT = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -80,8 +81,8 @@ module atw_arith_fv #(
     wire [NUM_DIV-1:0] div_accepted = div_req_valid & div_req_ready;
 
     // Hold each request and its operands until it is accepted. Client
-    // requests come from reset registers, so none is raised in reset or in
-    // the first cycle after it.
+    // requests come from reset registers, so none is raised in reset or,
+    // with QUIET_EXIT, in the first cycle after it.
     reg  [NUM_MUL-1:0] mul_held_reg;
     reg  [NUM_MUL*TAGW-1:0] mul_tag_held_reg;
     reg  [NUM_DIV-1:0] div_held_reg;
@@ -100,7 +101,7 @@ module atw_arith_fv #(
         if (!started_reg) begin
             assume (!rst_n);
         end
-        if (!(started_reg && rst_n && out_of_reset_reg)) begin
+        if (!(started_reg && rst_n && (out_of_reset_reg || !QUIET_EXIT))) begin
             assume (mul_req_valid == {NUM_MUL{1'b0}});
             assume (div_req_valid == {NUM_DIV{1'b0}});
         end
@@ -227,6 +228,68 @@ module atw_arith_fv #(
             assert ((div_req_ready == {NUM_DIV{1'b0}}) || (div_owner_reg == {NUM_DIV{1'b0}}) || div_due);
             for (i = 0; i < NUM_DIV; i = i + 1) begin
                 assert (div_wait_reg[8*i+:8] <= DIV_WAIT);
+            end
+        end
+    end
+
+    // Tie the expected responses to the pipeline and divider state, so the
+    // checks above are inductive
+    localparam MIW = (NUM_MUL > 1) ? $clog2(NUM_MUL) : 1;
+    localparam DIW = (NUM_DIV > 1) ? $clog2(NUM_DIV) : 1;
+
+    reg [8*NUM_MUL-1:0] mul_position;
+    reg [8*NUM_DIV-1:0] div_position;
+    reg [          7:0] div_left;
+
+    always @(*) begin
+        for (i = 0; i < NUM_MUL; i = i + 1) begin
+            mul_position[8*i+:8] = (i >= dut.u_mul_arb.pointer_reg) ? i - dut.u_mul_arb.pointer_reg
+                                                                    : i + NUM_MUL - dut.u_mul_arb.pointer_reg;
+        end
+        for (i = 0; i < NUM_DIV; i = i + 1) begin
+            div_position[8*i+:8] = (i >= dut.u_div_arb.pointer_reg) ? i - dut.u_div_arb.pointer_reg
+                                                                    : i + NUM_DIV - dut.u_div_arb.pointer_reg;
+        end
+        div_left = (div_owner_reg != {NUM_DIV{1'b0}}) ? DIV_LATENCY - div_age_reg : 8'd0;
+    end
+
+    always @(*) begin
+        if (CHECK_MUL && started_reg) begin
+            assert (dut.u_mul_arb.pointer_reg < NUM_MUL);
+            assert (dut.active_reg == out_of_reset_reg);
+            assert (dut.mul1_client_reg == mul_expect_reg[0+:NUM_MUL]);
+            assert (dut.mul2_client_reg == mul_expect_reg[NUM_MUL+:NUM_MUL]);
+            assert (dut.mul3_client_reg == mul_expect_reg[2*NUM_MUL+:NUM_MUL]);
+            assert (dut.mul4_client_reg == mul_expect_reg[3*NUM_MUL+:NUM_MUL]);
+            assert ((dut.mul1_client_reg == {NUM_MUL{1'b0}}) || (dut.mul1_tag_reg == mul_expect_tag_reg[0+:TAGW]));
+            assert ((dut.mul2_client_reg == {NUM_MUL{1'b0}}) || (dut.mul2_tag_reg == mul_expect_tag_reg[TAGW+:TAGW]));
+            assert ((dut.mul3_client_reg == {NUM_MUL{1'b0}}) || (dut.mul3_tag_reg == mul_expect_tag_reg[2*TAGW+:TAGW]));
+            assert ((dut.mul4_client_reg == {NUM_MUL{1'b0}}) || (dut.mul4_tag_reg == mul_expect_tag_reg[3*TAGW+:TAGW]));
+            for (i = 0; i < NUM_MUL; i = i + 1) begin
+                if (QUIET_EXIT) begin
+                    assert (!mul_req_valid[i] || (mul_wait_reg[8*i+:8] + mul_position[8*i+:8] <= MUL_WAIT));
+                end
+                assert (mul_req_valid[i] || (mul_wait_reg[8*i+:8] == 8'd0));
+            end
+        end
+        if (CHECK_DIV && started_reg) begin
+            assert (dut.u_div_arb.pointer_reg < NUM_DIV);
+            assert (dut.active_reg == out_of_reset_reg);
+            assert (div_age_reg <= DIV_LATENCY);
+            assert ((div_owner_reg == {NUM_DIV{1'b0}}) == (div_age_reg == 6'd0));
+            assert ((div_owner_reg & (div_owner_reg - 1'b1)) == {NUM_DIV{1'b0}});
+            assert ((div_age_reg == 6'd0 || div_age_reg == DIV_LATENCY) == (dut.div_state_reg == 2'd0));
+            assert ((div_age_reg == 6'd1) == (dut.div_state_reg == 2'd1));
+            assert ((div_age_reg >= 6'd2 && div_age_reg <= 6'd49) == (dut.div_state_reg == 2'd2));
+            assert ((div_age_reg == 6'd50) == (dut.div_state_reg == 2'd3));
+            assert ((div_age_reg >= 6'd2 && div_age_reg <= 6'd50) ? (dut.div_count_reg == div_age_reg - 6'd2)
+                                                                : (dut.div_count_reg == 6'd0));
+            assert ((div_age_reg == 6'd0) || (dut.div_client_reg == div_owner_reg));
+            assert ((div_age_reg == 6'd0) || (div_age_reg == DIV_LATENCY) || (dut.div_tag_reg == div_tag_reg));
+            assert (dut.div_rsp_valid_reg == (div_due ? div_owner_reg : {NUM_DIV{1'b0}}));
+            for (i = 0; i < NUM_DIV; i = i + 1) begin
+                assert (!div_req_valid[i] || (div_wait_reg[8*i+:8] + div_left + DIV_LATENCY * div_position[8*i+:8] <= DIV_WAIT));
+                assert (div_req_valid[i] || (div_wait_reg[8*i+:8] == 8'd0));
             end
         end
     end

@@ -1,0 +1,22 @@
+[tasks]
+prove
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I. atw_clk_dom.v atw_clk.v atw_clk_fv.sv --top atw_clk_fv
+prep -top atw_clk_fv
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../../rtl/atw_defs.vh
+../../rtl/atw_clk_dom.v
+../../rtl/atw_clk.v
+atw_clk_fv.sv
