@@ -4,6 +4,7 @@ dv/checkers/atw_trace_chk.sv
 dv/checkers/atw_fifo_chk.sv
 dv/checkers/atw_regs_chk.sv
 dv/checkers/atw_bmca_chk.sv
+dv/checkers/atw_rr_arb_chk.sv
 dv/checkers/atw_arith_chk.sv
 dv/checkers/atw_clk_chk.sv
 dv/checkers/atw_pdelay_chk.sv

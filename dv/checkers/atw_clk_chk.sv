@@ -63,3 +63,73 @@ bind atw_clk atw_clk_chk #(
     .tod_epoch     (tod_epoch),
     .irq_event     (irq_event)
 );
+
+// Domain clock checker
+
+module atw_clk_dom_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [109:0] time_value,
+    input logic [  3:0] step_epoch,
+    input logic         stepped,
+    input logic [ 37:0] inc_reg,
+    input logic [  4:0] base_ns_reg,
+    input logic [ 31:0] base_frac_reg,
+    input logic [ 31:0] adj_reg,
+    input logic [ 31:0] slew_rate_reg
+);
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    wire [36:0] base = {base_ns_reg, base_frac_reg};
+
+    // Keep INC, ADJ and SLEW_RATE of the last three cycles
+    logic [36:0] base_history[3];
+    logic [31:0] rate_history[3];
+    logic [31:0] adj_past;
+    logic [ 2:0] run;
+
+    always_ff @(posedge clk) begin
+        base_history <= '{base, base_history[0], base_history[1]};
+        rate_history <= '{slew_rate_reg, rate_history[0], rate_history[1]};
+        adj_past <= adj_reg;
+        run <= !rst_n ? 3'd0 : (run == 3'd4) ? run : run + 3'd1;
+    end
+
+    // Slew of the cycle: the increment less INC and ADJ of the cycle before
+    wire signed [39:0] slew = $signed({2'b00, inc_reg}) - $signed({3'b000, base_history[0]})
+                            - $signed({{8{adj_past[31]}}, adj_past});
+    wire [39:0] rate_forward = {8'd0, rate_history[1]};
+    wire [39:0] half_base = {4'd0, base_history[2][36:1]};
+    wire [39:0] rate_limit = {8'd0, rate_history[2]};
+    wire [39:0] rate_back = (half_base < rate_limit) ? half_base : rate_limit;
+    wire        inc_usable = base_history[0][36:32] >= 5'd2 && base_history[1][36:32] >= 5'd2
+                          && base_history[2][36:32] >= 5'd2;
+
+    // A slew takes at most SLEW_RATE forward and the smaller of SLEW_RATE and
+    // half of INC back in each cycle, once INC is at least 2 ns
+    assert property (run == 3'd4 && inc_usable
+                     |-> slew <= $signed(rate_forward) && -slew <= $signed(rate_back))
+        else $error("atw_clk_dom: slew %0d outside +%0d and -%0d", slew, rate_forward, rate_back);
+
+    // The step epoch moves exactly in the cycle after stepped
+    assert property ($past(rst_n) |-> stepped == (step_epoch != $past(step_epoch)))
+        else $error("atw_clk_dom: stepped does not match the epoch change");
+
+endmodule
+
+bind atw_clk_dom atw_clk_dom_chk u_atw_clk_dom_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .time_value   (time_value),
+    .step_epoch   (step_epoch),
+    .stepped      (stepped),
+    .inc_reg      (inc_reg),
+    .base_ns_reg  (base_ns_reg),
+    .base_frac_reg(base_frac_reg),
+    .adj_reg      (adj_reg),
+    .slew_rate_reg(slew_rate_reg)
+);

@@ -102,6 +102,50 @@ module atw_edit_chk (
         e_move && origin_beat |-> origin_valid_reg)
         else $error("atw_edit: originTimestamp reached the edit stage before the departure time");
 
+    // Each frame leaves PHY TX with as many beats as it entered with,
+    // unless a port reset cut it
+    int in_beats;
+    int out_beats;
+    int lengths[$];
+    logic out_counted;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            in_beats <= 0;
+            lengths.delete();
+        end else if (s_valid && s_ready && (s_sof || in_open)) begin
+            if (s_eof) begin
+                lengths.push_back(in_beats + 1);
+                in_beats <= 0;
+            end else begin
+                in_beats <= in_beats + 1;
+            end
+        end
+        if (!rst_n || port_rst) begin
+            out_counted <= 1'b0;
+            out_beats <= 0;
+        end else if (m_phy_tx_valid && m_phy_tx_ready) begin
+            if (m_phy_tx_sof) begin
+                out_counted <= 1'b1;
+            end
+            if (m_phy_tx_eof) begin
+                out_beats <= 0;
+                if ((m_phy_tx_sof || out_counted) && lengths.size() != 0) begin
+                    void'(lengths.pop_front());
+                end
+                out_counted <= 1'b0;
+            end else begin
+                out_beats <= out_beats + 1;
+            end
+        end
+    end
+
+    a_phy_length: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        m_phy_tx_valid && m_phy_tx_ready && m_phy_tx_eof && (m_phy_tx_sof || out_counted) |->
+            lengths.size() != 0 && out_beats + 1 == lengths[0])
+        else $error("atw_edit: PHY TX frame of %0d beats, %0d entered", out_beats + 1,
+                    lengths.size() != 0 ? lengths[0] : 0);
+
     // A multiply request holds its operands until it is taken
     a_mul_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         mul_req_valid && !mul_req_ready |=>

@@ -10,8 +10,10 @@ module atw_fifo_chk #(
     input logic               clear,
     input logic               s_valid,
     input logic               s_ready,
+    input logic [  WIDTH-1:0] s_data,
     input logic               m_valid,
     input logic               m_ready,
+    input logic [  WIDTH-1:0] m_data,
     input logic [LEVEL_W-1:0] level
 );
 
@@ -39,6 +41,28 @@ module atw_fifo_chk #(
                                           - ($past(m_valid && m_ready) ? 1 : 0)))
         else $error("atw_fifo: level %0d does not follow push and pop", level);
 
+    assert property (m_valid == (level != 0))
+        else $error("atw_fifo: m_valid does not match level %0d", level);
+
+    // Entries leave in the order they came, each exactly once
+    logic [WIDTH-1:0] queue[$];
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+            queue.delete();
+        end else begin
+            if (m_valid && m_ready && queue.size() != 0) begin
+                void'(queue.pop_front());
+            end
+            if (s_valid && s_ready) begin
+                queue.push_back(s_data);
+            end
+        end
+    end
+
+    assert property (m_valid && m_ready |-> queue.size() != 0 && m_data == queue[0])
+        else $error("atw_fifo: popped data is not the oldest entry");
+
 endmodule
 
 bind atw_fifo atw_fifo_chk #(
@@ -50,7 +74,9 @@ bind atw_fifo atw_fifo_chk #(
     .clear  (clear),
     .s_valid(s_valid),
     .s_ready(s_ready),
+    .s_data (s_data),
     .m_valid(m_valid),
     .m_ready(m_ready),
+    .m_data (m_data),
     .level  (level)
 );

@@ -1,6 +1,7 @@
 rtl/atw_fifo.v
 rtl/atw_ram_2p.v
 rtl/atw_rr_arb.v
+dv/checkers/atw_rr_arb_chk.sv
 rtl/atw_crc32_16.v
 rtl/atw_arith.v
 rtl/atw_tsu.v
