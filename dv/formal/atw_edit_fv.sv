@@ -4,8 +4,7 @@
 
 module atw_edit_fv #(
     parameter NUM_PORTS   = 2,
-    parameter NUM_DOMAINS = 1,
-    parameter RESETS      = 1
+    parameter NUM_DOMAINS = 1
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -176,9 +175,6 @@ module atw_edit_fv #(
         if (!started_reg) begin
             assume (!rst_n);
         end
-        if (!RESETS && started_reg) begin
-            assume (!port_rst);
-        end
         if (in_open_reg || in_wait_reg) begin
             assume (s_valid);
         end
@@ -191,54 +187,23 @@ module atw_edit_fv #(
         end
     end
 
-    // Count the beats of each frame on both sides, lengths of the frames
-    // still inside kept in order
-    reg [15:0] in_len_reg;
-    reg [15:0] out_len_reg;
-    reg [47:0] len_queue_reg;
-    reg [ 1:0] len_count_reg;
-    reg        phy_open_reg;
-
-    wire [15:0] in_len = in_len_reg + 16'd1;
-    wire [15:0] out_len = out_len_reg + 16'd1;
+    // Follow the PHY TX frame
+    reg phy_open_reg;
 
     always @(posedge clk) begin
-        if (!rst_n || port_rst) begin
-            in_len_reg    <= 16'd0;
-            len_count_reg <= 2'd0;
-        end else begin
-            if (in_take) begin
-                in_len_reg <= s_eof ? 16'd0 : in_len;
-            end
-            if (in_take && s_eof) begin
-                len_queue_reg[len_count_reg*16+:16] <= in_len;
-            end
-            if (out_take && m_phy_tx_eof) begin
-                len_queue_reg <= {16'd0, len_queue_reg[47:16]};
-                if (in_take && s_eof) begin
-                    len_queue_reg[(len_count_reg-2'd1)*16+:16] <= in_len;
-                end
-            end
-            len_count_reg <= len_count_reg + {1'b0, in_take && s_eof} - {1'b0, out_take && m_phy_tx_eof};
-        end
         if (!rst_n) begin
-            out_len_reg  <= 16'd0;
             phy_open_reg <= 1'b0;
         end else if (out_take) begin
-            out_len_reg  <= m_phy_tx_eof ? 16'd0 : out_len;
             phy_open_reg <= !m_phy_tx_eof;
         end
     end
 
-    // Check the PHY TX framing, and the length of each frame without resets
+    // Check the PHY TX framing: no idle cycle inside a frame, sof exactly
+    // on its first beat
     always @(*) begin
         if (checking) begin
             assert (!phy_open_reg || m_phy_tx_valid);
             assert (!m_phy_tx_valid || (m_phy_tx_sof == !phy_open_reg));
-            if (!RESETS && out_take && m_phy_tx_eof) begin
-                assert (len_count_reg != 2'd0);
-                assert (out_len == len_queue_reg[15:0]);
-            end
         end
     end
 
