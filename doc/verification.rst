@@ -1186,6 +1186,91 @@ Row  Unit          Tests                   Result
 34   bmca_regs     bmca                    killed
 ==== ============= ======================= ===================================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the units whose invariants a simulation
+reaches only by chance. Each unit has a harness in dv/formal (``<unit>_fv.sv``)
+that instantiates it at a small size, drives every input freely under the
+assumptions the interface specification places on it, and checks immediate
+assertions. The file ``<unit>.sby`` lists the sizes as tasks. Yosys reads the
+harness with read_slang, and undefined bits (for example an out-of-range
+part-select) are replaced by free values, which can only make a proof harder.
+scripts/run_formal.sh runs every task of every file, ``JOBS`` at a time, with
+its folder and log in ``$(BUILD)/formal``. A task passes only when SymbiYosys
+reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR or a
+missing status fail the target, unless the task is listed in
+dv/known_issues.list as ``formal_<unit>_<task>``.
+
+Every proof in the table below is unbounded. Where a proof runs by k-induction, the harness also
+asserts the invariants that make it inductive (for example the divider state
+against the harness's count of cycles since acceptance), and these are proved
+with the rest. Every property is also written as concurrent SVA in the unit's
+bound checker in dv/checkers, so it runs in every Verilator test.
+
+============= ====================================================== =================== ===========
+Unit          Properties                                             Sizes (tasks)       Engine
+============= ====================================================== =================== ===========
+atw_rr_arb    At most one grant, a grant only to a requester,        N = 2, 3, 7         abc pdr
+              ``grant_valid`` and ``grant_index`` consistent, a
+              held request passed over by at most N - 1 grants
+atw_arith     Grants one-hot and only to a requester, nothing        3 and 7 multiply    smtbmc
+              accepted in reset, every multiply answered exactly     clients, 2 and 3    yices,
+              once on its own client's bit 4 cycles after            divide clients      induction
+              acceptance with its own tag, every divide answered                         depth 4
+              exactly once 51 cycles after acceptance with its own
+              tag and none accepted while one runs, every client
+              accepted within ``NUM_MUL`` - 1 or ``NUM_DIV`` x 51
+              cycles
+atw_clk_dom   Nanoseconds below 10^9, time rising every cycle        one domain          smtbmc
+              unless the step epoch moves (or the seconds wrap at                        yices,
+              2^48), ``stepped`` exactly with the epoch change, the                      induction
+              slew of each cycle at most ``SLEW_RATE`` forward and                       depth 5
+              the smaller of ``SLEW_RATE`` and half of ``INC`` back
+atw_clk       LocalClock nanoseconds below 10^9 and never falling,   two domains         smtbmc
+              domain nanoseconds below 10^9, time-of-day outputs                         yices,
+              equal to the broadcast, the step event exactly when                        induction
+              an epoch moves                                                             depth 3
+atw_edit      No idle cycle inside a PHY TX frame, ``sof`` exactly   2 ports, 1 domain   abc pdr
+              on the first beat of each frame, with port resets
+atw_fifo      ``s_ready`` low when full, in reset and during         depth 4 and 5,      abc pdr
+              ``clear``, ``m_valid`` exactly when not empty, level   width 4
+              equal to an independent count, and order: a freely
+              chosen entry leaves unchanged after exactly the
+              entries pushed before it
+============= ====================================================== =================== ===========
+
+The arithmetic engine's data path is not in the cone of any of these
+properties, so Yosys removes it and the multiplier and divider results are
+not proved. Those results are compared with the reference model in the
+``arith`` and ``edit`` unit tests. The harnesses rest on these assumptions:
+
+- Every client holds ``valid`` and its tag until ``ready`` (the arithmetic
+  engine section), and MAC TX presents a beat in every cycle from ``sof`` to
+  ``eof``, held until ready, with ``sof`` on the first beat only.
+- No arithmetic client raises ``valid`` in the first cycle after core reset,
+  because every client request comes from a reset register. The task
+  ``mul3_exit`` drops that assumption in a bounded run of 8 cycles and fails
+  in cycle 4 (known issues). Client 2 raises ``valid`` in the first cycle
+  after reset, which ``atw_arith`` does not accept because ``active_reg`` is
+  still low, clients 0 and 1 follow in cycles 1 and 2 and are served first,
+  and client 2 is accepted in cycle 3, 3 cycles after its ``valid`` against a
+  longest wait of ``NUM_MUL`` - 1 = 2.
+- ``INC_NS`` is written with 2 or more for the domain clock. Below 2 ns the
+  frequency adjust (up to 0.5 ns) and a backward slew (up to 1 ns) can exceed
+  the increment, which then wraps and moves the clock forward by about 64 ns.
+
+Two proofs did not close and are not in ``make formal``. The FIFO's RAM
+variant (more than 4,096 bits, with the read stage of the RAM wrapper)
+needs words of at least 1,025 bits at depth 4, and a bounded run reached only
+3 steps in 40 s. The length of each frame through the editor (PHY TX frame
+as long as the MAC TX frame) did not converge in abc pdr after 10 minutes,
+and a bounded run took 14 minutes for its 21st step, about where the first
+frame leaves the 18-stage line. Both are checked only by the bound checkers
+in simulation: the FIFO order by ``atw_fifo_chk`` (the ``wrap`` test runs
+700 x 16 and 300 x 20 FIFOs on the RAM variant) and the frame length by
+``a_phy_length`` in ``atw_edit_chk``.
+
 Results on the current design
 -----------------------------
 

@@ -25,7 +25,7 @@ echo "formal: ${#jobs[@]} tasks, $JOBS at a time, results in $out"
 # Run them, each in its own folder with its own log
 run_one() {
     local unit=$1 task=$2 out=$3
-    (cd dv/formal && sby -f --prefix "$out/$unit" "$unit.sby" "$task" > "$out/${unit}_$task.log" 2>&1)
+    (cd dv/formal && sby -f -d "$out/${unit}_$task" "$unit.sby" "$task" > "$out/${unit}_$task.log" 2>&1)
     local status
     status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/${unit}_$task.log" | tail -1)
     echo "formal: ${unit}_$task ${status:-ERROR}"

@@ -100,14 +100,15 @@ make lint elab mutants test
 | `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, from one build of a schemata copy of rtl/ per testbench with `+MUTANT=<id>`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
+| `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and FIFO, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
 Rumur, tshark and Python 3 with scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`)
 with OpenSTA for `make synth`. `.ci/run` installs the Debian packages, checks
 that the others are present and runs `make -k`, so every target reports even
-after one fails. `make model`, `make test-long` and `make synth` are not part
-of CI.
+after one fails. `make model`, `make formal`, `make test-long` and `make synth`
+are not part of CI. `make formal` needs `sby` with yices and yosys-abc.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -149,11 +150,24 @@ Each figure is from one seed.
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 25 killed, 4 equivalent, 1 waived (row 19, see known issues) | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / none / none | +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros | `make synth` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO) passed, all unbounded | all | 12 of 13 tasks, the 13th a known issue; 30 s of CPU (48 s with JOBS=3 on a loaded machine) | `make formal` |
 | CI time, 8 cores | 10 min | 48 min (mutants 15 min), with one long simulation running on the machine | `.ci/run` |
 
 ## Known issues
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
+
+- A multiply request raised in the first cycle after core reset is accepted
+  one cycle later than the longest wait the interface specification gives
+  (`NUM_MUL` - 1 cycles), because `atw_arith` holds every client off until
+  `active_reg` is set. With three clients, client 2 raising `valid` in that
+  cycle is accepted 3 cycles later instead of 2 (`make formal`, task
+  `atw_arith_mul3_exit`, listed in dv/known_issues.list). Client requests come
+  from reset registers, so the proofs of the other tasks assume no request in
+  that cycle.
+- The frame length through the editor and the order of the FIFO's RAM variant
+  have no closed proof (doc/verification.rst, section Formal proofs) and are
+  checked only by the bound checkers in simulation.
 
 - The top-level simulation is slow. In CPU time on the default build, with
   other simulations running on the machine, `make test TEST=passthrough`
