@@ -108,7 +108,8 @@ module atw_clk_fv #(
         end
     end
 
-    // Hold the domain pipelines in range, so the checks are inductive
+    // Hold the domain pipelines in range, so the checks are inductive. These
+    // name domains 0 and 1, so the harness runs with two domains only.
     always @(*) begin
         if (started_reg) begin
             assert (dut.g_dom[0].u_dom.target_reg[61:32] < NS_PER_SEC);
