@@ -202,6 +202,21 @@ package atw_bfm_pkg;
     int relayed;
   } atw_accepted_t;
 
+  // One frame as a PHY adapter saw it: sof cycle, phase and reference plane time
+  class atw_phy_record;
+    atw_bytes_t data;
+    longint sof_cycle;
+    longint eof_cycle;
+    int phase;
+    real edge_ns;
+    real period_ns;
+    real plane_ns;
+    real eof_ns;
+    atw_ivl_t latency;
+    bit speed_1g;
+    bit err;
+  endclass
+
   // ------------------------------------------------------------------
   // One atw_ptp instance with its PHY adapters, MAC models and checks
 
@@ -239,6 +254,13 @@ package atw_bfm_pkg;
     bit link_up[NP];
     bit port_reset[NP];
     int slave_port;
+
+    // Frame records of the PHY adapters, kept while keep_records is set
+    bit keep_records;
+    atw_phy_record rx_open[NP];
+    atw_phy_record tx_open[NP];
+    atw_phy_record rx_records[NP][$];
+    atw_phy_record tx_records[NP][$];
     bit master_port[NP];
     int nrr_window;
 
@@ -362,6 +384,7 @@ package atw_bfm_pkg;
       clock_id = {40'h00_1B_19_FF_FE, 16'h0000, 8'(inst_index + 1)};
       slave_port = 0;
       nrr_window = 8;
+      keep_records = 0;
       for (int p = 0; p < NP; p++) begin
         rx_lat[p] = 0;
         tx_lat[p] = 0;
@@ -374,6 +397,8 @@ package atw_bfm_pkg;
         tx_wire[p] = null;
         rx_frame[p] = null;
         tx_frame[p] = null;
+        rx_open[p] = null;
+        tx_open[p] = null;
         tx_credit[p] = 0.0;
         tx_stall_pct[p] = 0;
         tx_phase_due[p] = -1;
@@ -555,6 +580,16 @@ package atw_bfm_pkg;
             error($sformatf("port %0d RX adapter started %0.3f ns late", p, late));
             rx_phase[p] = 15;
           end
+          if (keep_records) begin
+            rx_open[p] = new();
+            rx_open[p].sof_cycle = cycle;
+            rx_open[p].phase = rx_phase[p];
+            rx_open[p].edge_ns = edge_ns;
+            rx_open[p].period_ns = period_ns;
+            rx_open[p].plane_ns = f.arrive_ns;
+            rx_open[p].latency = rx_lat[p];
+            rx_open[p].speed_1g = speed_1g[p];
+          end
           break;
         end
       end
@@ -579,6 +614,14 @@ package atw_bfm_pkg;
           if (beat.eof) begin
             rx_frame[p] = null;
             rx_frames[p]++;
+            if (rx_open[p] != null) begin
+              rx_open[p].data = f.data;
+              rx_open[p].eof_cycle = cycle;
+              rx_open[p].eof_ns = edge_ns;
+              rx_open[p].err = f.err;
+              rx_records[p].push_back(rx_open[p]);
+              rx_open[p] = null;
+            end
           end
         end
       end
@@ -725,6 +768,16 @@ package atw_bfm_pkg;
         tx_bytes[p].delete();
         tx_frame[p] = new();
         tx_frame[p].depart_ns = edge_ns + fine_to_ns(atw_ivl_to_fine(tx_lat[p])) + u;
+        if (keep_records) begin
+          tx_open[p] = new();
+          tx_open[p].sof_cycle = cycle;
+          tx_open[p].phase = tx_phase[p];
+          tx_open[p].edge_ns = edge_ns;
+          tx_open[p].period_ns = period_ns;
+          tx_open[p].plane_ns = tx_frame[p].depart_ns;
+          tx_open[p].latency = tx_lat[p];
+          tx_open[p].speed_1g = speed_1g[p];
+        end
         if (tx_wire[p] != null && link_up[p]) tx_wire[p].start(tx_frame[p]);
       end else if (!tx_in_frame[p]) begin
         error($sformatf("port %0d PHY TX beat without sof", p));
@@ -747,6 +800,14 @@ package atw_bfm_pkg;
       if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
       tx_frames[p]++;
       if (tx_frame[p].err) tx_err_frames[p]++;
+      if (tx_open[p] != null) begin
+        tx_open[p].data = tx_frame[p].data;
+        tx_open[p].eof_cycle = cycle;
+        tx_open[p].eof_ns = edge_ns;
+        tx_open[p].err = tx_frame[p].err;
+        tx_records[p].push_back(tx_open[p]);
+        tx_open[p] = null;
+      end
       // Leave out transit frames that are meant to stay bad (FCS or versionPTP)
       if (transit_src_mac == 0 || atw_get(tx_frame[p].data, 6, 6) != transit_src_mac ||
           (atw_fcs_ok(tx_frame[p].data) && atw_parse(tx_frame[p].data).msg.version == `ATW_VERSION_PTP)) begin
