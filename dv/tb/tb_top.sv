@@ -291,6 +291,7 @@ module tb_top;
     gm.log_announce = 8'(LOG_ANNOUNCE);
     partner.pdelay_interval_ns = PDELAY_NS;
     gm.pdelay_interval_ns = PDELAY_NS;
+    gm.initiate_pdelay = 1;
     for (int l = 0; l <= count; l++) begin
       link[l] = new($sformatf("link%0d", l));
       link[l].set_delay(mean_ns, 0.0);
@@ -747,6 +748,7 @@ module tb_top;
   `include "tests/sizes_test.sv"
   `include "tests/fifo_full_test.sv"
   `include "tests/service_flood_test.sv"
+  `include "tests/pdelay_resp_timing_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -808,6 +810,7 @@ module tb_top;
   `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
   `ATW_RUN_TEST("service_flood", test_service_flood)
+  `ATW_RUN_TEST("pdelay_resp_timing", test_pdelay_resp_timing)
 
 
   initial begin
