@@ -33,7 +33,7 @@ int robust_pd_multi[MAX_HOPS][2];
 int robust_resp_out[MAX_HOPS][2];
 int robust_resp_count[MAX_HOPS][2][logic [15:0]];
 logic [79:0] robust_resp_src[MAX_HOPS][2][logic [15:0]];
-atw_fine_t robust_req_t2[string];
+atw_fine_t robust_req_t2[string][$];
 atw_fine_t robust_resp_t3[string];
 int robust_answers[string];
 int robust_resp_checked;
@@ -168,7 +168,8 @@ function automatic void robust_rx_frame(int i, int p, atw_bytes_t frame, bit err
   msg = parsed.msg;
   case (msg.msg_type)
     `ATW_MSG_PDELAY_REQ: begin
-      if (inst[i].local_valid) robust_req_t2[robust_key(i, p, msg.seq, msg.src_id)] = inst[i].ingress_ts(p, cycle, phase);
+      // Keep every copy of a repeated request with its own ingress time
+      if (inst[i].local_valid) robust_req_t2[robust_key(i, p, msg.seq, msg.src_id)].push_back(inst[i].ingress_ts(p, cycle, phase));
     end
     `ATW_MSG_PDELAY_RESP: if (msg.req_id == inst[i].register_identity(p)) begin
       if (!robust_resp_count[i][p].exists(msg.seq)) robust_resp_count[i][p][msg.seq] = 0;
@@ -228,12 +229,21 @@ function automatic void robust_tx_frame(int i, int p, atw_bytes_t frame, bit err
         robust_twice_answered++;
         inst[i].error($sformatf("port %0d answered Pdelay_Req seq %0d of %h twice", p, msg.seq, msg.req_id));
       end
+      // Accept the ingress time of any copy, because the port answers whichever it takes
       if (robust_req_t2.exists(key)) begin
+        bit found;
+        string copies;
+        found = 0;
+        copies = "";
+        foreach (robust_req_t2[key][k]) begin
+          if (carried == robust_req_t2[key][k]) found = 1;
+          copies = {copies, $sformatf(" %0.5f", fine_to_ns(robust_req_t2[key][k]))};
+        end
         robust_resp_checked++;
-        if (carried != robust_req_t2[key]) begin
+        if (!found) begin
           robust_mispaired++;
-          inst[i].error($sformatf("port %0d Pdelay_Resp seq %0d carries t2 %0.5f ns, request ingress %0.5f ns",
-                                  p, msg.seq, fine_to_ns(carried), fine_to_ns(robust_req_t2[key])));
+          inst[i].error($sformatf("port %0d Pdelay_Resp seq %0d carries t2 %0.5f ns, request ingress%s ns",
+                                  p, msg.seq, fine_to_ns(carried), copies));
         end
         robust_req_t2.delete(key);
       end
