@@ -562,6 +562,7 @@ package atw_model_pkg;
     logic [15:0] steps_removed;
     bit two_step;
     bit enabled;
+    bit ptp_timescale;
     logic [15:0] sync_seq;
     logic [15:0] announce_seq;
     int syncs_sent;
@@ -581,6 +582,7 @@ package atw_model_pkg;
       steps_removed = 0;
       two_step = 1;
       enabled = 1;
+      ptp_timescale = 1;
       sync_seq = 16'd1000;
       announce_seq = 16'd0;
       syncs_sent = 0;
@@ -668,14 +670,15 @@ package atw_model_pkg;
       msg.domain_num = domain_num;
       msg.seq = announce_seq;
       msg.log_int = log_announce;
-      msg.flags[3] = 1'b1;
+      // Announce the ARB timescale with an internal oscillator as a Working Clock grandmaster
+      msg.flags[3] = ptp_timescale;
       msg.utc_offset = 16'd37;
       msg.prio1 = prio1;
       msg.quality = quality;
       msg.prio2 = prio2;
       msg.gm_id = clock_id;
       msg.steps = take_fault(FAULT_ROGUE_STEPS) ? 16'd255 : steps_removed;
-      msg.time_source = 8'h20;
+      msg.time_source = ptp_timescale ? 8'h20 : 8'hA0;
       msg.trace_len = 1;
       msg.trace[0] = clock_id;
       send(msg, depart, good);
@@ -718,6 +721,8 @@ package atw_model_pkg;
     int follow_ups_seen;
     int announces_seen;
     logic [15:0] last_steps;
+    int domain_announces[logic [7:0]];
+    bit domain_timescale[logic [7:0]];
 
     function new(string node_name, logic [63:0] id);
       super.new(node_name, id);
@@ -735,6 +740,8 @@ package atw_model_pkg;
         `ATW_MSG_ANNOUNCE: begin
           announces_seen++;
           last_steps = msg.steps;
+          domain_announces[msg.domain_num]++;
+          domain_timescale[msg.domain_num] = msg.flags[3];
         end
         default: ;
       endcase

@@ -32,6 +32,23 @@ function automatic int chain_4d_relay_fails(int i, logic [7:0] number);
   return inst[i].relay_failed_dom.exists(number) ? inst[i].relay_failed_dom[number] : 0;
 endfunction
 
+// Check that the tail receives each domain's Announces with its grandmaster's timescale flag
+function automatic void chain_4d_check_timescale(int numbers[4]);
+  for (int d = 0; d < ND; d++) begin
+    logic [7:0] number;
+    number = 8'(numbers[d]);
+    if (!partner.domain_announces.exists(number)) begin
+      partner.error($sformatf("no relayed Announce of domainNumber %0d reached the tail", number));
+      continue;
+    end
+    $display("chain_4d: domainNumber %0d, %0d Announces at the tail, ptpTimescale %0d (grandmaster %0d)", number,
+             partner.domain_announces[number], partner.domain_timescale[number], robust_gm[d].ptp_timescale);
+    if (partner.domain_timescale[number] != robust_gm[d].ptp_timescale) begin
+      partner.error($sformatf("domainNumber %0d relayed with ptpTimescale %0d", number, partner.domain_timescale[number]));
+    end
+  end
+endfunction
+
 task automatic test_chain_4d();
   bit locked;
   bit domains[ND];
@@ -97,6 +114,7 @@ task automatic test_chain_4d();
     set_oscillator(extra_gm[d].osc, CHAIN_4D_PPM, drift);
     if (d == 1) extra_gm[d].set_timescale(PTP_EPOCH_SEC, real'($urandom_range(999_999_999)));
     else extra_gm[d].set_timescale(48'($urandom_range(1_000_000)), real'($urandom_range(999_999_999)));
+    extra_gm[d].ptp_timescale = (d < 2);
     robust_gm[d] = extra_gm[d];
   end
   for (int d = 0; d < ND; d++) begin
@@ -146,6 +164,7 @@ task automatic test_chain_4d();
   foreach (domains[d]) domains[d] = 1;
   robust_wait_lock(hops, domains, CHAIN_4D_LOCK_MAX, locked, waited);
   if (!locked) finish(hops);
+  chain_4d_check_timescale(numbers);
   wait_ns(real'(CHAIN_4D_SETTLE) * SYNC_NS);
   for (int i = 0; i < hops; i++) begin
     for (int d = 0; d < ND; d++) inst[i].steps_allowed[d] = inst[i].steps_seen[d];
@@ -266,6 +285,7 @@ task automatic test_chain_4d();
              i + 1, inst[i].relay_checked, inst[i].relay_failed,
              inst[i].mac_frames_checked[0] - mac_start[i][0], inst[i].mac_frames_checked[1] - mac_start[i][1]);
   end
+  chain_4d_check_timescale(numbers);
   $display("chain_4d: servo samples checked %0d/%0d/%0d/%0d, spoiled %0d, unexplained %0d, worst %0.1f ns off the time error",
            robust_smp_checked[0], robust_smp_checked[1], robust_smp_checked[2], robust_smp_checked[3],
            robust_smp_poisoned, robust_smp_unexplained, robust_smp_worst_ns);
