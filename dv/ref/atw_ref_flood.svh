@@ -32,12 +32,22 @@
   endfunction
 
   // TX request to sof on PHY TX: the frames that the line order lets go
-  // first, each at most the longest frame, then the delay line at one beat
-  // per 16 ns of a 1 Gb/s PHY
+  // first, each at most the longest frame, then the sof enters the line from
+  // 3 cycles after the request and crosses it at one beat per 16 ns of a
+  // 1 Gb/s PHY
+  localparam longint ATW_TX_REQUEST_TO_LINE = 3;
   function automatic longint atw_egress_wait(int frames_ahead, int longest_bytes, int num_ports);
-    return longint'(frames_ahead) * atw_wire_cycles(longest_bytes) +
+    return longint'(frames_ahead) * atw_wire_cycles(longest_bytes) + ATW_TX_REQUEST_TO_LINE +
            (atw_edit_depth(num_ports) * 128 + 99) / 100;
   endfunction
+
+  // TX request to sof on an idle port with ready held high, the shortest egress
+  function automatic longint atw_egress_least(int num_ports);
+    return ATW_TX_REQUEST_TO_LINE + atw_edit_depth(num_ports);
+  endfunction
+
+  // A two-step record is pushed six cycles after its sof is accepted
+  localparam longint ATW_RECORD_PUSH = 6;
 
   // Frames that can go ahead of a request of each line: the frame in
   // progress, the Pdelay lines above it, and the requests of the other
@@ -71,6 +81,18 @@
   function automatic longint atw_gm_sync_bound(int num_ports, int num_domains, longint egress);
     return atw_sync_source_wait(num_ports) + 1 + atw_sync_entry_wait(num_ports, num_domains) + 1 +
            egress;
+  endfunction
+
+  // Grandmaster Sync of domain index d offered to the port (txq_valid), from
+  // its deadline on the grid
+  function automatic longint atw_gm_grid_wait(int num_ports, int num_domains, int d);
+    return longint'(2 * d + 2 + num_domains * num_ports) * atw_sync_source_wait(num_ports) + 2;
+  endfunction
+
+  // Announce receipt timeout after the push of the last qualified Announce:
+  // the descriptor wait of 2 x NUM_PORTS and the sweep of every domain and port
+  function automatic longint atw_announce_timeout_late(int num_ports, int num_domains);
+    return longint'(2 * num_ports * (num_domains + 1) + 1);
   endfunction
 
   // Sync receipt timeout after the push of the last accepted Sync: the

@@ -11,11 +11,11 @@ localparam int FLOOD_PRE_INTERVALS = 5;
 // Relayed Announce with a two-entry pathTrace, the longest frame the instance sends here
 localparam int FLOOD_LONGEST_BYTES = 102;
 
-// The specification gives no latency for the TX request register, the
-// builder start and the record push, so the bounds carry 16 cycles for them.
-// The IRQ path (status in the next cycle, then the registered pin) gets 4.
-localparam longint FLOOD_PIPE_CYCLES = 16;
+// The IRQ path (status in the next cycle, then the registered pin) gets 4 cycles
 localparam longint FLOOD_IRQ_CYCLES = 4;
+
+// Domain index of the grandmaster domain
+localparam int FLOOD_GM_DOMAIN = 1;
 
 typedef struct {
   longint sync_push;
@@ -55,6 +55,10 @@ int flood_late;
 bit flood_gm_on;
 longint flood_gm_tolerance;
 longint flood_gm_last[NP];
+longint flood_gm_first[NP];
+longint flood_gm_grid_min[NP];
+longint flood_gm_grid_max[NP];
+longint flood_gm_spread;
 longint flood_gm_min;
 longint flood_gm_max;
 int flood_gm_syncs[NP];
@@ -294,17 +298,30 @@ function automatic void flood_relayed_fu(int p, atw_msg_t msg, longint cycle);
   end
 endfunction
 
+// Grandmaster Syncs lie on a fixed grid of SYNC_INTERVAL, each at most the
+// grid wait and the egress wait behind its deadline, so the offsets from the
+// grid of the first one seen must stay within that band less the shortest egress
 function automatic void flood_gm_sync(int p, longint cycle);
   longint gap;
+  longint offset;
   if (flood_gm_on && flood_gm_last[p] >= 0) begin
     gap = cycle - flood_gm_last[p];
     if (gap < flood_gm_min) flood_gm_min = gap;
     if (gap > flood_gm_max) flood_gm_max = gap;
-    if (flood_abs(gap - SYNC_CYCLES) > flood_gm_tolerance) begin
+    offset = (cycle - flood_gm_first[p] + SYNC_CYCLES / 2) % SYNC_CYCLES - SYNC_CYCLES / 2;
+    if (offset < flood_gm_grid_min[p]) flood_gm_grid_min[p] = offset;
+    if (offset > flood_gm_grid_max[p]) flood_gm_grid_max[p] = offset;
+    if (flood_gm_grid_max[p] - flood_gm_grid_min[p] > flood_gm_spread) flood_gm_spread = flood_gm_grid_max[p] - flood_gm_grid_min[p];
+    if (flood_gm_grid_max[p] - flood_gm_grid_min[p] > flood_gm_tolerance) begin
       flood_gm_off++;
-      inst[0].error($sformatf("port %0d grandmaster Sync of domain 1 %0d cycles after the last, interval %0d +/- %0d",
-                              p, gap, SYNC_CYCLES, flood_gm_tolerance));
+      inst[0].error($sformatf("port %0d grandmaster Sync of domain 1 %0d cycles after the last, %0d to %0d cycles off the grid (band %0d)",
+                              p, gap, flood_gm_grid_min[p], flood_gm_grid_max[p], flood_gm_tolerance));
     end
+  end
+  if (flood_gm_on && flood_gm_last[p] < 0) begin
+    flood_gm_first[p] = cycle;
+    flood_gm_grid_min[p] = 0;
+    flood_gm_grid_max[p] = 0;
   end
   if (flood_gm_on) flood_gm_syncs[p]++;
   flood_gm_last[p] = flood_gm_on ? cycle : -1;
@@ -480,6 +497,7 @@ task automatic test_service_flood();
   flood_fu_sum = 0;
   flood_gm_min = 64'h7FFF_FFFF_FFFF_FFFF;
   flood_gm_max = 0;
+  flood_gm_spread = 0;
   flood_gm_off = 0;
   flood_ann_off = 0;
   foreach (flood_sent[d, k]) begin
@@ -504,16 +522,16 @@ task automatic test_service_flood();
   for (int d = 0; d < FLOOD_DOMAINS && d < ND; d++) flood_rx_cfg.enable[d] = 1;
 
   // Derive the limits from the service bounds
-  sync_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_SYNC, ND), FLOOD_LONGEST_BYTES, NP) + FLOOD_PIPE_CYCLES;
-  fu_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_FOLLOW_UP, ND), FLOOD_LONGEST_BYTES, NP) + FLOOD_PIPE_CYCLES;
-  ann_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_ANNOUNCE, ND), FLOOD_LONGEST_BYTES, NP) + FLOOD_PIPE_CYCLES;
+  sync_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_SYNC, ND), FLOOD_LONGEST_BYTES, NP);
+  fu_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_FOLLOW_UP, ND), FLOOD_LONGEST_BYTES, NP) + ATW_RECORD_PUSH;
+  ann_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_ANNOUNCE, ND), FLOOD_LONGEST_BYTES, NP);
   flood_sync_bound = atw_relay_sync_bound(NP, ND, sync_egress);
   flood_fu_bound = atw_relay_fu_bound(NP, ND, fu_egress);
-  flood_gm_tolerance = atw_gm_sync_bound(NP, ND, sync_egress);
+  flood_gm_tolerance = atw_gm_grid_wait(NP, ND, FLOOD_GM_DOMAIN) + sync_egress - atw_egress_least(NP);
   flood_ann_tolerance = atw_announce_queue_wait(NP, ND) + ann_egress;
   $display("service_flood: %0d ports, %0d domains, J %0d, work source %0d, descriptor %0d, relay entry %0d cycles",
            NP, ND, atw_sync_job(NP), atw_sync_source_wait(NP), atw_sync_pop_wait(NP), atw_sync_entry_wait(NP, ND));
-  $display("service_flood: bounds relayed Sync %0d, relayed Follow_Up %0d, grandmaster Sync interval %0d +/- %0d, Announce interval %0d +/- %0d cycles",
+  $display("service_flood: bounds relayed Sync %0d, relayed Follow_Up %0d, grandmaster Sync grid of %0d with a band of %0d, Announce interval %0d +/- %0d cycles",
            flood_sync_bound, flood_fu_bound, SYNC_CYCLES, flood_gm_tolerance, ANNOUNCE_CYCLES, flood_ann_tolerance);
   if (NP < 2 || ND < FLOOD_DOMAINS) inst[0].error($sformatf("service_flood needs two ports and two domains, the build has %0d and %0d", NP, ND));
 
@@ -620,15 +638,13 @@ task automatic test_service_flood();
   apb_read(0, GM_INFO(0), value);
   if (value[0]) inst[0].error($sformatf("GM_INFO %h, the grandmaster information is not aged by PTSF-lossSync", value));
 
-  // Wait for the Announce receipt timeout. The specification states no wait
-  // for the announce class, so the window allows the descriptor wait of the
-  // sync engine.
+  // Wait for the Announce receipt timeout
   apb_read(0, IRQ_STATUS, value);
   if (value[10]) inst[0].error("Announce receipt timeout together with the Sync receipt timeout");
   apb_write(0, IRQ_ENABLE, 32'h0000_0400);
   flood_wait_irq(4 * ANNOUNCE_CYCLES, ann_timeout_rise);
   early = flood_last_announce_push + 3 * ANNOUNCE_CYCLES;
-  ann_late = flood_last_announce_push + 3 * ANNOUNCE_CYCLES + atw_sync_pop_wait(NP) + FLOOD_IRQ_CYCLES;
+  ann_late = flood_last_announce_push + 3 * ANNOUNCE_CYCLES + atw_announce_timeout_late(NP, ND) + FLOOD_IRQ_CYCLES;
   $display("service_flood: Announce receipt timeout at cycle %0d, last Announce pushed at %0d, window %0d to %0d (+%0d to +%0d)",
            ann_timeout_rise, flood_last_announce_push, early, ann_late, early - flood_last_announce_push,
            ann_late - flood_last_announce_push);
@@ -711,7 +727,7 @@ task automatic test_service_flood();
   flood_check_relay();
   for (int p = 1; p < NP; p++) begin
     longint minimum;
-    minimum = gm_window / (SYNC_CYCLES + flood_gm_tolerance) - 1;
+    minimum = (gm_window - flood_gm_tolerance) / SYNC_CYCLES - 1;
     $display("service_flood: port %0d, %0d grandmaster Syncs of domain 1 in %0d cycles (at least %0d), Announces %0d and %0d",
              p, flood_gm_syncs[p], gm_window, minimum, flood_ann_count[p][0], flood_ann_count[p][1]);
     if (flood_gm_syncs[p] < minimum) inst[0].error($sformatf("port %0d sent only %0d grandmaster Syncs", p, flood_gm_syncs[p]));
@@ -726,8 +742,8 @@ task automatic test_service_flood();
                               flood_ann_latest[p][0], sync_timeout_rise));
     end
   end
-  $display("service_flood: grandmaster Sync interval %0d to %0d cycles (%0d +/- %0d), %0d off; longest Announce interval %0d and %0d cycles (%0d + %0d), %0d off",
-           flood_gm_min, flood_gm_max, SYNC_CYCLES, flood_gm_tolerance, flood_gm_off, flood_ann_max[0], flood_ann_max[1],
+  $display("service_flood: grandmaster Sync interval %0d to %0d cycles, widest spread off the grid %0d cycles (band %0d), %0d off; longest Announce interval %0d and %0d cycles (%0d + %0d), %0d off",
+           flood_gm_min, flood_gm_max, flood_gm_spread, flood_gm_tolerance, flood_gm_off, flood_ann_max[0], flood_ann_max[1],
            ANNOUNCE_CYCLES, flood_ann_tolerance, flood_ann_off);
   $display("service_flood: %0d relayed Follow_Ups checked by the relay model, %0d grandmaster Follow_Ups checked", inst[0].relay_checked,
            inst[0].gm_fu_checked);
