@@ -5,6 +5,7 @@ SEED   ?=
 HOPS   ?=
 ROWS   ?=
 MUTANTS ?=
+SEEDS  ?= 1
 THREADS ?=
 OPT_DESIGN ?=
 JOBS   ?= $(shell nproc)
@@ -14,7 +15,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test test-long model mutants synth clean
+.PHONY: all lint elab test test-long regress model mutants synth clean
 
 all: lint elab test
 
@@ -51,6 +52,11 @@ test:
 # Run the long tests of dv/tests_long.list, which the suite leaves out
 test-long:
 	@LIST=dv/tests_long.list TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
+	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" scripts/run_tests.sh
+
+# Run every top-level test of dv/tests.list on SEEDS seeds of its own (not in CI)
+regress:
+	@SEEDS="$(SEEDS)" TEST="$(TEST)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
 	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" scripts/run_tests.sh
 
 # Model-check the timestamp pairing rules

@@ -59,6 +59,23 @@ if [[ -n "$TEST" && "$TEST" != *" "* && ${#names[@]} -eq 0 ]]; then
     args+=("+TEST=$TEST")
 fi
 
+# Repeat every top-level line on SEEDS seeds, each line seed x 1000 + n
+if [[ -n "${SEEDS:-}" ]]; then
+    declare -a r_names=() r_configs=() r_args=()
+    for i in "${!names[@]}"; do
+        [[ "${configs[$i]}" == top* ]] || continue
+        base=$(grep -oE '\+SEED=[0-9]+' <<< "${args[$i]}" | cut -d= -f2)
+        for (( n = 1; n <= SEEDS; n++ )); do
+            seed=$(( ${base:-0} * 1000 + n ))
+            echo "regress: ${names[$i]} seed $seed (make test TEST=${names[$i]} SEED=$seed)"
+            r_names+=("${names[$i]}@$seed")
+            r_configs+=("${configs[$i]}")
+            r_args+=("$(sed -E 's/\+SEED=[0-9]+//' <<< "${args[$i]}") +SEED=$seed")
+        done
+    done
+    names=("${r_names[@]}") configs=("${r_configs[@]}") args=("${r_args[@]}")
+fi
+
 # Override the seed and hop count of a single run
 for i in "${!names[@]}"; do
     if [[ -n "$SEED" ]]; then
@@ -160,7 +177,7 @@ run_one() {
 }
 
 is_known() {
-    [[ -f "$KNOWN" ]] && grep -q "^$1 " "$KNOWN"
+    [[ -f "$KNOWN" ]] && grep -q "^${1%@*} " "$KNOWN"
 }
 
 # Run the tests, JOBS at a time
@@ -211,7 +228,7 @@ for i in "${running[@]}"; do
 done
 
 # Decode the captures of a whole suite
-if [[ -z "$TEST" ]]; then
+if [[ -z "$TEST" && -z "${SEEDS:-}" ]]; then
     echo "run: pcap_check on $BUILD/pcap"
     if dv/scripts/pcap_check.sh "$BUILD/pcap" > "$BUILD/logs/pcap_check.log" 2>&1; then
         echo "PASS: pcap_check"
@@ -222,5 +239,6 @@ if [[ -z "$TEST" ]]; then
     fi
 fi
 
+[[ -n "${SEEDS:-}" ]] && echo "regress: ${#names[@]} runs, $(( failed + known )) failures ($known of them in $KNOWN)"
 echo "$passed passed, $failed failed, $known known"
 (( failed == 0 ))
