@@ -61,6 +61,12 @@ name, for example the eight-port pathTrace case::
 
    trace_large top:large +TEST=announce_trace +SEED=18
 
+``make regress SEEDS=n`` runs every ``top`` line of dv/tests.list (or those
+that ``TEST`` names) on *n* seeds, the line's seed x 1000 + 1 to + *n*, and is
+not part of CI. It prints each run's seed with the ``make test`` line that
+repeats it, for example ``make test TEST=relay SEED=3001``, and ends with the
+count of runs and failures, known issues included.
+
 ``make test TEST=<name>`` runs one line, and ``TEST`` may hold several names
 separated by spaces. A name that has no line runs on ``top`` with
 ``+TEST=<name>``. ``SEED`` and ``HOPS`` replace the line's values. Every
@@ -180,7 +186,11 @@ Time error               Domain 0 time of each instance minus the
                          every 16 cycles; max\|TE\| printed per hop
 Responder                The link partner and grandmaster compute
                          meanLinkDelay from the design's responses and
-                         compare it with the true link delay (2.5 ns)
+                         compare it with the true link delay (2.5 ns). In
+                         every test built by ``build_line`` both models
+                         initiate peer delay, so port 0 of the first
+                         instance answers the grandmaster and the last
+                         instance's port 1 answers the partner
 ======================== =====================================================
 
 Tests
@@ -865,6 +875,95 @@ and that request was issued at least 30 cycles earlier, far beyond the
 ``NUM_MUL`` - 1 wait. The hits of ``c_issue_after_sof`` at 8 ports come from
 untagged IPv4 Syncs.
 
+Responder timestamp test
+------------------------
+
+``pdelay_resp_timing`` (``make test TEST=pdelay_resp_timing``) checks every t2
+and t3 that the responder sends while its Pdelay_Resp is held behind other
+frames. Instance 0 runs alone, and each port has a requester model on a link
+of its own (50 to 500 ns). ``RX_LAT`` and ``TX_LAT`` are drawn per port and
+speed (150 to 450 ns at 1 Gb/s, 300 to 900 ns at 100 Mb/s) with a fraction of
+2^-16 ns that lies off the phase grid. The test runs four phases, 1 Gb/s
+two-step, 1 Gb/s one-step, 100 Mb/s two-step and 100 Mb/s one-step, and in each
+phase every port runs 12 exchanges, all ports at once. ``MAC_FAIR`` is 0, so a
+waiting MAC frame always goes before a local one, and ``TC_CFG`` is 1.
+
+Every request carries a sourcePortIdentity of its own, whose portNumber is a
+running tag, while its sequenceId alternates between 0 and 1 on every port.
+The answer of each exchange is held by one of these, in turn:
+
+================ ==============================================================
+Hold             Stimulus
+================ ==============================================================
+none             Nothing else on the port
+MAC frame        One data frame of 64 to 1,518 bytes on MAC TX that ends about
+                 the planned hold after the answer could first leave
+transit frames   A burst of transit Syncs and Delay_Reqs of domainNumber 7 in
+                 layer 2, IPv4 and IPv6 that ends the same way
+PHY TX stall     PHY TX ready low from up to 300 ns before the answer could
+                 leave to the planned hold after it, then low in 30 % of the
+                 cycles for 2 us
+================ ==============================================================
+
+The planned hold is 0 to 3 us. The PHY adapter models keep a record of every
+frame while ``keep_records`` is set: the bytes, the ``sof`` cycle and phase,
+the latency register in force and the true time at the reference plane. A
+Pdelay_Resp is matched by its requestingPortIdentity to the ingress record of
+the one request that carried that identity, and a Pdelay_Resp_Follow_Up to
+the egress record of the Pdelay_Resp with the same requestingPortIdentity.
+The sequenceId is never used. The expected times follow from the records with
+the timestamp rules of the interface specification: t2 is *T* - ``RX_LAT`` -
+phase x 0.78125 ns of the request record and t3 is *T* + ``TX_LAT`` + phase x
+0.78125 ns of the Pdelay_Resp record. Every field must be exact:
+
+============================== ==============================================
+Frame                          Expected fields
+============================== ==============================================
+Pdelay_Resp, two-step          requestReceiptTimestamp the whole nanoseconds of
+                               t2, correctionField the rest
+Pdelay_Resp_Follow_Up          responseOriginTimestamp the whole nanoseconds of
+                               t3, correctionField the rest
+Pdelay_Resp, one-step          requestReceiptTimestamp the whole nanoseconds of
+                               t2, correctionField t3 minus that value
+============================== ==============================================
+
+Each value of the rule must also lie within one phase step (and 0.1 ns) of the
+LocalClock at the true arrival or departure, which holds the testbench's own
+latency and phase bookkeeping to the simulated wire. Every request must be
+answered exactly once, on its own port and with the twoStepFlag of the phase,
+and no Pdelay_Resp_Follow_Up may follow a one-step answer. At the end
+``RX_REQ``, ``TX_RESP``, ``SENT(0)`` and ``SENT(3)`` of every port must equal
+the frames seen, ``EDITED`` the transit edits plus the one-step answers, and
+``REC_MISMATCH``, ``REQ_REPEAT``, ``PHASE_LATE``, ``REC_DROP`` and
+``EDIT_SKIPPED`` must read 0. Every transit frame is checked as in
+``tc_transit``. The hold that an exchange reached is its turnaround (request
+``eof`` to answer ``sof``) less the shortest turnaround of an unheld exchange at
+the same speed, and every speed, mode and hold source must have at least one
+exchange held 0 to 1, 1 to 2 and 2 to 3.5 us.
+
+The test catches a responder timestamp taken from the wrong cycle or the wrong
+frame for these reasons:
+
+- Expected and carried times are compared exactly in 2^-16 ns, so a
+  timestamp one cycle off differs by 12.5 ns, and one with the phase of
+  another frame differs by a multiple of 0.78125 ns unless the two phases
+  happen to be equal.
+- A t3 taken when the TX request was issued, when the ``sof`` entered the
+  editor or at any fixed point before PHY TX accepted the ``sof`` differs by
+  the hold, which changes from 0 to 3 us between exchanges, so no constant
+  latency can hide it. The latency itself is checked by the comparison with
+  the true departure.
+- Two frames on one port never share a ``sof`` cycle. The frame that held the
+  answer, the answer before it and the follow-ups all left at least one
+  shortest frame (84 byte times, 672 ns at 1 Gb/s) away, and the requests of
+  the other ports arrive at times of their own, so a t2 or t3 taken from any
+  other frame differs from the expected value. The message names the frame
+  whose time the wrong value equals, when there is one.
+- The sequenceIds repeat, so a design that paired a request and its answer
+  by sequenceId alone would carry the t2 of an earlier exchange. Matching by
+  the unique requestingPortIdentity keeps the testbench itself free of that
+  mistake.
+
 Robustness tests
 ----------------
 
@@ -909,9 +1008,12 @@ Sync pairing                The good Syncs and Follow_Ups of each slave port
 Responder pairing           Every Pdelay_Resp must carry the ingress time of
                             the request it answers, and every
                             Pdelay_Resp_Follow_Up the egress time of its own
-                            Pdelay_Resp, both exactly. A request is answered
-                            at most once. A follow-up pairs only with a
-                            Pdelay_Resp of the same sourcePortIdentity
+                            Pdelay_Resp, both exactly. Every copy of a
+                            repeated request is kept with its own ingress
+                            time, and the answer must carry one of them. A
+                            request is answered at most once. A follow-up
+                            pairs only with a Pdelay_Resp of the same
+                            sourcePortIdentity
 Initiator progress          An exchange is complete when one good Pdelay_Resp
                             and its Pdelay_Resp_Follow_Up reach the port
 Relayed pairs               A relayed Follow_Up must not carry the origin of a
@@ -941,8 +1043,12 @@ chain_4d         Four instances relay domains 0, 1, 20 and 21, each from its  ma
                  at an arbitrary time), 10 ns of uniform link-delay noise and lock, and at least 1,000 Follow_Ups relayed
                  MAC frames of up to 600 bytes on every port. The drift ramp  and checked against the model per domain and
                  is limited so that every oscillator stays within +/-100 ppm  hop. In every 100 intervals each domain
-                 for the whole run                                            relays at least 99 Follow_Ups at each hop
-                                                                              and each port passes a MAC frame
+                 for the whole run. The Working Clock grandmasters (domains   relays at least 99 Follow_Ups at each hop
+                 20 and 21) announce the ARB timescale, with ptpTimescale     and each port passes a MAC frame. After
+                 clear and timeSource 0xA0                                    lock and at the end, the partner must have
+                                                                              received Announces of every domain, the
+                                                                              last one with the ptpTimescale flag of its
+                                                                              grandmaster
 holdover         The grandmaster stops sending for 25 intervals, then         Holdover with PTSF-lossSync in STATUS,
                  returns                                                      SLAVE_PORT and IRQ bit 1, the adjust kept;
                                                                               locked again with no servo step, then
@@ -960,26 +1066,33 @@ pdelay_repeat    Three times, a Pdelay_Req of the partner is sent again       ``
                  20 us after its answer, followed by a request with the same  answered twice, and the other port's request
                  sequenceId from another port                                 is answered
 service_flood    Instance 0 relays domain 0 from the grandmaster on port 0    Every upstream pair relayed on every master
-                 and is grandmaster of domain 1, with ports 1 to 3 master in  port, the Sync within 4,637 cycles of the
-                 both. After 5 intervals, worse masters (priority1 250) send  upstream push and the Follow_Up within 5,114.
-                 Sync, Follow_Up and Announce back to back at 1 Gb/s into     Grandmaster Syncs every 9,766 +/- 4,007
-                 ports 1 to 3, alternating domains 0 and 1. After 50          cycles and Announces every 78,125 +/- 1,241.
-                 intervals the grandmaster stops while the flood runs on      ``RX_SYNC``, ``RX_FU`` and ``RX_ANNOUNCE`` of
-                 through both receipt timeouts                                both domains move by the frames sent less the
+                 and is grandmaster of domain 1, with ports 1 to 3 master in  port, the Sync within 4,624 cycles of the
+                 both. After 5 intervals, worse masters (priority1 250) send  upstream push and the Follow_Up within 5,107.
+                 Sync, Follow_Up and Announce back to back at 1 Gb/s into     The grandmaster Syncs of each port stay on
+                 ports 1 to 3, alternating domains 0 and 1. After 50          one grid of 9,766 cycles, all within a band
+                 intervals the grandmaster stops while the flood runs on      of 4,603 cycles, and Announces come every
+                 through both receipt timeouts                                78,125 +/- 1,228 cycles. ``RX_SYNC``,
+                                                                              ``RX_FU`` and ``RX_ANNOUNCE`` of both
+                                                                              domains move by the frames sent less the
                                                                               ``RX_DROP`` counts, while ``DISCARD_STALE``,
                                                                               ``FU_NO_MATCH``, the Announce discard
                                                                               counters and ``GM_INFO`` do not change. The
                                                                               Sync receipt timeout fires 29,298 to 30,354
                                                                               cycles after the last Sync push, with
                                                                               ``GM_INFO`` aged, and the Announce receipt
-                                                                              timeout 234,375 to 235,219 cycles after the
-                                                                              last Announce push. The limits are the
-                                                                              service bounds at 4 ports and 4 domains
-                                                                              (dv/ref/atw_ref_flood.svh) with 16 cycles
-                                                                              added for the builder latency, which is not
-                                                                              stated. The announce class has no stated
-                                                                              wait, so its window takes the 840-cycle
-                                                                              descriptor wait of the sync engine
+                                                                              timeout 234,375 to 234,420 cycles after the
+                                                                              last Announce push. The limits come from
+                                                                              the interface specification at 4 ports and
+                                                                              4 domains (dv/ref/atw_ref_flood.svh): the
+                                                                              service bounds of the sync engine, the
+                                                                              grandmaster grid wait (4,202 cycles for
+                                                                              domain 1) plus the egress wait less the
+                                                                              shortest one (21 cycles), the TX request to
+                                                                              ``sof`` latency (3 cycles to the line, then
+                                                                              the line at 1 Gb/s pacing), the record push
+                                                                              6 cycles after ``sof`` for the Follow_Up,
+                                                                              and the Announce timeout within 41 cycles of
+                                                                              the timeout plus 4 for the IRQ pin
 ================ ============================================================ =============================================
 
 The registered ``storm`` line runs at ``HOPS=4`` with seed 9. For a quick

@@ -98,6 +98,7 @@ make lint elab mutants test
 | `make elab` | Yosys (read_slang) elaborates the default build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
 | `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
+| `make regress SEEDS=n` | Every top-level line of dv/tests.list on *n* seeds of its own, the line's seed x 1000 + 1 to + *n*. Each run prints its seed and the `make test TEST=<name> SEED=<seed>` line that repeats it, and the last line counts the runs and the failures; `TEST` selects lines |
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, from one build of a schemata copy of rtl/ per testbench with `+MUTANT=<id>`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
@@ -106,8 +107,8 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
 Rumur, tshark and Python 3 with scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`)
 with OpenSTA for `make synth`. `.ci/run` installs the Debian packages, checks
 that the others are present and runs `make -k`, so every target reports even
-after one fails. `make model`, `make test-long` and `make synth` are not part
-of CI.
+after one fails. `make model`, `make test-long`, `make regress` and
+`make synth` are not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -216,8 +217,7 @@ Each figure is from one seed.
     `CLOCK_ID` write fell inside the first peer delay exchange of that port
     and the design and the model took different exchanges as the reference
     for neighborRateRatio. No exchange can straddle a `CLOCK_ID` write now,
-    and the test has not been rerun on that design. The Working Clock
-    grandmaster models of the test announce with the PTP timescale flag set.
+    and the test has not been rerun on that design.
   - The `liar` figures in the results table come from one run (seed 21,
     250 ms simulated, 2,644 s of CPU time, TEST PASSED) of a build before the
     last changes to the BMCA, the peer-delay engine, the editor and the relay
@@ -245,20 +245,6 @@ Each figure is from one seed.
   100 ns link (tolerance 2.5 ns). Seed 54 passes. Whether the instance's t2
   or t3 or the partner model's t4 is off has not been found, so a wrong
   responder timestamp behind MAC traffic is not ruled out.
-- `service_flood` checks its service limits with margins taken before the
-  interface specification stated the Announce wait, the TX request to `sof`
-  latency and the grandmaster Sync grid, so its grandmaster interval window
-  (9,766 +/- 4,007 cycles) and its Announce timeout window are wider than
-  the specification now allows.
-- In the line tests (`chain`, `relay` and the others built by `build_line`)
-  the grandmaster model does not initiate peer delay, so the responder of
-  port 0 of the first instance is only exercised by the tests that turn it
-  on (`pdelay`, `pdelay_one_step`, `tx_backpressure`, `onestep_chain`,
-  `storm`, `restart_mid_pair`).
-- The responder pairing monitor of the robustness tests keys a request by
-  sequenceId and requester, so a duplicate Pdelay_Req that arrives before
-  the answer to the first copy leaves overwrites its ingress time. No run
-  has shown it, but it could flag a correct answer as mis-paired.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
   test runs at that size.
 - No class FIFO overflowed in `fifo_brim`, so the RX_DROP counters were only
