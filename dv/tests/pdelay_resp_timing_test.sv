@@ -127,6 +127,10 @@ function automatic void rt_rx_record(int p, atw_phy_record rec);
     inst[0].error($sformatf("port %0d PHY RX carried request tag %0d that was not sent once", p, id[15:0]));
     return;
   end
+  if (rt_plan[id].port != p) begin
+    rt_failed++;
+    inst[0].error($sformatf("%s: the request arrived on port %0d", rt_stimulus(id), p));
+  end
   rt_rx[id] = rec;
   rt_check_truth(rt_ingress(rec), rt_truth(rec), 1, $sformatf("%s, request ingress", rt_stimulus(id)));
 endfunction
@@ -348,9 +352,15 @@ task automatic rt_port_exchanges(int p);
     depart_ns = first_ns + ((source == 1 || source == 2) ? (rt_speed ? 1000.0 : 12_000.0) : 300.0);
     leave_ns = depart_ns + rt_link[p].down.delay_ns + fine_to_ns(atw_ivl_to_fine(inst[0].rx_lat[p])) +
                real'(rt_node[p].frame_of(req).size()) * byte_ns + RT_RESPONSE_LAG_NS;
-    fork
-      rt_hold(p, source, plan.planned_us * 1000.0, leave_ns);
-    join_none
+    begin
+      automatic int hold_port = p;
+      automatic int hold_source = source;
+      automatic real hold_ns = plan.planned_us * 1000.0;
+      automatic real hold_leave_ns = leave_ns;
+      fork
+        rt_hold(hold_port, hold_source, hold_ns, hold_leave_ns);
+      join_none
+    end
     wait_until_ns(depart_ns);
     rt_node[p].send_raw(rt_node[p].frame_of(req), 0, 0.0, sent_ns);
 
@@ -366,6 +376,7 @@ task automatic rt_port_exchanges(int p);
     wait_mac_idle(0, p, 200_000.0);
     wait_ns(real'($urandom_range(2000, 500)));
   end
+  rt_running--;
 endtask
 
 // Read one counter of a port and compare it with the testbench's count
@@ -466,14 +477,14 @@ task automatic test_pdelay_resp_timing();
       wait_ns(2000.0);
       $display("pdelay_resp_timing: %s, %s Pdelay_Resp on %0d ports from %0.1f us", rt_speed ? "1 Gb/s" : "100 Mb/s",
                rt_one_step ? "one-step" : "two-step", NP, now_ns() / 1000.0);
+      // Copy the port into a variable of the loop body before the fork,
+      // because a declaration inside the fork shared one port among the
+      // processes in Verilator and sent every request into the last port
       rt_running = NP;
       for (int p = 0; p < NP; p++) begin
+        automatic int port = p;
         fork
-          automatic int port = p;
-          begin
-            rt_port_exchanges(port);
-            rt_running--;
-          end
+          rt_port_exchanges(port);
         join_none
       end
       wait (rt_running == 0);
