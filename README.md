@@ -245,6 +245,32 @@ Each figure is from one seed.
   100 ns link (tolerance 2.5 ns). Seed 54 passes. Whether the instance's t2
   or t3 or the partner model's t4 is off has not been found, so a wrong
   responder timestamp behind MAC traffic is not ruled out.
+- `pdelay_resp_timing` (seed 93) has run once, on a build of tb_top that
+  left out the test files it does not use and compiled everything at -O0,
+  because the shared machine was too loaded to build the whole testbench in
+  time. That run failed by a fault of the test: it declared the port number
+  inside the fork that starts each port's exchanges, and in Verilator every
+  process then used the last port, so all 192 requests reached port 3,
+  several at once. Port 3 answered 186 of them (`TX_RESP`), left some
+  follow-ups out and counted `REC_MISMATCH` 17, which the responder rules of
+  the specification allow for requests that overlap. The first 40 of the 70
+  errors were printed, and none was a t2 or t3 that differs from the adapter
+  record. The port number is now copied before the fork, and each
+  request must arrive on its own port, but the test has not been run since,
+  so it is listed in dv/known_issues.list. The `tc_transit` seed 53 case is
+  therefore neither reproduced nor ruled out by it.
+- The grandmaster model's peer delay initiator, now on in every test built by
+  `build_line`, and the responder pairing monitor that keeps every copy of a
+  repeated request have been run only in `service_flood` and `pdelay_repeat`
+  (see doc/verification.rst). `relay`, `chain`, `chain_h4`, the other line
+  tests and `chain_4d` with the ARB timescale Announces have not been run
+  with them; the testbench elaborates in slang at the default and 8/4/64
+  sizes.
+- `make regress` has not been run on a build: its selection and seeds were
+  checked on its own (`SEEDS=2` on relay, refmodel, chain_h4 and
+  pdelay_small gave relay and chain_h4 at 3001 and 3002 and pdelay_small at
+  2001 and 2002, without the unit test), but no run of the top-level
+  testbench was made through it.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
   test runs at that size.
 - No class FIFO overflowed in `fifo_brim`, so the RX_DROP counters were only
