@@ -1397,8 +1397,12 @@ Test             Seed Result     Figures
 ================ ==== ========== ==============================================
 pdelay_repeat    36   pass       ``REQ_REPEAT`` +3 for 3 repeated requests, none
                                  answered twice, the other port's request
-                                 answered every time, 11 of 11 Pdelay_Resp and
-                                 11 of 11 Pdelay_Resp_Follow_Up times exact
+                                 answered every time, 19 of 19 Pdelay_Resp and
+                                 19 of 19 Pdelay_Resp_Follow_Up times exact,
+                                 with the grandmaster model's requests on
+                                 port 0 and every copy of a repeated request
+                                 kept (825 s of CPU on a tb_top build with
+                                 only the test files it uses, at -O0)
 holdover         32   pass       Holdover with PTSF-lossSync in STATUS and
                                  SLAVE_PORT, IRQ bit 1 and ``irq`` set,
                                  ``FREQ_ADJ`` kept for 25 intervals, locked

@@ -142,7 +142,7 @@ Each figure is from one seed.
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (28,090 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 10 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
-| mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 11 and 0 of 3 | `make test TEST=pdelay_repeat` |
+| mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
@@ -261,11 +261,13 @@ Each figure is from one seed.
   therefore neither reproduced nor ruled out by it.
 - The grandmaster model's peer delay initiator, now on in every test built by
   `build_line`, and the responder pairing monitor that keeps every copy of a
-  repeated request have been run only in `service_flood` and `pdelay_repeat`
-  (see doc/verification.rst). `relay`, `chain`, `chain_h4`, the other line
-  tests and `chain_4d` with the ARB timescale Announces have not been run
-  with them; the testbench elaborates in slang at the default and 8/4/64
-  sizes.
+  repeated request have been run only in `pdelay_repeat`, which passed on a
+  tb_top build with only the test files it uses, at -O0 (port 0 answered the
+  grandmaster model's requests, 19 of 19 answers exact). `service_flood` with
+  the limits of the specification was started on the same build and had not
+  finished. `relay`, `chain`, `chain_h4`, the other line tests and `chain_4d`
+  with the ARB timescale Announces have not been run with these changes; the
+  testbench elaborates in slang at the default and 8/4/64 sizes.
 - `make regress` has not been run on a build: its selection and seeds were
   checked on its own (`SEEDS=2` on relay, refmodel, chain_h4 and
   pdelay_small gave relay and chain_h4 at 3001 and 3002 and pdelay_small at
