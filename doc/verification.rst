@@ -1450,7 +1450,7 @@ service_flood    91   pass       32,622 flood frames in 74 intervals, 55
                                  78,128 cycles, every counter equal to the
                                  frames sent with no drop, Sync receipt timeout
                                  at +29,304 and Announce receipt timeout at
-                                 +234,392 cycles (91 s of CPU)
+                                 +234,392 cycles (91 s of CPU, with the older limits)
 ================ ==== ========== ==============================================
 
 Not covered yet
