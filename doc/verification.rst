@@ -1450,7 +1450,19 @@ service_flood    91   pass       32,622 flood frames in 74 intervals, 55
                                  78,128 cycles, every counter equal to the
                                  frames sent with no drop, Sync receipt timeout
                                  at +29,304 and Announce receipt timeout at
-                                 +234,392 cycles (91 s of CPU, with the older limits)
+                                 +234,392 cycles (91 s of CPU, with the older limits).
+                                 With the limits of the specification (seed 91,
+                                 tb_top build with only the test files it
+                                 uses, at -O0, 1,226 s of CPU): pass, 32,623
+                                 flood frames, 55 of 55 pairs relayed on every
+                                 master port, Sync at most 36 and Follow_Up
+                                 at most 83 cycles (bounds 4,624 and 5,107),
+                                 grandmaster Syncs at most 110 cycles apart
+                                 from their grid (band 4,603), Announces at
+                                 most 78,128 cycles apart, Announce receipt
+                                 timeout at +234,393 cycles (window +234,375
+                                 to +234,420), with the grandmaster model
+                                 initiating peer delay on port 0
 ================ ==== ========== ==============================================
 
 Not covered yet

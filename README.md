@@ -263,9 +263,9 @@ Each figure is from one seed.
   `build_line`, and the responder pairing monitor that keeps every copy of a
   repeated request have been run only in `pdelay_repeat`, which passed on a
   tb_top build with only the test files it uses, at -O0 (port 0 answered the
-  grandmaster model's requests, 19 of 19 answers exact). `service_flood` with
-  the limits of the specification was started on the same build and had not
-  finished. `relay`, `chain`, `chain_h4`, the other line tests and `chain_4d`
+  grandmaster model's requests, 19 of 19 answers exact), and in
+  `service_flood`, which passed on the same build with the limits of the
+  specification (doc/verification.rst). `relay`, `chain`, `chain_h4`, the other line tests and `chain_4d`
   with the ARB timescale Announces have not been run with these changes; the
   testbench elaborates in slang at the default and 8/4/64 sizes.
 - `make regress` has not been run on a build: its selection and seeds were
