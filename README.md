@@ -98,6 +98,7 @@ make lint elab test mutants
 | `make elab` | Yosys (read_slang) elaborates the default build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
 | `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
+| `make regress SEEDS=n` | Every top-level line of dv/tests.list on *n* seeds of its own, the line's seed x 1000 + 1 to + *n*. Each run prints its seed and the `make test TEST=<name> SEED=<seed>` line that repeats it, and the last line counts the runs and the failures; `TEST` selects lines |
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and FIFO, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
@@ -111,8 +112,8 @@ after the other, so every target reports even after one fails. It takes
 `JOBS` from `nproc`, so `taskset -c 0,1 bash .ci/run` runs two jobs at a time,
 prints the wall and CPU time of each target, and closes with the count of
 passed and failed tests, in which lint, elab and mutants count as one each and
-the known issues as skipped. `make model`, `make formal`, `make test-long` and
-`make synth` are not part of CI. `make formal` needs `sby` with yices and
+the known issues as skipped. `make model`, `make formal`, `make test-long`,
+`make regress` and `make synth` are not part of CI. `make formal` needs `sby` with yices and
 yosys-abc.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
@@ -156,7 +157,7 @@ Each figure is from one seed.
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (28,090 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 10 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
-| mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 11 and 0 of 3 | `make test TEST=pdelay_repeat` |
+| mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
@@ -282,8 +283,7 @@ at the end of a phase. It has not been measured.
     `CLOCK_ID` write fell inside the first peer delay exchange of that port
     and the design and the model took different exchanges as the reference
     for neighborRateRatio. No exchange can straddle a `CLOCK_ID` write now,
-    and the test has not been rerun on that design. The Working Clock
-    grandmaster models of the test announce with the PTP timescale flag set.
+    and the test has not been rerun on that design.
   - The `liar` figures in the results table come from one run (seed 21,
     250 ms simulated, 2,644 s of CPU time, TEST PASSED) of a build before the
     last changes to the BMCA, the peer-delay engine, the editor and the relay
@@ -330,20 +330,34 @@ at the end of a phase. It has not been measured.
   guide, section One-step and transparent-clock tests). The failing trace was
   not captured and the test has not been run with the new adapter, so it
   stays listed, and a wrong t3 behind MAC traffic is not ruled out.
-- `service_flood` checks its service limits with margins taken before the
-  interface specification stated the Announce wait, the TX request to `sof`
-  latency and the grandmaster Sync grid, so its grandmaster interval window
-  (9,766 +/- 4,007 cycles) and its Announce timeout window are wider than
-  the specification now allows.
-- In the line tests (`chain`, `relay` and the others built by `build_line`)
-  the grandmaster model does not initiate peer delay, so the responder of
-  port 0 of the first instance is only exercised by the tests that turn it
-  on (`pdelay`, `pdelay_one_step`, `tx_backpressure`, `onestep_chain`,
-  `storm`, `restart_mid_pair`).
-- The responder pairing monitor of the robustness tests keys a request by
-  sequenceId and requester, so a duplicate Pdelay_Req that arrives before
-  the answer to the first copy leaves overwrites its ingress time. No run
-  has shown it, but it could flag a correct answer as mis-paired.
+- `pdelay_resp_timing` (seed 93) has run once, on a build of tb_top that
+  left out the test files it does not use and compiled everything at -O0,
+  because the shared machine was too loaded to build the whole testbench in
+  time. That run failed by a fault of the test: it declared the port number
+  inside the fork that starts each port's exchanges, and in Verilator every
+  process then used the last port, so all 192 requests reached port 3,
+  several at once. Port 3 answered 186 of them (`TX_RESP`), left some
+  follow-ups out and counted `REC_MISMATCH` 17, which the responder rules of
+  the specification allow for requests that overlap. The first 40 of the 70
+  errors were printed, and none was a t2 or t3 that differs from the adapter
+  record. The port number is now copied before the fork, and each
+  request must arrive on its own port, but the test has not been run since,
+  so it is listed in dv/known_issues.list. The `tc_transit` seed 53 case is
+  therefore neither reproduced nor ruled out by it.
+- The grandmaster model's peer delay initiator, now on in every test built by
+  `build_line`, and the responder pairing monitor that keeps every copy of a
+  repeated request have been run only in `pdelay_repeat`, which passed on a
+  tb_top build with only the test files it uses, at -O0 (port 0 answered the
+  grandmaster model's requests, 19 of 19 answers exact), and in
+  `service_flood`, which passed on the same build with the limits of the
+  specification (doc/verification.rst). `relay`, `chain`, `chain_h4`, the other line tests and `chain_4d`
+  with the ARB timescale Announces have not been run with these changes; the
+  testbench elaborates in slang at the default and 8/4/64 sizes.
+- `make regress` has not been run on a build: its selection and seeds were
+  checked on its own (`SEEDS=2` on relay, refmodel, chain_h4 and
+  pdelay_small gave relay and chain_h4 at 3001 and 3002 and pdelay_small at
+  2001 and 2002, without the unit test), but no run of the top-level
+  testbench was made through it.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
   test runs at that size.
 - No class FIFO overflowed in `fifo_brim`, so the RX_DROP counters were only
