@@ -54,3 +54,25 @@
     end
     return drops;
   endfunction
+
+  // Longest time from the push of a descriptor to the end of the job that
+  // takes it, for a FIFO of the given depth served at the slowest rate the
+  // bound allows: depth pops of the bound, then the longest job. A reset
+  // later than this cannot touch the descriptor. The announce class is
+  // taken within 2 x NUM_PORTS cycles of its push and evaluated in the
+  // cycle after.
+  function automatic longint atw_class_inflight_window(int class_index, int num_ports, int depth);
+    case (class_index)
+      `ATW_CLASS_PDELAY: return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + 1;
+      `ATW_CLASS_SYNC:
+      return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + longint'(3 * num_ports + 30);
+      default: return longint'(2 * num_ports + 2);
+    endcase
+  endfunction
+
+  // Descriptors of one port and class that one port reset can remove
+  // without a count: the FIFO, the front end register and the job in
+  // progress. A domain reset can reach the FIFOs of every port.
+  function automatic int atw_reset_loss_cap(int depth, int ports_reached);
+    return ports_reached * depth + 2;
+  endfunction

@@ -747,6 +747,7 @@ module tb_top;
   `include "tests/sizes_test.sv"
   `include "tests/fifo_full_test.sv"
   `include "tests/service_flood_test.sv"
+  `include "tests/desc_fill_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -808,6 +809,7 @@ module tb_top;
   `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
   `ATW_RUN_TEST("service_flood", test_service_flood)
+  `ATW_RUN_TEST("desc_fill", test_desc_fill)
 
 
   initial begin
