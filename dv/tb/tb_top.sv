@@ -748,6 +748,7 @@ module tb_top;
   `include "tests/fifo_full_test.sv"
   `include "tests/service_flood_test.sv"
   `include "tests/desc_fill_test.sv"
+  `include "tests/tx_body_hold_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -810,6 +811,7 @@ module tb_top;
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
   `ATW_RUN_TEST("service_flood", test_service_flood)
   `ATW_RUN_TEST("desc_fill", test_desc_fill)
+  `ATW_RUN_TEST("tx_body_hold", test_tx_body_hold)
 
 
   initial begin

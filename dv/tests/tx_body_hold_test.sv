@@ -1,0 +1,687 @@
+// Relayed bodies held across waits on a 100 Mb/s port
+
+localparam int HOLD_SYNC_GAP = 3000;
+localparam int HOLD_ANN_GAP = 4800;
+localparam int HOLD_ANN_INTERVAL = 30000;
+localparam int HOLD_ROUNDS = 16;
+localparam int HOLD_EMPTY = -1;
+localparam int HOLD_MAC_CYCLES = 1518 * 64 / 10;
+
+// One grandmaster data set as the slave port receives it
+typedef struct {
+  logic [7:0] flags1;
+  logic [15:0] utc_offset;
+  logic [7:0] prio1;
+  logic [31:0] quality;
+  logic [7:0] prio2;
+  logic [63:0] gm_id;
+  logic [15:0] steps;
+  logic [7:0] time_source;
+  logic [63:0] trace[$];
+} hold_set_t;
+
+// Follow_Up information TLV sent with an upstream pair
+typedef struct {
+  logic [15:0] gm_tbi;
+  logic [95:0] gm_phase;
+  logic [31:0] gm_freq;
+  longint push;
+} hold_tlv_t;
+
+typedef struct {
+  longint cycle;
+  int set_index;
+} hold_record_t;
+
+hold_set_t hold_sets[2];
+int hold_current;
+hold_record_t hold_history[$];
+hold_tlv_t hold_tlv[atw_fine_t];
+longint hold_upstream_push[$];
+logic [15:0] hold_up_seq;
+bit hold_one_step_up;
+bit hold_mac_on;
+bit hold_stop;
+longint hold_events[$];
+longint hold_resets[$];
+
+// Egress state per port
+atw_fine_t hold_sync_egress[NP][logic [15:0]];
+bit hold_sync_has_fu[NP][logic [15:0]];
+bit hold_sync_seen[NP];
+logic [15:0] hold_sync_last[NP];
+bit hold_ann_seen[NP];
+logic [15:0] hold_ann_last[NP];
+longint hold_ann_last_sof[NP];
+longint hold_d3_sof[$];
+longint hold_mac_sof[NP];
+bit hold_in_mac[NP];
+longint hold_ann_sof[NP];
+longint hold_ann_eof[NP];
+int hold_checked[NP][4];
+int hold_overtaken[NP];
+int hold_sets_sent[NP][2];
+
+// Coverage of the waits
+int hold_change_waiting;
+int hold_change_sending;
+int hold_reset_waiting;
+int hold_reset_sending;
+
+function automatic logic [47:0] hold_src_mac(int p);
+  return {16'h0002, inst[0].clock_id[31:24], 8'h00, 8'h10, 8'(p)};
+endfunction
+
+// Compare a frame with the message the model expects, byte for byte
+function automatic void hold_compare(int p, string what, atw_bytes_t frame, atw_msg_t expected, atw_msg_t got);
+  string why;
+  atw_frame_cfg_t cfg;
+  atw_bytes_t want;
+  cfg = atw_frame_default(ATW_ENC_L2);
+  cfg.src_mac = hold_src_mac(p);
+  if (!atw_msg_equal(expected, got, why)) begin
+    inst[0].error($sformatf("port %0d %s seq %0d differs from the model in %s", p, what, got.seq, why));
+    return;
+  end
+  want = atw_frame_bytes(expected, cfg);
+  if (want.size() != frame.size()) begin
+    inst[0].error($sformatf("port %0d %s seq %0d is %0d bytes, the model builds %0d", p, what, got.seq, frame.size(),
+                            want.size()));
+    return;
+  end
+  foreach (want[i]) begin
+    if (want[i] != frame[i]) begin
+      inst[0].error($sformatf("port %0d %s seq %0d byte %0d is %h, the model has %h", p, what, got.seq, i, frame[i],
+                              want[i]));
+      return;
+    end
+  end
+endfunction
+
+// Pick the peer delay state in force for a relayed correction and return the model value
+function automatic bit hold_relay_model(atw_accepted_t entry, atw_fine_t egress, bit one_step, atw_ivl_t got,
+                                        output atw_ivl_t model, output int rate);
+  for (int k = entry.pd.size() - 1; k >= 0; k--) begin
+    int rr;
+    atw_ivl_t value;
+    rr = atw_rate_ratio(entry.csro, entry.pd[k].nrr_eps);
+    value = one_step ? atw_onestep_relay(entry.corr, rr, entry.pd[k].nrr_eps, entry.pd[k].mld, egress, entry.t_in)
+                     : atw_relay_corr_spec(entry.corr, rr, entry.pd[k].nrr_eps, entry.pd[k].mld, egress, entry.t_in);
+    if (got - value >= -TOLERANCE_LSB && got - value <= TOLERANCE_LSB) begin
+      model = value;
+      rate = rr;
+      return 1;
+    end
+  end
+  model = 0;
+  rate = 0;
+  return 0;
+endfunction
+
+// Origin, correction and TLV of a relayed Sync or Follow_Up, from its own upstream pair
+function automatic bit hold_relay_fields(int p, string what, atw_msg_t got, atw_fine_t egress, bit one_step,
+                                         longint sof, ref atw_msg_t expected);
+  atw_fine_t origin;
+  atw_accepted_t entry;
+  atw_ivl_t model;
+  int rate;
+  origin = atw_wts_to_fine(got.origin);
+  if (!inst[0].accepted.exists(8'd0) || !inst[0].accepted[8'd0].exists(origin) || !hold_tlv.exists(origin)) begin
+    inst[0].error($sformatf("port %0d %s seq %0d carries origin %0d s %0d ns of no upstream pair the model accepted",
+                            p, what, got.seq, got.origin[79:32], got.origin[31:0]));
+    return 0;
+  end
+  entry = inst[0].accepted[8'd0][origin];
+  if (egress <= entry.t_in) begin
+    inst[0].error($sformatf("port %0d %s seq %0d relays an upstream Sync that arrived %0.1f ns after it left", p, what,
+                            got.seq, fine_to_ns(entry.t_in - egress)));
+    return 0;
+  end
+  if (!hold_relay_model(entry, egress, one_step, atw_ivl_t'(got.corr), model, rate)) begin
+    inst[0].error($sformatf("port %0d %s seq %0d correction %0.4f ns matches no model value of its own upstream Sync",
+                            p, what, got.seq, real'(atw_ivl_t'(got.corr)) / 65536.0));
+    return 0;
+  end
+
+  // Count a relay whose upstream Sync was followed by a newer one before it left
+  foreach (hold_upstream_push[i]) begin
+    if (hold_upstream_push[i] > hold_tlv[origin].push && hold_upstream_push[i] < sof) begin
+      hold_overtaken[p]++;
+      break;
+    end
+  end
+  expected.origin = got.origin;
+  expected.corr = model;
+  expected.fu_tlv = 1;
+  expected.csro = rate;
+  expected.gm_tbi = hold_tlv[origin].gm_tbi;
+  expected.gm_phase = hold_tlv[origin].gm_phase;
+  expected.gm_freq = hold_tlv[origin].gm_freq;
+  return 1;
+endfunction
+
+// Data sets in force at some time between two cycles
+function automatic void hold_sets_between(longint first, longint last, output bit allowed[2]);
+  int in_force;
+  allowed[0] = 0;
+  allowed[1] = 0;
+  in_force = HOLD_EMPTY;
+  foreach (hold_history[i]) begin
+    if (hold_history[i].cycle <= first) in_force = hold_history[i].set_index;
+    else if (hold_history[i].cycle <= last && hold_history[i].set_index != HOLD_EMPTY) begin
+      allowed[hold_history[i].set_index] = 1;
+    end
+  end
+  if (in_force != HOLD_EMPTY) allowed[in_force] = 1;
+endfunction
+
+function automatic atw_msg_t hold_announce_of(int p, int set_index, atw_msg_t got);
+  atw_msg_t msg;
+  hold_set_t set;
+  set = hold_sets[set_index];
+  msg = atw_msg_default(`ATW_MSG_ANNOUNCE);
+  msg.domain_num = 0;
+  msg.flags = {got.flags[15:8], set.flags1};
+  msg.src_id = inst[0].port_identity(p);
+  msg.seq = got.seq;
+  msg.log_int = 8'(LOG_ANNOUNCE);
+  msg.utc_offset = set.utc_offset;
+  msg.prio1 = set.prio1;
+  msg.quality = set.quality;
+  msg.prio2 = set.prio2;
+  msg.gm_id = set.gm_id;
+  msg.steps = set.steps + 16'd1;
+  msg.time_source = set.time_source;
+  msg.trace_tlv = 1;
+  msg.trace_len = set.trace.size() + 1;
+  foreach (set.trace[k]) msg.trace[k] = set.trace[k];
+  msg.trace[set.trace.size()] = inst[0].clock_id;
+  return msg;
+endfunction
+
+// Check an Announce against the data sets the port may have captured
+function automatic void hold_check_announce(int p, atw_bytes_t frame, atw_msg_t got, longint sof);
+  bit allowed[2];
+  longint post;
+  int matched;
+  string why;
+  post = sof - HOLD_ANN_INTERVAL;
+  foreach (hold_d3_sof[i]) if (hold_d3_sof[i] <= sof) post = hold_d3_sof[i] - 64;
+  hold_sets_between(post - 2 * NP - 2, sof, allowed);
+  matched = -1;
+  for (int s = 0; s < 2; s++) begin
+    atw_msg_t expected;
+    if (!allowed[s]) continue;
+    expected = hold_announce_of(p, s, got);
+    if (atw_msg_equal(expected, got, why)) begin
+      matched = s;
+      hold_compare(p, "Announce", frame, expected, got);
+    end
+  end
+  hold_checked[p][3]++;
+  if (matched < 0) begin
+    inst[0].error($sformatf("port %0d Announce seq %0d (grandmaster %h, priority1 %0d, %0d pathTrace entries) is not a data set in force between its post near cycle %0d and cycle %0d (A %0d, B %0d)",
+                            p, got.seq, got.gm_id, got.prio1, got.trace_len, post, sof, allowed[0], allowed[1]));
+    return;
+  end
+  hold_sets_sent[p][matched]++;
+  if (got.flags[`ATW_FLAG_TWO_STEP]) inst[0].error($sformatf("port %0d Announce with twoStepFlag set", p));
+
+  // Expect consecutive sequenceIds, except across a domain reset
+  if (hold_ann_seen[p] && got.seq != hold_ann_last[p] + 16'd1) begin
+    bit reset_between;
+    reset_between = 0;
+    foreach (hold_resets[i]) if (hold_resets[i] > hold_ann_last_sof[p] && hold_resets[i] < sof) reset_between = 1;
+    if (!reset_between) inst[0].error($sformatf("port %0d Announce seq %0d after %0d", p, got.seq, hold_ann_last[p]));
+  end
+  hold_ann_seen[p] = 1;
+  hold_ann_last[p] = got.seq;
+  hold_ann_last_sof[p] = sof;
+endfunction
+
+// Check every frame of a master port against the model
+task automatic hold_monitor(int p);
+  atw_bytes_t frame;
+  longint cycle;
+  int phase;
+  real edge_ns;
+  real depart_ns;
+  atw_fine_t tod[ND];
+  atw_parsed_t parsed;
+  atw_msg_t got;
+  atw_msg_t expected;
+  atw_fine_t egress;
+  bit err;
+  forever begin
+    review_next_tx(p, frame, cycle, phase, edge_ns, depart_ns, tod, err);
+    if (err || !inst[0].local_valid) continue;
+    parsed = atw_parse(frame);
+    if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) continue;
+    got = parsed.msg;
+    egress = inst[0].egress_ts(p, cycle, phase);
+    case (got.msg_type)
+      `ATW_MSG_SYNC: begin
+        expected = atw_msg_default(`ATW_MSG_SYNC);
+        expected.flags = got.flags;
+        expected.src_id = inst[0].port_identity(p);
+        expected.seq = got.seq;
+        expected.log_int = 8'(LOG_SYNC);
+        if (hold_sync_seen[p] && shortint'(got.seq - hold_sync_last[p]) <= 0) begin
+          inst[0].error($sformatf("port %0d Sync seq %0d after %0d", p, got.seq, hold_sync_last[p]));
+        end
+        hold_sync_seen[p] = 1;
+        hold_sync_last[p] = got.seq;
+        if (got.flags[`ATW_FLAG_TWO_STEP]) begin
+          expected.corr = got.corr;
+          hold_sync_egress[p][got.seq] = egress;
+          hold_sync_has_fu[p][got.seq] = 0;
+          hold_checked[p][0]++;
+          hold_compare(p, "two-step Sync", frame, expected, got);
+        end else begin
+          expected.flags[`ATW_FLAG_TWO_STEP] = 1'b0;
+          if (hold_relay_fields(p, "one-step Sync", got, egress, 1, cycle, expected)) begin
+            hold_checked[p][1]++;
+            hold_compare(p, "one-step Sync", frame, expected, got);
+          end
+        end
+      end
+      `ATW_MSG_FOLLOW_UP: begin
+        expected = atw_msg_default(`ATW_MSG_FOLLOW_UP);
+        expected.flags = got.flags;
+        expected.src_id = inst[0].port_identity(p);
+        expected.seq = got.seq;
+        expected.log_int = 8'(LOG_SYNC);
+        if (!hold_sync_egress[p].exists(got.seq) || hold_sync_has_fu[p][got.seq]) begin
+          inst[0].error($sformatf("port %0d Follow_Up seq %0d follows no two-step Sync of its own, or a second time", p,
+                                  got.seq));
+          continue;
+        end
+        hold_sync_has_fu[p][got.seq] = 1;
+        if (hold_relay_fields(p, "Follow_Up", got, hold_sync_egress[p][got.seq], 0, cycle, expected)) begin
+          hold_checked[p][2]++;
+          hold_compare(p, "Follow_Up", frame, expected, got);
+        end
+      end
+      `ATW_MSG_ANNOUNCE: begin
+        if (p == 3) hold_d3_sof.push_back(cycle);
+        hold_check_announce(p, frame, got, cycle);
+      end
+      default: ;
+    endcase
+  end
+endtask
+
+// Follow the PHY TX frames of a port so a test step knows what is on the wire
+task automatic hold_wire_watch(int p);
+  bit in_frame;
+  bit is_mac;
+  bit is_announce;
+  int beats;
+  longint sof;
+  forever begin
+    @(negedge clk[0]);
+    #1;
+    if (inst[0].vif.phy_tx_valid[p] !== 1'b1 || inst[0].vif.phy_tx_ready[p] !== 1'b1) continue;
+    if (inst[0].vif.phy_tx_sof[p]) begin
+      in_frame = 1;
+      sof = inst[0].cycle;
+      beats = 0;
+      is_mac = 0;
+      is_announce = 0;
+    end
+    if (!in_frame) continue;
+    beats++;
+    if (beats == 7) is_mac = inst[0].vif.phy_tx_data[16*p+:16] != 16'h88F7;
+    if (beats == 8 && !is_mac && inst[0].vif.phy_tx_data[16*p+8+:4] == `ATW_MSG_ANNOUNCE) begin
+      is_announce = 1;
+      hold_ann_sof[p] = sof;
+      hold_ann_eof[p] = -1;
+    end
+    if (beats == 8 && is_mac) begin
+      hold_in_mac[p] = 1;
+      hold_mac_sof[p] = sof;
+    end
+    if (inst[0].vif.phy_tx_eof[p]) begin
+      in_frame = 0;
+      if (is_mac) hold_in_mac[p] = 0;
+      if (is_announce) hold_ann_eof[p] = inst[0].cycle;
+    end
+  end
+endtask
+
+// Upstream Sync and Follow_Up pairs, or one-step Syncs, with their own TLV values
+task automatic hold_sync_driver();
+  atw_msg_t msg;
+  atw_msg_t follow_up;
+  atw_fine_t origin;
+  logic [79:0] wts;
+  hold_tlv_t tlv;
+  real depart;
+  while (!hold_stop) begin
+    hold_up_seq++;
+    msg = gm.new_msg(`ATW_MSG_SYNC);
+    msg.seq = hold_up_seq;
+    msg.log_int = 8'(LOG_SYNC);
+    tlv.gm_tbi = hold_up_seq;
+    tlv.gm_phase = {32'(hold_up_seq), 32'hA5A5_0000, 32'(hold_up_seq * 3)};
+    tlv.gm_freq = 32'(hold_up_seq) * 32'd7;
+    if (hold_one_step_up) begin
+      msg.flags[`ATW_FLAG_TWO_STEP] = 1'b0;
+      msg.fu_tlv = 1;
+      msg.csro = 32'(hold_up_seq) * 32'd11;
+      msg.gm_tbi = tlv.gm_tbi;
+      msg.gm_phase = tlv.gm_phase;
+      msg.gm_freq = tlv.gm_freq;
+      wait_until_ns(gm.tx_wire.free_ns - gm.tx_wire.delay_ns);
+      origin = gm.osc.local_fine(now_ns());
+      wts = atw_fine_to_wts(origin);
+      msg.origin = wts;
+      msg.corr = atw_fine_to_ivl(origin - atw_wts_to_fine(wts)) + 64'sd3_000_000;
+      tlv.push = inst[0].cycle;
+      hold_tlv[atw_wts_to_fine(wts)] = tlv;
+      gm.send_raw(gm.frame_of(msg), 0, 0.0, depart);
+    end else begin
+      tlv.push = inst[0].cycle;
+      gm.send_raw(gm.frame_of(msg), 0, 0.0, depart);
+      origin = gm.osc.local_fine(depart);
+      wts = atw_fine_to_wts(origin);
+      hold_tlv[atw_wts_to_fine(wts)] = tlv;
+      wait_ns(1500.0);
+      follow_up = gm.new_msg(`ATW_MSG_FOLLOW_UP);
+      follow_up.seq = hold_up_seq;
+      follow_up.log_int = 8'(LOG_SYNC);
+      follow_up.origin = wts;
+      follow_up.corr = atw_fine_to_ivl(origin - atw_wts_to_fine(wts)) + 64'sd2_000_000;
+      follow_up.csro = 32'(hold_up_seq) * 32'd13;
+      follow_up.gm_tbi = tlv.gm_tbi;
+      follow_up.gm_phase = tlv.gm_phase;
+      follow_up.gm_freq = tlv.gm_freq;
+      gm.send_raw(gm.frame_of(follow_up), 0, 0.0, depart);
+    end
+    hold_upstream_push.push_back(inst[0].cycle);
+    while (hold_upstream_push.size() > 64) void'(hold_upstream_push.pop_front());
+    wait_ns(real'(HOLD_SYNC_GAP) * 12.5 - 1500.0);
+  end
+endtask
+
+// Upstream Announce of the current data set
+task automatic hold_send_announce();
+  atw_msg_t msg;
+  hold_set_t set;
+  hold_record_t record;
+  real depart;
+  set = hold_sets[hold_current];
+  msg = gm.new_msg(`ATW_MSG_ANNOUNCE);
+  gm.announce_seq++;
+  msg.seq = gm.announce_seq;
+  msg.log_int = 8'(LOG_ANNOUNCE);
+  msg.flags[7:0] = set.flags1;
+  msg.utc_offset = set.utc_offset;
+  msg.prio1 = set.prio1;
+  msg.quality = set.quality;
+  msg.prio2 = set.prio2;
+  msg.gm_id = set.gm_id;
+  msg.steps = set.steps;
+  msg.time_source = set.time_source;
+  msg.trace_len = set.trace.size();
+  foreach (set.trace[k]) msg.trace[k] = set.trace[k];
+  gm.send_raw(gm.frame_of(msg), 0, 0.0, depart);
+
+  // Take the set as recorded when its frame has arrived
+  wait_ns(real'(gm.frame_of(msg).size() + 8) * 8.0 + gm.tx_wire.delay_ns);
+  record.cycle = inst[0].cycle;
+  record.set_index = hold_current;
+  hold_history.push_back(record);
+endtask
+
+task automatic hold_announce_driver();
+  while (!hold_stop) begin
+    hold_send_announce();
+    wait_ns(real'(HOLD_ANN_GAP) * 12.5);
+  end
+endtask
+
+// Keep maximum-length MAC frames waiting on the 100 Mb/s ports
+task automatic hold_mac_feeder(int p);
+  int serial;
+  serial = 0;
+  while (hold_mac_on) begin
+    if (inst[0].mac_queue[p].size() == 0) begin
+      inst[0].mac_send(p, inst[0].mac_data_frame(p, 1518, 5000 + serial));
+      serial++;
+    end
+    wait_cycles(0, 100);
+  end
+endtask
+
+function automatic hold_set_t hold_make_set(logic [63:0] gm_id, int entries, logic [7:0] prio1, logic [7:0] flags1,
+                                            logic [7:0] time_source, logic [15:0] steps, logic [15:0] utc);
+  hold_set_t set;
+  set.flags1 = flags1;
+  set.utc_offset = utc;
+  set.prio1 = prio1;
+  set.quality = {8'd6, 8'h21 + prio1[1:0], 16'h4E5D ^ {8'd0, prio1}};
+  set.prio2 = prio1 + 8'd3;
+  set.gm_id = gm_id;
+  set.steps = steps;
+  set.time_source = time_source;
+  set.trace.delete();
+  set.trace.push_back(gm_id);
+  for (int k = 1; k < entries; k++) set.trace.push_back({gm_id[63:16], 16'(k)});
+  return set;
+endfunction
+
+// One BMCA change or domain reset, placed while an Announce waits or is being sent
+task automatic hold_round(int round);
+  bit reset_kind;
+  bit sending;
+  longint posted;
+  longint at;
+  int remaining;
+  reset_kind = round % 4 >= 2;
+  sending = round % 2 == 1;
+  hold_one_step_up = round >= HOLD_ROUNDS / 2;
+
+  // Wait for the Announce of the idle port, which leaves right after its post
+  begin
+    int seen;
+    seen = hold_d3_sof.size();
+    fork
+      begin
+        fork
+          wait (hold_d3_sof.size() > seen);
+          wait_cycles(0, 3 * HOLD_ANN_INTERVAL);
+        join_any
+        disable fork;
+      end
+    join
+    if (hold_d3_sof.size() == seen) begin
+      $display("tx_body_hold: round %0d, no Announce on the idle port, the relay has no data set", round);
+      return;
+    end
+  end
+  posted = hold_d3_sof[$] - 30;
+
+  // Place the event inside the MAC frame ahead of the waiting Announce, or inside the Announce itself
+  if (!sending) begin
+    remaining = hold_in_mac[1] ? int'(HOLD_MAC_CYCLES - (inst[0].cycle - hold_mac_sof[1])) : 0;
+    if (remaining > 1600) wait_cycles(0, $urandom_range(remaining - 800, 300));
+  end else begin
+    longint earlier_sof;
+    earlier_sof = hold_ann_sof[1];
+    fork
+      begin
+        fork
+          wait (hold_ann_sof[1] != earlier_sof);
+          wait_cycles(0, 2 * HOLD_ANN_INTERVAL);
+        join_any
+        disable fork;
+      end
+    join
+    if (hold_ann_sof[1] == earlier_sof) begin
+      $display("tx_body_hold: round %0d, port 1 sent no Announce to place the event in", round);
+      return;
+    end
+    wait_cycles(0, $urandom_range(900, 60));
+  end
+  at = inst[0].cycle;
+  hold_events.push_back(at);
+
+  // Count where the event landed on port 1
+  if (sending && hold_ann_eof[1] < 0) begin
+    if (reset_kind) hold_reset_sending++;
+    else hold_change_sending++;
+  end
+  if (!sending && hold_in_mac[1] && hold_mac_sof[1] < posted) begin
+    if (reset_kind) hold_reset_waiting++;
+    else hold_change_waiting++;
+  end
+  $display("tx_body_hold: round %0d, %s %0d cycles after the post near cycle %0d, %s on port 1, upstream %s", round,
+           reset_kind ? "domain reset" : "better grandmaster", at - posted, posted,
+           sending ? "Announce in flight" : (hold_in_mac[1] ? "MAC frame in flight" : "port idle"),
+           hold_one_step_up ? "one-step" : "two-step");
+  if (reset_kind) begin
+    hold_record_t record;
+    hold_resets.push_back(inst[0].cycle);
+    record.cycle = inst[0].cycle;
+    record.set_index = HOLD_EMPTY;
+    hold_history.push_back(record);
+    apb_write(0, DOM_RESET, 32'h1);
+    apb_write(0, DOM_RESET, 32'h0);
+  end else begin
+    hold_current = 1 - hold_current;
+    hold_send_announce();
+  end
+endtask
+
+task automatic test_tx_body_hold();
+  logic [31:0] role;
+  logic [31:0] status;
+  atw_node nodes[NP];
+  start_watchdog(3_000_000);
+  hops = 1;
+  build_line(1, 100.0);
+  gm.enabled = 0;
+  partner.pdelay_interval_ns = 200_000.0;
+  hold_sets[0] = hold_make_set(64'h00_1B_19_FF_FE_00_0A_A0, 30, 8'd100, 8'h08, 8'h20, 16'd2, 16'd37);
+  hold_sets[1] = hold_make_set(64'h00_1B_19_FF_FE_00_0B_B0, 13, 8'd50, 8'h48, 8'h10, 16'd0, 16'd36);
+  hold_current = 0;
+  hold_up_seq = 16'd40000;
+  hold_one_step_up = 0;
+  hold_stop = 0;
+  hold_mac_on = 0;
+  hold_change_waiting = 0;
+  hold_change_sending = 0;
+  hold_reset_waiting = 0;
+  hold_reset_sending = 0;
+  for (int p = 0; p < NP; p++) begin
+    hold_sync_seen[p] = 0;
+    hold_ann_seen[p] = 0;
+    hold_in_mac[p] = 0;
+    hold_ann_sof[p] = 0;
+    hold_ann_eof[p] = 0;
+    hold_overtaken[p] = 0;
+    for (int k = 0; k < 4; k++) hold_checked[p][k] = 0;
+    hold_sets_sent[p][0] = 0;
+    hold_sets_sent[p][1] = 0;
+  end
+  if (NP < 4) inst[0].error($sformatf("tx_body_hold needs four ports, the build has %0d", NP));
+
+  // Ports 1 and 2 run at 100 Mb/s, port 2 one-step, port 3 idle at 1 Gb/s
+  for (int p = 2; p < 4 && p < NP; p++) begin
+    atw_link side;
+    side = new($sformatf("side%0d", p));
+    side.set_delay(100.0, 0.0);
+    side.down.to_model = 1;
+    nodes[p] = new($sformatf("neighbour%0d", p), 64'h00_1B_19_FF_FE_00_0F_00 | 64'(p));
+    nodes[p].rx_wire = side.down;
+    nodes[p].tx_wire = side.up;
+    nodes[p].link_mean_ns = 100.0;
+    inst[0].tx_wire[p] = side.down;
+    inst[0].rx_wire[p] = side.up;
+    inst[0].link_up[p] = 1;
+    inst[0].master_port[p] = 1;
+    if (p == 2) begin
+      side.set_speed(0);
+      inst[0].speed_1g[p] = 0;
+    end
+    nodes[p].run();
+  end
+  link[1].set_speed(0);
+  inst[0].speed_1g[1] = 0;
+  onestep_clear_counts();
+  power_up(1);
+  configure(0);
+  role = ROLE_SLAVE;
+  for (int p = 1; p < 4 && p < NP; p++) role |= ROLE_MASTER << (2 * p);
+  for (int p = 2; p < 4 && p < NP; p++) begin
+    apb_write(0, PORT_REG(p, TX_SRC_MAC_LO), hold_src_mac(p) & 32'hFFFF_FFFF);
+    apb_write(0, PORT_REG(p, TX_SRC_MAC_HI), 32'h0002);
+  end
+  apb_write(0, PORT_ROLE(0), role);
+  apb_write(0, ANN_INTERVAL(0), HOLD_ANN_INTERVAL);
+  apb_write(0, ANN_RECEIPT_TIMEOUT(0), 10 * HOLD_ANN_INTERVAL);
+  apb_write(0, SYNC_RECEIPT_TIMEOUT(0), 20 * HOLD_SYNC_GAP);
+  apb_write(0, PD_TIMEOUT, 6000);
+  apb_write(0, PD_INTERVAL, 12000);
+  for (int p = 1; p < 3; p++) apb_write(0, PORT_REG(p, 'h208), 8);
+  onestep_configure(0, 2, 1, 0, 0);
+  gm.run();
+  partner.run();
+  fork
+    onestep_signal(nodes[2], 100_000.0, 1);
+    hold_sync_driver();
+    hold_announce_driver();
+  join_none
+  for (int p = 1; p < 4; p++) begin
+    automatic int port = p;
+    fork
+      hold_monitor(port);
+      hold_wire_watch(port);
+    join_none
+  end
+
+  // Settle peer delay, then lengthen its timeout for ports that wait behind MAC frames
+  wait_ns(500_000.0);
+  for (int p = 0; p < 4; p++) begin
+    apb_read(0, PD_STATUS(p), status);
+    if (!status[0]) inst[0].error($sformatf("port %0d not asCapable after 500 us", p));
+  end
+  apb_read(0, SYNC_ONE_STEP_OPER(0), status);
+  if (!status[2]) inst[0].error($sformatf("port 2 not one-step, ONE_STEP_OPER %h", status));
+  apb_write(0, PD_TIMEOUT, 25000);
+  apb_write(0, PD_INTERVAL, 30000);
+  hold_mac_on = 1;
+  fork
+    hold_mac_feeder(1);
+    hold_mac_feeder(2);
+  join_none
+  wait_cycles(0, 12000);
+
+  // Place a better grandmaster and a domain reset in the waits, two-step upstream then one-step
+  for (int round = 0; round < HOLD_ROUNDS; round++) hold_round(round);
+  wait_cycles(0, HOLD_ANN_INTERVAL);
+  hold_stop = 1;
+  hold_mac_on = 0;
+  wait_cycles(0, 30000);
+
+  // Report and require the cases to have been reached
+  for (int p = 1; p < 4; p++) begin
+    $display("tx_body_hold: port %0d checked %0d two-step Syncs, %0d one-step Syncs, %0d Follow_Ups, %0d Announces (%0d of A, %0d of B), %0d relays overtaken by a newer upstream Sync",
+             p, hold_checked[p][0], hold_checked[p][1], hold_checked[p][2], hold_checked[p][3],
+             hold_sets_sent[p][0], hold_sets_sent[p][1], hold_overtaken[p]);
+  end
+  $display("tx_body_hold: better grandmaster while waiting %0d, while sending %0d; domain reset while waiting %0d, while sending %0d",
+           hold_change_waiting, hold_change_sending, hold_reset_waiting, hold_reset_sending);
+  if (hold_checked[1][2] < 20) inst[0].error("fewer than 20 relayed Follow_Ups checked on port 1");
+  if (hold_checked[2][1] < 20) inst[0].error("fewer than 20 one-step Syncs checked on port 2");
+  if (hold_overtaken[1] == 0) inst[0].error("no Follow_Up on port 1 left after a newer upstream Sync had arrived");
+  if (hold_overtaken[2] == 0) inst[0].error("no one-step Sync on port 2 left after a newer upstream Sync had arrived");
+  for (int p = 1; p < 3; p++) begin
+    if (hold_sets_sent[p][0] == 0 || hold_sets_sent[p][1] == 0) inst[0].error($sformatf("port %0d did not relay both data sets", p));
+  end
+  if (hold_change_waiting == 0 || hold_change_sending == 0 || hold_reset_waiting == 0 || hold_reset_sending == 0) begin
+    inst[0].error("a better grandmaster or a domain reset never landed while an Announce waited or was sent");
+  end
+  finish(1);
+endtask
