@@ -152,3 +152,23 @@ without a test says so.
        receive streams.
      - assertion in the ``atw_port_tx`` checker, active in every top-level
        test
+   * - DR-19
+     - A relayed one-step Sync waits behind a 1,518-byte frame at 100 Mb/s
+       while the next Sync and Follow_Up overwrite the domain's relay
+       context. A builder that reads the body when it builds the frame sends
+       one Sync's origin with another's reference. An Announce built across a
+       BMCA update or a domain reset mixes two data sets the same way.
+     - high
+     - The body is captured into a per-port TX body slot when the request is
+       posted and stays unchanged until the builder releases the slot.
+     - ``tx_body_hold``
+   * - DR-21
+     - An engine front end reads a descriptor slot over several cycles while
+       the next frame of the port ends, is given the same slot and overwrites
+       it, so the old header is read with the new timestamps. A port reset
+       with a stalled read of a reused slot does the same.
+     - high
+     - A slot returns to the free list only after its last word is read, and
+       the parser writes only free slots. A descriptor whose port epoch
+       changes between its first and last word is dropped and counted.
+     - ``desc_fill``, ``desc_fill_large``

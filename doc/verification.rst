@@ -511,6 +511,119 @@ bit 6 must be set. After *K* more, ``EVENT_DROPS`` must read exactly *K* and
 timestamp of the first ``FIFO_DEPTH`` pulses as in ``io_event``, followed by
 VALID clear. One more pulse must then be captured and checked the same way.
 
+desc_fill (DR-21)
+~~~~~~~~~~~~~~~~~
+
+This test runs as ``desc_fill`` at 4 ports and ``desc_fill_large`` at 8 ports.
+Port 0 is the slave port and every other port is a master port in domains 0
+and 1, with a responding neighbour on every port above 1. After 600 us, when
+every port must be asCapable, the grandmaster stops and 84 events follow. In
+each event every port receives 12 items back to back at 1 Gb/s, cycling
+through Pdelay_Req, a two-step Sync and Follow_Up pair, Announce, a one-step
+Sync and Signaling in domains 0 and 1 in turn, so the three class FIFOs of
+every port fill while the peer delay, sync and BMCA engines read them. The
+Syncs of port 0 carry one sequence per domain, so the relay model pairs them.
+
+One frame of one port is the target of the event, and a reset is placed after
+its ``eof`` beat. Even events reset a port by holding ``port_link_up`` low for
+1 to 3 cycles, from the cycle of the beat before the ``eof`` beat and then
+from 0 to 40 cycles after it, so ``port_rst`` rises from 1 to 41 cycles after
+the ``eof`` beat (the descriptor is pushed 2 cycles after it). Odd events
+write ``DOM_RESET`` of domain 0 or 1 from 0 to 40 cycles after the ``eof``
+beat, held for up to two further accesses. The target port and the class of
+the target frame (a Pdelay_Req, a Sync or Follow_Up, an Announce or
+Signaling) rotate from event to event. The testbench records every
+descriptor-making frame of PHY RX with its ``sof`` and ``eof`` cycles. After
+the flood it waits until no descriptor can still wait (the in-flight window
+below after the last ``eof``) and reads the counters.
+
+The balance follows the rules of the interface specification:
+
+- A frame that meets a port reset from its ``sof`` to two cycles after its
+  ``eof`` makes no descriptor. ``RX_GOOD`` must move by exactly the other
+  frames of the port and ``RX_FRAMES`` by every frame.
+- Every other frame makes a descriptor, which the engine takes (``RX_REQ``,
+  ``RX_RESP`` and ``RX_RESP_FU`` of its port, ``RX_SYNC`` and ``RX_FU`` or
+  ``RX_ANNOUNCE`` and ``RX_SIGNALING`` of its domain) or the FIFO drops
+  (``RX_DROP_*`` of its port). No class may count more than was made.
+- A descriptor may be lost without a count only when a reset reaches it while
+  it can still wait: pushed at most the in-flight window before a port reset
+  of its port, or, for a domain reset, of that domain, started before the
+  reset ended and pushed at most the window before it began. The window is
+  ``ATW_CLASS_FIFO_DEPTH`` service bounds plus the longest job
+  (``atw_class_inflight_window``: 49, 3,402 and 10 cycles at 4 ports, 97,
+  8,694 and 18 at 8 ports). One port reset can lose at most
+  ``ATW_CLASS_FIFO_DEPTH`` + 2 descriptors of a class (the FIFO, the front
+  end register and the job), and one domain reset NUM_PORTS times the depth
+  plus 2. The specification names no counter for a descriptor dropped for a
+  stale epoch, so such a drop counts as a loss to the reset.
+- ``RX_DROP_PDELAY`` and ``RX_DROP_SYNC`` of each port must stay within
+  ``atw_class_drop_bound`` for the event's push cycles, and
+  ``RX_DROP_ANNOUNCE`` at 0.
+
+Every Pdelay_Resp must answer a Pdelay_Req seen on its port, at most once and
+never one that met a port reset, with its requestingPortIdentity and with a t2
+within one LSB of the testbench's ingress time of that very request. Every
+Pdelay_Resp_Follow_Up must carry the egress time of its own Pdelay_Resp.
+Every relayed Follow_Up is checked by the relay model as in ``relay``, which
+holds its correction to the ingress time of its own Sync and fails a pair
+relayed twice on a port. A pair whose Sync or Follow_Up made no descriptor on
+port 0 must never be relayed. The test needs at least 10 checked answers per
+port and 20 relayed Follow_Ups.
+
+tx_body_hold (DR-19)
+~~~~~~~~~~~~~~~~~~~~
+
+Port 0 of instance 0 is the slave port at 1 Gb/s. Port 1 is a two-step master
+port at 100 Mb/s facing the link partner, port 2 a one-step master port at
+100 Mb/s whose neighbour signals oneStepReceiveCapable, and port 3 a two-step
+master port at 1 Gb/s without MAC traffic. ``MAC_FAIR`` is 8, and the MAC
+model keeps a 1,518-byte frame waiting on ports 1 and 2, so a local frame
+waits up to 9,715 cycles. The testbench sends an upstream Sync every 3,000
+cycles, two-step with its Follow_Up in the first half of the test and
+one-step in the second, each with its own correctionField,
+cumulativeScaledRateOffset and Follow_Up information TLV values. One to three
+newer Syncs therefore arrive while a relayed Sync or Follow_Up waits. An
+upstream Announce goes every 4,800 cycles with data set A (priority1 100, a
+pathTrace of 30 entries) or data set B (priority1 50, synchronizationUncertain
+set, 13 entries).
+
+``ANN_INTERVAL`` is 30,000 cycles. In each of 16 rounds the test waits for the
+Announce of port 3, which leaves about 30 cycles after the post of every port,
+and then switches the upstream data set (a better grandmaster) or pulses
+``DOM_RESET`` of domain 0. In half of the rounds the event lands while the
+Announce of port 1 waits behind a MAC frame, in the other half 60 to 900
+cycles after that Announce has started on PHY TX.
+
+Every Sync, Follow_Up and Announce on ports 1 to 3 is rebuilt by
+``atw_ref_pkg`` and compared byte for byte, FCS and padding included:
+
+- A relayed Follow_Up or one-step Sync must carry the origin of an upstream
+  Sync that the model accepted and that arrived before the relayed Sync left.
+  Its correctionField must equal the model from that Sync's own ingress time
+  and the departure of the relayed Sync (for a Follow_Up, of its own two-step
+  Sync) within one LSB, with one of the last three peer delay results, and
+  its cumulativeScaledRateOffset and other TLV fields must be that Sync's.
+  A Follow_Up must follow a two-step Sync of its port, once.
+- An Announce must carry one data set whole: the body fields, stepsRemoved
+  plus one, flagField octet 1, and the pathTrace followed by ``CLOCK_ID``. The
+  data set must be one in force between the post (the Announce of port 3 of
+  the same interval) and the ``sof`` of the frame, and no Announce may leave
+  when none was in force. Its sequenceId must follow the last one of the
+  port, except across a domain reset.
+- SequenceIds of Syncs must advance, and logMessageInterval, domain,
+  sourcePortIdentity and the fixed fields must be as generated. Where the
+  specification fixes no value (flag bits other than twoStepFlag and octet 1
+  of Announce, the correctionField of a two-step Sync), the frame's value is
+  taken.
+
+Pdelay frames are not compared here. The link partner holds the answers of
+port 1 to the true link delay. The test needs 20 Follow_Ups checked on port 1
+and 20 one-step Syncs on port 2, at least one relay on each of the two ports
+that left after a newer upstream Sync had arrived, both data sets relayed on
+both ports, and each of the four placements (better grandmaster or domain
+reset, while waiting or while sending) reached at least once.
+
 one_step_sync
 ~~~~~~~~~~~~~
 

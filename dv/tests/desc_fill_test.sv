@@ -53,6 +53,7 @@ int dfill_sofs;
 bit dfill_in_frame[NP];
 atw_fine_t dfill_origin_of[DFILL_DOMAINS][logic [15:0]];
 int dfill_senders_done;
+bit dfill_reset_done;
 
 // Target frame whose end places the reset
 int dfill_target_port;
@@ -386,6 +387,7 @@ endfunction
 task automatic dfill_reset(bit port_kind, int target, int offset, int hold);
   dfill_window_t window;
   longint start;
+  dfill_reset_done = 0;
   @(dfill_target_end);
   if (dfill_target_eof >= 0) begin
     for (int k = 0; k < offset; k++) begin
@@ -422,6 +424,7 @@ task automatic dfill_reset(bit port_kind, int target, int offset, int hold);
     apb_write(0, DOM_RESET, 32'h0);
     dfill_dom_windows[$].last = inst[0].cycle + 2;
   end
+  dfill_reset_done = 1;
   wait (dfill_target_eof >= 0);
   $display("desc_fill: %s %0d in reset from cycle %0d to %0d, the target frame ended in cycle %0d",
            port_kind ? "port" : "domain", target, window.first, port_kind ? window.last : dfill_dom_windows[$].last,
@@ -675,6 +678,7 @@ task automatic dfill_event(int index, bit port_kind, int target, int class_index
 
   // Flood every port at once and place the reset
   dfill_senders_done = 0;
+  dfill_reset_done = 0;
   fork
     dfill_reset(port_kind, target, (offset < 0) ? 0 : offset, hold);
   join_none
@@ -685,7 +689,7 @@ task automatic dfill_event(int index, bit port_kind, int target, int class_index
     join_none
   end
   wait (dfill_senders_done == NP);
-  wait (!port_kind || inst[0].link_up[target]);
+  wait (dfill_reset_done);
   wait_cycles(0, 80);
   if (!dfill_target_fired) inst[0].error($sformatf("%s: the target frame was not seen on PHY RX", name));
   dfill_snapshot(counts);

@@ -6,6 +6,7 @@ localparam int HOLD_ANN_INTERVAL = 30000;
 localparam int HOLD_ROUNDS = 16;
 localparam int HOLD_EMPTY = -1;
 localparam int HOLD_MAC_CYCLES = 1518 * 64 / 10;
+localparam int HOLD_NP = (NP > 4) ? NP : 4;
 
 // One grandmaster data set as the slave port receives it
 typedef struct {
@@ -46,21 +47,21 @@ longint hold_events[$];
 longint hold_resets[$];
 
 // Egress state per port
-atw_fine_t hold_sync_egress[NP][logic [15:0]];
-bit hold_sync_has_fu[NP][logic [15:0]];
-bit hold_sync_seen[NP];
-logic [15:0] hold_sync_last[NP];
-bit hold_ann_seen[NP];
-logic [15:0] hold_ann_last[NP];
-longint hold_ann_last_sof[NP];
+atw_fine_t hold_sync_egress[HOLD_NP][logic [15:0]];
+bit hold_sync_has_fu[HOLD_NP][logic [15:0]];
+bit hold_sync_seen[HOLD_NP];
+logic [15:0] hold_sync_last[HOLD_NP];
+bit hold_ann_seen[HOLD_NP];
+logic [15:0] hold_ann_last[HOLD_NP];
+longint hold_ann_last_sof[HOLD_NP];
 longint hold_d3_sof[$];
-longint hold_mac_sof[NP];
-bit hold_in_mac[NP];
-longint hold_ann_sof[NP];
-longint hold_ann_eof[NP];
-int hold_checked[NP][4];
-int hold_overtaken[NP];
-int hold_sets_sent[NP][2];
+longint hold_mac_sof[HOLD_NP];
+bit hold_in_mac[HOLD_NP];
+longint hold_ann_sof[HOLD_NP];
+longint hold_ann_eof[HOLD_NP];
+int hold_checked[HOLD_NP][4];
+int hold_overtaken[HOLD_NP];
+int hold_sets_sent[HOLD_NP][2];
 
 // Coverage of the waits
 int hold_change_waiting;
@@ -557,7 +558,7 @@ endtask
 task automatic test_tx_body_hold();
   logic [31:0] role;
   logic [31:0] status;
-  atw_node nodes[NP];
+  atw_node nodes[HOLD_NP];
   start_watchdog(3_000_000);
   hops = 1;
   build_line(1, 100.0);
@@ -574,7 +575,7 @@ task automatic test_tx_body_hold();
   hold_change_sending = 0;
   hold_reset_waiting = 0;
   hold_reset_sending = 0;
-  for (int p = 0; p < NP; p++) begin
+  for (int p = 0; p < HOLD_NP; p++) begin
     hold_sync_seen[p] = 0;
     hold_ann_seen[p] = 0;
     hold_in_mac[p] = 0;
@@ -633,7 +634,7 @@ task automatic test_tx_body_hold();
     hold_sync_driver();
     hold_announce_driver();
   join_none
-  for (int p = 1; p < 4; p++) begin
+  for (int p = 1; p < 4 && p < NP; p++) begin
     automatic int port = p;
     fork
       hold_monitor(port);
@@ -643,7 +644,7 @@ task automatic test_tx_body_hold();
 
   // Settle peer delay, then lengthen its timeout for ports that wait behind MAC frames
   wait_ns(500_000.0);
-  for (int p = 0; p < 4; p++) begin
+  for (int p = 0; p < 4 && p < NP; p++) begin
     apb_read(0, PD_STATUS(p), status);
     if (!status[0]) inst[0].error($sformatf("port %0d not asCapable after 500 us", p));
   end
