@@ -49,6 +49,7 @@ dfill_window_t dfill_port_windows[$];
 dfill_window_t dfill_dom_windows[$];
 longint dfill_rx_frames[NP];
 longint dfill_last_eof;
+longint dfill_last_long_eof;
 int dfill_sofs;
 bit dfill_in_frame[NP];
 atw_fine_t dfill_origin_of[DFILL_DOMAINS][logic [15:0]];
@@ -168,6 +169,7 @@ function automatic void dfill_rx_frame(int p, atw_bytes_t bytes, longint sof, lo
                  (f.msg_type == `ATW_MSG_SYNC && !parsed.msg.flags[`ATW_FLAG_TWO_STEP]);
   f.origin = atw_wts_to_fine(parsed.msg.origin);
   if (f.domain >= DFILL_DOMAINS) return;
+  if (f.class_index != `ATW_CLASS_PDELAY) dfill_last_long_eof = eof;
   dfill_frames.push_back(f);
   dfill_recent[p].push_back(f);
   while (dfill_recent[p].size() > 4) void'(dfill_recent[p].pop_front());
@@ -431,18 +433,22 @@ task automatic dfill_reset(bit port_kind, int target, int offset, int hold);
            dfill_target_eof);
 endtask
 
-// Read every descriptor counter once no descriptor can still wait
+// Read every descriptor counter once no descriptor can still wait. The
+// neighbours keep answering the peer delay requests, so only the pdelay
+// window is asked of their frames.
 task automatic dfill_snapshot(output dfill_counts_t counts);
   logic [31:0] value;
   longint quiet;
+  longint quiet_pdelay;
   int sofs;
   quiet = atw_class_inflight_window(`ATW_CLASS_SYNC, NP, `ATW_CLASS_FIFO_DEPTH) + 8;
+  quiet_pdelay = atw_class_inflight_window(`ATW_CLASS_PDELAY, NP, `ATW_CLASS_FIFO_DEPTH) + 8;
   for (int attempt = 0; attempt < 200; attempt++) begin
     bit busy;
     busy = 1;
     while (busy) begin
       wait_cycles(0, 1);
-      busy = inst[0].cycle - dfill_last_eof < quiet;
+      busy = inst[0].cycle - dfill_last_long_eof < quiet || inst[0].cycle - dfill_last_eof < quiet_pdelay;
       for (int p = 0; p < NP; p++) if (dfill_in_frame[p]) busy = 1;
     end
     sofs = dfill_sofs;
@@ -711,6 +717,7 @@ task automatic test_desc_fill();
   dfill_attach_neighbours(100.0);
   partner.initiate_pdelay = 0;
   dfill_last_eof = 0;
+  dfill_last_long_eof = 0;
   dfill_sofs = 0;
   dfill_nodesc_answered = 0;
   for (int p = 0; p < NP; p++) begin
@@ -745,8 +752,8 @@ task automatic test_desc_fill();
     apb_write(0, PORT_ROLE(d), role);
     apb_write(0, DOM_CFG(d), dom_cfg_value(1, d));
   end
-  apb_write(0, PD_TIMEOUT, 6000);
-  apb_write(0, PD_INTERVAL, 12000);
+  apb_write(0, PD_TIMEOUT, 3000);
+  apb_write(0, PD_INTERVAL, 6000);
   gm.run();
   partner.run();
   for (int p = 0; p < NP; p++) begin

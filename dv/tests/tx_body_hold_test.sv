@@ -51,6 +51,7 @@ atw_fine_t hold_sync_egress[HOLD_NP][logic [15:0]];
 bit hold_sync_has_fu[HOLD_NP][logic [15:0]];
 bit hold_sync_seen[HOLD_NP];
 logic [15:0] hold_sync_last[HOLD_NP];
+longint hold_sync_last_sof[HOLD_NP];
 bit hold_ann_seen[HOLD_NP];
 logic [15:0] hold_ann_last[HOLD_NP];
 longint hold_ann_last_sof[HOLD_NP];
@@ -161,6 +162,12 @@ function automatic bit hold_relay_fields(int p, string what, atw_msg_t got, atw_
   return 1;
 endfunction
 
+// A domain reset between two frames lets a sequence start again
+function automatic bit hold_reset_between(longint first, longint last);
+  foreach (hold_resets[i]) if (hold_resets[i] > first && hold_resets[i] < last) return 1;
+  return 0;
+endfunction
+
 // Data sets in force at some time between two cycles
 function automatic void hold_sets_between(longint first, longint last, output bit allowed[2]);
   int in_force;
@@ -229,11 +236,8 @@ function automatic void hold_check_announce(int p, atw_bytes_t frame, atw_msg_t 
   if (got.flags[`ATW_FLAG_TWO_STEP]) inst[0].error($sformatf("port %0d Announce with twoStepFlag set", p));
 
   // Expect consecutive sequenceIds, except across a domain reset
-  if (hold_ann_seen[p] && got.seq != hold_ann_last[p] + 16'd1) begin
-    bit reset_between;
-    reset_between = 0;
-    foreach (hold_resets[i]) if (hold_resets[i] > hold_ann_last_sof[p] && hold_resets[i] < sof) reset_between = 1;
-    if (!reset_between) inst[0].error($sformatf("port %0d Announce seq %0d after %0d", p, got.seq, hold_ann_last[p]));
+  if (hold_ann_seen[p] && got.seq != hold_ann_last[p] + 16'd1 && !hold_reset_between(hold_ann_last_sof[p], sof)) begin
+    inst[0].error($sformatf("port %0d Announce seq %0d after %0d", p, got.seq, hold_ann_last[p]));
   end
   hold_ann_seen[p] = 1;
   hold_ann_last[p] = got.seq;
@@ -267,11 +271,13 @@ task automatic hold_monitor(int p);
         expected.src_id = inst[0].port_identity(p);
         expected.seq = got.seq;
         expected.log_int = 8'(LOG_SYNC);
-        if (hold_sync_seen[p] && shortint'(got.seq - hold_sync_last[p]) <= 0) begin
+        if (hold_sync_seen[p] && shortint'(got.seq - hold_sync_last[p]) <= 0 &&
+            !hold_reset_between(hold_sync_last_sof[p], cycle)) begin
           inst[0].error($sformatf("port %0d Sync seq %0d after %0d", p, got.seq, hold_sync_last[p]));
         end
         hold_sync_seen[p] = 1;
         hold_sync_last[p] = got.seq;
+        hold_sync_last_sof[p] = cycle;
         if (got.flags[`ATW_FLAG_TWO_STEP]) begin
           expected.corr = got.corr;
           hold_sync_egress[p][got.seq] = egress;
