@@ -1349,6 +1349,10 @@ fifo_full      82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
                            64-deep FIFOs, 65 software timestamps and 65
                            events exact in order, VALID clear after each
                            drain
+desc_fill      211  \-     At 4 ports, not yet run to the end on this design
+desc_fill      212  \-     At 8 ports (``desc_fill_large``), not yet run to
+                           the end on this design
+tx_body_hold   213  \-     Not yet run to the end on this design
 ============== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step
