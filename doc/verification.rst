@@ -526,9 +526,10 @@ Syncs of port 0 carry one sequence per domain, so the relay model pairs them.
 
 One frame of one port is the target of the event, and a reset is placed after
 its ``eof`` beat. Even events reset a port by holding ``port_link_up`` low for
-1 to 3 cycles, from the cycle of the beat before the ``eof`` beat and then
-from 0 to 40 cycles after it, so ``port_rst`` rises from 1 to 41 cycles after
-the ``eof`` beat (the descriptor is pushed 2 cycles after it). Odd events
+1 to 3 cycles, first from the beat before the ``eof`` beat and then from 0
+to 40 cycles after the ``eof`` beat. ``port_rst`` therefore rises before the
+``eof`` beat and then from 1 to 41 cycles after it (the descriptor is pushed
+2 cycles after it). Odd events
 write ``DOM_RESET`` of domain 0 or 1 from 0 to 40 cycles after the ``eof``
 beat, held for up to two further accesses. The target port and the class of
 the target frame (a Pdelay_Req, a Sync or Follow_Up, an Announce or
@@ -591,9 +592,10 @@ set, 13 entries).
 ``ANN_INTERVAL`` is 30,000 cycles. In each of 16 rounds the test waits for the
 Announce of port 3, which leaves about 30 cycles after the post of every port,
 and then switches the upstream data set (a better grandmaster) or pulses
-``DOM_RESET`` of domain 0. In half of the rounds the event lands while the
-Announce of port 1 waits behind a MAC frame, in the other half 60 to 900
-cycles after that Announce has started on PHY TX.
+``DOM_RESET`` of domain 0. In half of the rounds the event is placed inside
+the MAC frame that the Announce of port 1 waits behind, in the other half 60
+to 900 cycles after that Announce has started on PHY TX. The test counts
+where each event landed.
 
 Every Sync, Follow_Up and Announce on ports 1 to 3 is rebuilt by
 ``atw_ref_pkg`` and compared byte for byte, FCS and padding included:
