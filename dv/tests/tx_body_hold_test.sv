@@ -490,18 +490,13 @@ task automatic hold_round(int round);
   hold_one_step_up = round >= HOLD_ROUNDS / 2;
 
   // Wait for the Announce of the idle port, which leaves right after its post
+  // Poll rather than wait on a local, which Verilator cannot watch inside a fork
   begin
     int seen;
+    longint limit;
     seen = hold_d3_sof.size();
-    fork
-      begin
-        fork
-          wait (hold_d3_sof.size() > seen);
-          wait_cycles(0, 3 * HOLD_ANN_INTERVAL);
-        join_any
-        disable fork;
-      end
-    join
+    limit = inst[0].cycle + 3 * HOLD_ANN_INTERVAL;
+    while (hold_d3_sof.size() == seen && inst[0].cycle < limit) wait_cycles(0, 1);
     if (hold_d3_sof.size() == seen) begin
       $display("tx_body_hold: round %0d, no Announce on the idle port, the relay has no data set", round);
       return;
@@ -515,16 +510,10 @@ task automatic hold_round(int round);
     if (remaining > 1600) wait_cycles(0, $urandom_range(remaining - 800, 300));
   end else begin
     longint earlier_sof;
+    longint limit;
     earlier_sof = hold_ann_sof[1];
-    fork
-      begin
-        fork
-          wait (hold_ann_sof[1] != earlier_sof);
-          wait_cycles(0, 2 * HOLD_ANN_INTERVAL);
-        join_any
-        disable fork;
-      end
-    join
+    limit = inst[0].cycle + 2 * HOLD_ANN_INTERVAL;
+    while (hold_ann_sof[1] == earlier_sof && inst[0].cycle < limit) wait_cycles(0, 1);
     if (hold_ann_sof[1] == earlier_sof) begin
       $display("tx_body_hold: round %0d, port 1 sent no Announce to place the event in", round);
       return;
