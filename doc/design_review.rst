@@ -162,9 +162,16 @@ without a test says so.
      - The correctionField and body are copied when the request is posted
        and written into a per-port TX body memory slot, which no write
        reaches until the builder has sent the frame.
-     - assertions of the ``atw_tx_store`` checker (no write to a held or
-       foreign slot, every word read equals the word written for that
-       request) in every top-level test, ``one_step_sync``,
-       ``tx_backpressure``. The directed run at 100 Mb/s behind
-       maximum-length MAC frames with the next Sync pair, a BMCA change and
-       a domain reset arriving meanwhile is not written yet.
+     - ``tx_body_hold``, and the assertions of the ``atw_tx_store`` checker
+       (no write to a held or foreign slot, every word read equals the word
+       written for that request) in every top-level test
+   * - DR-21
+     - An engine front end reads a descriptor slot over several cycles while
+       the next frame of the port ends, is given the same slot and overwrites
+       it, so the old header is read with the new timestamps. A port reset
+       with a stalled read of a reused slot does the same.
+     - high
+     - A slot returns to the free list only after its last word is read, and
+       the parser writes only free slots. A descriptor whose port epoch
+       changes between its first and last word is dropped and counted.
+     - ``desc_fill``, ``desc_fill_large``
