@@ -1814,17 +1814,87 @@ sync for Sync and Follow_Up, announce for Announce and Signaling. UDP messages
 make no descriptor. When the FIFO is full the descriptor is dropped, counted in
 its RX_DROP counter, and IRQ bit 9 is raised.
 
-The descriptor holds the fields of ``ATW_D_*`` and ``ATW_B_*``. DOM is the index
-of the matched domain and is 0 for a CMLDS message. TS_LOCAL and TS_DOM follow
-the timestamp rule (with ASYMMETRY for Sync only). STEP_EPOCH is the domain's
-step epoch in the ``sof`` cycle, DOM_EPOCH is the domain's reset epoch as the
-frame starts, and PORT_EPOCH is the port epoch. Body fields that lie beyond
+Descriptor formats
+""""""""""""""""""
+
+Each class has a descriptor of its own that holds exactly the fields its engine
+reads. The formats are ``ATW_DP_*`` (pdelay), ``ATW_DS_*`` (sync) and
+``ATW_DA_*`` (announce) in ``rtl/atw_defs.vh``. A descriptor is stored as
+64-bit words, word *k* holding bits 64 x *k* + 63 to 64 x *k*, and unused bits
+read as zero. Only the announce class carries a message body.
+
+Pdelay class, 7 words:
+
+============ ========= =========================================================
+Field        Bits      Contents
+============ ========= =========================================================
+TYPE         3:0       messageType
+PORT_EPOCH   7:4       Port epoch when the descriptor was written
+FLAGS        23:8      flagField
+SEQ          39:24     sequenceId
+CORR         103:40    correctionField
+SRC_ID       183:104   sourcePortIdentity
+TS_LOCAL     277:184   LocalClock ingress timestamp
+TS           357:278   requestReceiptTimestamp (Pdelay_Resp) or
+                       responseOriginTimestamp (Pdelay_Resp_Follow_Up), as
+                       seconds[47:0] and nanoseconds[31:0]; zero for Pdelay_Req
+REQ_ID       437:358   requestingPortIdentity; zero for Pdelay_Req
+============ ========= =========================================================
+
+Sync class, 10 words:
+
+============ ========= =========================================================
+Field        Bits      Contents
+============ ========= =========================================================
+TYPE         3:0       messageType
+DOM          5:4       Index of the matched domain
+PORT_EPOCH   9:6       Port epoch when the descriptor was written
+DOM_EPOCH    13:10     Reset epoch of the domain as the frame starts
+STEP_EPOCH   17:14     Step epoch of the domain in the ``sof`` cycle
+FLAGS        33:18     flagField
+SEQ          49:34     sequenceId
+CORR         113:50    correctionField
+SRC_ID       193:114   sourcePortIdentity
+TS_LOCAL     287:194   LocalClock ingress timestamp, with ASYMMETRY subtracted
+TS_DOM       381:288   Domain ingress timestamp, with ASYMMETRY subtracted
+ORIGIN       461:382   originTimestamp (Sync) or preciseOriginTimestamp
+                       (Follow_Up)
+CSRO         493:462   cumulativeScaledRateOffset of the Follow_Up information
+                       TLV
+GM_TBI       509:494   gmTimeBaseIndicator
+GM_PHASE     605:510   lastGmPhaseChange
+GM_FREQ      637:606   scaledLastGmFreqChange
+============ ========= =========================================================
+
+ORIGIN to GM_FREQ are laid out as ``ATW_B_ORIGIN`` to ``ATW_B_GM_FREQ`` of the
+message body, and a two-step Sync has them zero.
+
+Announce class, 5 words:
+
+============ ========= =========================================================
+Field        Bits      Contents
+============ ========= =========================================================
+TYPE         3:0       messageType (Announce or Signaling)
+DOM          5:4       Index of the matched domain
+PORT_EPOCH   9:6       Port epoch when the descriptor was written
+DOM_EPOCH    13:10     Reset epoch of the domain as the frame starts
+FLAGS        21:14     flagField octet 1 (leap61 to frequencyTraceable)
+SRC_ID       101:22    sourcePortIdentity
+BODY         269:102   Bits 167 to 0 of the message body, ``ATW_B_UTC_OFFSET``
+                       to ``ATW_B_TR_VALID`` for Announce and
+                       ``ATW_B_TARGET_ID`` to ``ATW_B_SIG_FLAGS`` for Signaling
+============ ========= =========================================================
+
+DOM is 0 for a CMLDS message, which has no domain fields in its descriptor.
+TS_LOCAL and TS_DOM follow the timestamp rule. Body fields that lie beyond
 messageLength read as zero. For Signaling, SIG_SUBTYPE is the last byte of
-organizationSubType. With
-the gPTP-capable TLV (subtype 4) SIG_INT0 holds logGptpCapableMessageInterval
-and SIG_FLAGS its flags. With any other subtype SIG_INT0, SIG_INT1 and SIG_INT2
-hold bytes 54 to 56 (the linkDelay, timeSync and announce intervals of the
-message interval request TLV) and SIG_FLAGS byte 57.
+organizationSubType. With the gPTP-capable TLV (subtype 4) SIG_INT0 holds
+logGptpCapableMessageInterval and SIG_FLAGS its flags. With any other subtype
+SIG_INT0, SIG_INT1 and SIG_INT2 hold bytes 54 to 56 (the linkDelay, timeSync
+and announce intervals of the message interval request TLV) and SIG_FLAGS
+byte 57. The announce body also carries the pathTrace slot of the Announce
+(TR_SLOT, TR_LEN, TR_OVERFLOW, TR_OWN_ID, TR_PORT and TR_VALID), described
+below.
 
 When a layer-2 Announce's messageType arrives outside port reset, the parser
 asks the port's pathTrace store for a slot. It takes ``alloc_grant`` in the

@@ -116,6 +116,59 @@
 `define ATW_CLASS_ANNOUNCE  2
 `define ATW_CLASS_FIFO_DEPTH 4
 
+// Descriptor memory of a port, slot s holds words {s, 0} to {s, WORDS - 1}
+`define ATW_DESC_WORD_W     64
+`define ATW_DESC_SLOTS      16
+`define ATW_DESC_SLOT_W     4
+`define ATW_DESC_STRIDE_W   4
+`define ATW_DESC_MAX_W      640
+`define ATW_DESC_MAX_WORDS  10
+
+// Pdelay class descriptor, Pdelay_Req, Pdelay_Resp, Pdelay_Resp_Follow_Up
+`define ATW_DP_W            448
+`define ATW_DP_WORDS        7
+`define ATW_DP_TYPE         3:0
+`define ATW_DP_PORT_EPOCH   7:4
+`define ATW_DP_FLAGS        23:8
+`define ATW_DP_SEQ          39:24
+`define ATW_DP_CORR         103:40
+`define ATW_DP_SRC_ID       183:104
+`define ATW_DP_TS_LOCAL     277:184
+`define ATW_DP_TS           357:278
+`define ATW_DP_REQ_ID       437:358
+
+// Sync class descriptor, Sync and Follow_Up
+`define ATW_DS_W            640
+`define ATW_DS_WORDS        10
+`define ATW_DS_TYPE         3:0
+`define ATW_DS_DOM          5:4
+`define ATW_DS_PORT_EPOCH   9:6
+`define ATW_DS_DOM_EPOCH    13:10
+`define ATW_DS_STEP_EPOCH   17:14
+`define ATW_DS_FLAGS        33:18
+`define ATW_DS_SEQ          49:34
+`define ATW_DS_CORR         113:50
+`define ATW_DS_SRC_ID       193:114
+`define ATW_DS_TS_LOCAL     287:194
+`define ATW_DS_TS_DOM       381:288
+`define ATW_DS_ORIGIN       461:382
+`define ATW_DS_CSRO         493:462
+`define ATW_DS_GM_TBI       509:494
+`define ATW_DS_GM_PHASE     605:510
+`define ATW_DS_GM_FREQ      637:606
+
+// Announce class descriptor, Announce and Signaling, BODY is ATW_B_* [167:0]
+`define ATW_DA_W            320
+`define ATW_DA_WORDS        5
+`define ATW_DA_BODY_W       168
+`define ATW_DA_TYPE         3:0
+`define ATW_DA_DOM          5:4
+`define ATW_DA_PORT_EPOCH   9:6
+`define ATW_DA_DOM_EPOCH    13:10
+`define ATW_DA_FLAGS        21:14
+`define ATW_DA_SRC_ID       101:22
+`define ATW_DA_BODY         269:102
+
 // Engines named in a handle
 `define ATW_ENG_W           2
 `define ATW_ENG_PDELAY      2'd0
