@@ -483,7 +483,7 @@ IRQ bit      Source
 6            Event input captured
 7            Multiple Pdelay responders detected
 8            Timestamp record dropped (FIFO full or late phase)
-9            Descriptor dropped (class FIFO full)
+9            Descriptor dropped (class full)
 10           Announce receipt timeout
 11           Domain clock stepped
 12           PTSF-unusable raised in any domain
@@ -821,9 +821,10 @@ Engine front end
 ^^^^^^^^^^^^^^^^
 
 The sync and peer delay engines take their work through one front end
-(``atw_eng_front``). It pops descriptors and records from the per-port
-queues, takes requests from the engine's own work sources, and places one
-item at a time in a register that the engine reads. The classes of work are
+(``atw_eng_front``). It reads descriptors from the per-port descriptor stores,
+pops records from the per-port queues, takes requests from the engine's own
+work sources, and places one item at a time in a register that the engine
+reads. The classes of work are
 record, descriptor and each work source of the engine. The classes are
 granted round robin, and inside the record and descriptor classes the ports
 are granted round robin, so a flood on one class or port cannot hold off
@@ -833,8 +834,10 @@ another.
 Port                Dir    Width              Description
 =================== ====== ================== ===========================================
 ``s_desc_valid``    in     NUM_PORTS          Descriptor waiting, per port
-``s_desc_data``     in     NUM_PORTS x DESC_W Descriptor of each port
-``s_desc_ready``    out    NUM_PORTS          Pop, at most one port per cycle
+``s_desc_req``      out    NUM_PORTS          Read request, at most one port
+``s_desc_grant``    in     NUM_PORTS          Read granted, per port
+``s_desc_word_*``   in     per port           Words of the descriptor store
+                                              read (valid, data, last, drop)
 ``s_rec_valid``     in     NUM_PORTS          Record waiting, per port
 ``s_rec_data``      in     NUM_PORTS x REC_W  Record of each port
 ``s_rec_ready``     out    NUM_PORTS          Pop, at most one port per cycle
@@ -850,7 +853,13 @@ Port                Dir    Width              Description
 
 The register is loaded in every cycle in which it is empty or the engine takes
 it, so an engine that is ready in every cycle takes one item per cycle. A
-descriptor or record is popped in the cycle it is loaded. A work item carries
+record is popped in the cycle it is loaded. When the descriptor class is
+granted, the front end requests the head descriptor of the chosen port from the
+cycle after, writes each word into the register as it arrives and shows the
+item in the cycle after the last word. It loads nothing else during the read. A
+descriptor with ``desc_word_drop`` is discarded and leaves the register empty.
+A descriptor therefore takes *F* = 2 + *N* + *W* cycles before the engine sees
+it, with *N* and *W* of the engine's class from the descriptor store. A work item carries
 no data, and the engine reads its own state for the work when it takes it. A
 work source is not loaded while its item is in the register, including the
 cycle in which the engine takes it. An engine whose ``work_req`` is a register
@@ -859,14 +868,15 @@ served. An engine must still treat a work item with nothing to do as a
 one-cycle job.
 
 With *C* = NUM_WORK + 2 classes and *J* the longest time the engine needs from
-taking one item to taking the next, the service bound is:
+taking one item to taking the next, one turn of every class takes at most
+*R* = *C* x *J* + *F* cycles, and the service bound is:
 
 - a requesting class is loaded before any other class is loaded twice, so it
-  is taken within *C* x *J* cycles of its request,
-- a waiting record or descriptor of one port is taken within NUM_PORTS x *C* x
-  *J* cycles.
+  is taken within *R* cycles of its request,
+- a waiting record or descriptor of one port is taken within NUM_PORTS x *R*
+  cycles.
 
-Each engine states its own *J*.
+Each engine states its own *J* and *F*.
 
 Sync engine
 ^^^^^^^^^^^
@@ -907,21 +917,22 @@ Relayed Follow_Up                                     *w* + 11
 Pair (a Follow_Up, or a Sync with twoStepFlag clear)  3 x *w* + 24
 ===================================================== =======================
 
-So *J* = 3 x NUM_PORTS + 30 cycles (42 with 4 ports). A work source is served
-within 5 x *J* cycles of its request (210 with 4 ports), and a record or
-descriptor of one port is popped within NUM_PORTS x 5 x *J* cycles (840 with 4
-ports). Inside the Sync generation and Follow_Up relay sources the entries of
+So *J* = 3 x NUM_PORTS + 30 cycles (42 with 4 ports). A descriptor read takes
+*F* = 2 + 10 + 12 = 24 cycles, and one turn of the five classes
+*R* = 5 x *J* + 24 cycles (234 with 4 ports). A work source is served within
+*R* cycles of its request, and a record or descriptor of one port is taken
+within NUM_PORTS x *R* cycles (936 with 4 ports). Inside the Sync generation and Follow_Up relay sources the entries of
 all domains and ports are served round robin, so a due entry is served within
 NUM_DOMAINS x NUM_PORTS services of its source. Timers are served lowest domain
 first, one timer per service (receipt, then Follow_Up expiry, then
 grandmaster), and every timer fires once per deadline.
 
 A Sync or Follow_Up descriptor is dropped only when it arrives while the sync
-FIFO of its port already holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors, and it
-is then counted in RX_DROP_SYNC. Because the head of that FIFO is popped within
-NUM_PORTS x 5 x *J* cycles, no descriptor is dropped while a port pushes at
+class of its port already holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors, and
+it is then counted in RX_DROP_SYNC. Because the head of that class is taken
+within NUM_PORTS x *R* cycles, no descriptor is dropped while a port pushes at
 most ``ATW_CLASS_FIFO_DEPTH`` of them in any window of ``ATW_CLASS_FIFO_DEPTH``
-x (NUM_PORTS x 5 x *J* + 1) cycles (3,364 with 4 ports). A faster stream,
+x (NUM_PORTS x *R* + 1) cycles (3,748 with 4 ports). A faster stream,
 such as back-to-back Syncs and Follow_Ups from a 1 Gb/s neighbour, is outside
 this guarantee and can lose descriptors while long jobs keep the engine busy.
 
@@ -1263,12 +1274,19 @@ Announce only releases its slot. A descriptor with a stale port epoch is
 dropped uncounted and leaves the slot alone, because the port reset has
 already freed it.
 
-The BMCA takes one Announce or Signaling descriptor at most every other cycle,
-with the ports in round robin, and evaluates it in the cycle after it is taken.
-A descriptor is taken within 2 x NUM_PORTS cycles of its push (8 with 4
-ports). Two descriptors of one port are pushed at least 39 cycles apart (the
-shortest Signaling frame at one beat per cycle), so the announce FIFO of a port
-never holds a second descriptor and never drops one.
+The BMCA reads one Announce or Signaling descriptor at a time, with the ports
+in round robin, into its own register and evaluates it in the cycle after the
+last word. It requests the next descriptor in the cycle of that last word, so
+reads follow each other every 6 + *W* cycles (*W* at most 17). A descriptor
+at the head of a port's announce class is granted within NUM_PORTS x 23
+cycles (92 with 4 ports, 184 with 8). A port whose frames are all Announce or
+Signaling sees no wait (*W* = 0), so the BMCA serves every port within
+NUM_PORTS x 6 cycles (24 with 4 ports, 48 with 8). That is below the 63 cycles
+between the shortest Signaling frames at 1 Gb/s, so an Announce and Signaling
+flood at line rate on every port drops nothing. At one beat per cycle the
+shortest Signaling frames are 39 cycles apart, which 4 ports still meet and 8
+ports do not, so such a flood on every port of an 8-port build can fill the
+announce class and is counted in RX_DROP_ANNOUNCE.
 
 The receipt timeout runs on slave ports only (with ``AUTO``, on every port with
 a stored vector, which a timeout removes), once per loss: after
@@ -1407,8 +1425,15 @@ One engine runs the initiator and the responder of every port on CMLDS
 with one work source, the port timers (request, response timeout and pause),
 so its classes are record, descriptor and timer. The engine takes one item in
 every cycle (*J* = 1), and inside the timer class it serves the ports with a
-due timer round robin. Every record, descriptor and timer event of a port is
-therefore taken within 3 x ``NUM_PORTS`` cycles (12 with four ports). A
+due timer round robin. A descriptor read takes *F* = 2 + 7 + 15 = 24 cycles,
+so one turn of the three classes takes *R* = 27 cycles. Every record,
+descriptor and timer event of a port is therefore taken within NUM_PORTS x 27
+cycles (108 with four ports). A port whose frames are all Pdelay messages sees
+no read wait, and the turn is then 12 cycles. At 1 Gb/s Pdelay frames of one
+port are at least 54 cycles apart, so a Pdelay flood at line rate on every port
+of a 4-port build (48 cycles per round) drops nothing. An 8-port build needs 96
+cycles per round and can drop under such a flood, counted in
+RX_DROP_PDELAY. A
 completed exchange is handed to a calculator, which forms meanLinkDelay, the
 selected delay and the ratio of one exchange at a time, lowest port first, in
 at most 30 cycles plus the multiplier wait. ``ENABLE`` clear stops both halves.
@@ -1738,10 +1763,12 @@ Offset Name             Access Reset Counts
 0x020  RX_ERR_DOMAIN    RC     0     Rejected, check 6
 0x024  RX_ERR_SDO       RC     0     Rejected, check 7
 0x028  RX_ERR_RESERVED  RC     0     Rejected, check 8
-0x02C  RX_DROP_PDELAY   RC     0     Descriptors lost to a full pdelay FIFO
-0x030  RX_DROP_SYNC     RC     0     Descriptors lost to a full sync FIFO
-0x034  RX_DROP_ANNOUNCE RC     0     Descriptors lost to a full announce FIFO
+0x02C  RX_DROP_PDELAY   RC     0     Descriptors lost to a full pdelay class
+0x030  RX_DROP_SYNC     RC     0     Descriptors lost to a full sync class
+0x034  RX_DROP_ANNOUNCE RC     0     Descriptors lost to a full announce class
 0x038  RX_TRACE_DROP    RC     0     Announces that got no pathTrace slot
+0x03C  RX_DROP_EPOCH    RC     0     Descriptors dropped because the port
+                                     epoch changed while they were read
 ====== ================ ====== ===== ==========================================
 
 RX_PTP always equals RX_GOOD plus the eight RX_ERR counters.
@@ -1807,12 +1834,12 @@ A frame whose ``sof`` arrives while the port is in reset, or that sees port
 reset in any cycle up to two cycles after its ``eof``, counts in RX_FRAMES only
 and makes no descriptor. Every frame still reaches MAC RX unchanged.
 
-Each layer-2 frame that passes every check makes one descriptor, which is
-pushed two cycles after the ``eof`` beat is on PHY RX into the FIFO of its class
-(``ATW_CLASS_FIFO_DEPTH`` entries each): pdelay for the three Pdelay messages,
-sync for Sync and Follow_Up, announce for Announce and Signaling. UDP messages
-make no descriptor. When the FIFO is full the descriptor is dropped, counted in
-its RX_DROP counter, and IRQ bit 9 is raised.
+Each layer-2 frame that passes every check makes one descriptor of its class:
+pdelay for the three Pdelay messages, sync for Sync and Follow_Up, announce for
+Announce and Signaling. UDP messages make no descriptor. Two cycles after the
+``eof`` beat is on PHY RX the descriptor enters the port's descriptor store,
+unless its class already holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors. It is
+then dropped, counted in its RX_DROP counter, and IRQ bit 9 is raised.
 
 Descriptor formats
 """"""""""""""""""
@@ -1867,7 +1894,7 @@ GM_FREQ      637:606   scaledLastGmFreqChange
 ============ ========= =========================================================
 
 ORIGIN to GM_FREQ are laid out as ``ATW_B_ORIGIN`` to ``ATW_B_GM_FREQ`` of the
-message body, and a two-step Sync has them zero.
+message body. A two-step Sync (44 bytes) has CSRO to GM_FREQ zero.
 
 Announce class, 5 words:
 
@@ -1895,6 +1922,64 @@ and announce intervals of the message interval request TLV) and SIG_FLAGS
 byte 57. The announce body also carries the pathTrace slot of the Announce
 (TR_SLOT, TR_LEN, TR_OVERFLOW, TR_OWN_ID, TR_PORT and TR_VALID), described
 below.
+
+Descriptor store
+""""""""""""""""
+
+Every port keeps its descriptors in one 256 x 64 two-port RAM (``atw_ram_2p``
+with ``FORCE_MACRO`` set, so two 256 x 32 SRAM macros at every size). The RAM
+holds ``ATW_DESC_SLOTS`` (16) slots of 16 words, and slot *s* holds word *k* of
+its descriptor at address 16 x *s* + *k*. A free map of the 16 slots and one
+queue of 4 slot indices per class are kept in flops.
+
+An accepted descriptor is copied into a staging register and written into the
+lowest free slot, one word per cycle, so the write takes 7, 10 or 5 cycles.
+After its last word the slot index joins the tail of its class queue. The
+written descriptor already counts against its class, so the drop rule above is
+exact. Two descriptors of one port are at least 31 cycles apart (the shortest
+accepted frame, a 44-byte Sync, at one beat per cycle), so a write always ends
+before the next descriptor arrives. The store never holds the parser, and every
+port keeps line rate whatever the engines do. At most 12 slots are queued, one
+is written and one is read, so a class with room always finds a free slot.
+
+An engine reads the head descriptor of a class over consecutive cycles:
+
+====================== ====== ====== ==========================================
+Signal                 Dir    Width  Description
+====================== ====== ====== ==========================================
+``desc_valid``         out    3      Class queue not empty, per class
+``desc_req``           in     3      The class's engine asks for the head
+                                     descriptor, per class
+``desc_grant``         out    3      The head leaves the queue and its read
+                                     starts, per class
+``desc_word_valid``    out    3      A word of the class's descriptor
+``desc_word_data``     out    64     The word
+``desc_word_last``     out    1      Last word of the descriptor
+``desc_word_drop``     out    1      With the last word: discard the descriptor
+====================== ====== ====== ==========================================
+
+The rules are:
+
+- An engine raises ``desc_req`` from a register and holds it until
+  ``desc_grant``. It withdraws the request when ``desc_valid`` falls first,
+  which only a port reset can cause.
+- The grant is combinational. It goes to one requesting class at a time, round
+  robin, while no read is in progress and the port is not in reset.
+- Words 0 to *N* - 1 follow in the *N* cycles after the grant, one per cycle,
+  with *N* = 7 (pdelay), 10 (sync) or 5 (announce). The next grant can come in
+  the cycle of the last word, so reads run back to back.
+- The slot returns to the free list after its last word is read, so a write
+  never lands in a slot under read.
+- When the port epoch changes or port reset is asserted between the grant and
+  the last word, ``desc_word_drop`` is set with the last word. The engine
+  discards the descriptor and the store counts it in RX_DROP_EPOCH.
+- A port reset empties the queues and abandons a write in progress. Every slot
+  goes back to the free list, except one under read, which returns after its
+  last word.
+
+An engine's request waits at most for the read in progress and one read of the
+third class, which is *W* cycles: 15 for the peer delay engine, 12 for the sync
+engine and 17 for the BMCA.
 
 When a layer-2 Announce's messageType arrives outside port reset, the parser
 asks the port's pathTrace store for a slot. It takes ``alloc_grant`` in the

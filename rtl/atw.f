@@ -3,6 +3,7 @@ rtl/atw_port.v
 rtl/atw_servo.v
 rtl/atw_trace.v
 rtl/atw_fifo.v
+rtl/atw_desc_store.v
 rtl/atw_ram_1p.v
 rtl/atw_ram_2p.v
 rtl/atw_cdc_sync.v

@@ -28,9 +28,13 @@ module atw_bmca #(
     input wire [NUM_DOMAINS*8-1:0] cfg_dom_minor_sdo,
 
     // Announce and Signaling descriptors per port
-    input  wire [            NUM_PORTS-1:0] desc_valid,
-    input  wire [NUM_PORTS*`ATW_DESC_W-1:0] desc_data,
-    output wire [            NUM_PORTS-1:0] desc_ready,
+    input  wire [                 NUM_PORTS-1:0] desc_valid,
+    output wire [                 NUM_PORTS-1:0] desc_req,
+    input  wire [                 NUM_PORTS-1:0] desc_grant,
+    input  wire [                 NUM_PORTS-1:0] desc_word_valid,
+    input  wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] desc_word_data,
+    input  wire [                 NUM_PORTS-1:0] desc_word_last,
+    input  wire [                 NUM_PORTS-1:0] desc_word_drop,
 
     // TX requests per port
     output wire [             NUM_PORTS-1:0] ann_valid,
@@ -268,8 +272,12 @@ module atw_bmca #(
         .cfg_steps_limit  (cfg_steps_limit),
         .cfg_sig_timeout  (cfg_sig_timeout),
         .desc_valid       (desc_valid),
-        .desc_data        (desc_data),
-        .desc_ready       (desc_ready),
+        .desc_req         (desc_req),
+        .desc_grant       (desc_grant),
+        .desc_word_valid  (desc_word_valid),
+        .desc_word_data   (desc_word_data),
+        .desc_word_last   (desc_word_last),
+        .desc_word_drop   (desc_word_drop),
         .role             (role),
         .port_enable      (port_enable),
         .stored           (stored),

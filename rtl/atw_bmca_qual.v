@@ -21,11 +21,13 @@ module atw_bmca_qual #(
     input wire [NUM_DOMAINS*32-1:0] cfg_sig_timeout,
 
     // Announce and Signaling descriptors per port
-    input  wire [            NUM_PORTS-1:0] desc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [NUM_PORTS*`ATW_DESC_W-1:0] desc_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [            NUM_PORTS-1:0] desc_ready,
+    input  wire [                 NUM_PORTS-1:0] desc_valid,
+    output wire [                 NUM_PORTS-1:0] desc_req,
+    input  wire [                 NUM_PORTS-1:0] desc_grant,
+    input  wire [                 NUM_PORTS-1:0] desc_word_valid,
+    input  wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] desc_word_data,
+    input  wire [                 NUM_PORTS-1:0] desc_word_last,
+    input  wire [                 NUM_PORTS-1:0] desc_word_drop,
 
     // Roles in force and the vector store
     input  wire [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] role,
@@ -59,10 +61,10 @@ module atw_bmca_qual #(
     localparam PW = `ATW_PORT_W;
     localparam DMW = `ATW_DOM_W;
     localparam EW = `ATW_EPOCH_W;
-    localparam DW = `ATW_DESC_W;
+    localparam DW = `ATW_DA_W;
+    localparam WW = `ATW_DESC_WORD_W;
+    localparam WORD_W = $clog2(`ATW_DA_WORDS);
     localparam RW = `ATW_ROLE_W;
-    localparam BW = `ATW_BODY_W;
-    localparam TRACE_BODY_W = 168;
     localparam ARB_W = (NP > 1) ? $clog2(NP) : 1;
     localparam [2:0] ND_LIMIT = ND[2:0];
     localparam [7:0] NP_BYTE = NP[7:0];
@@ -73,21 +75,33 @@ module atw_bmca_qual #(
     integer                     p;
 
     // Descriptor intake
+    /* verilator lint_off UNUSEDSIGNAL */
     wire    [           NP-1:0] arb_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire    [        ARB_W-1:0] arb_index;
     wire                        arb_valid;
     wire                        intake;
+
+    // Descriptor fetch into the working register
+    reg                         fetch_reg;
+    reg                         granted_reg;
+    reg     [        ARB_W-1:0] fetch_port_reg;
+    reg     [       WORD_W-1:0] fetch_word_reg;
+    reg     [        ARB_W-1:0] eval_port_reg;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg     [           DW-1:0] desc_pick;
-    wire    [           BW-1:0] pick_body;
-    wire    [             15:0] pick_flags;
+    reg     [           DW-1:0] desc_reg;
     /* verilator lint_on UNUSEDSIGNAL */
+    wire                        fetch_cancel;
+    wire                        word_valid;
+    wire                        word_last;
+    wire                        word_drop;
+    wire    [           WW-1:0] word_data;
 
     // Evaluation stage
-    reg     [              3:0] eval_type_reg;
-    reg     [`ATW_PORTID_W-1:0] eval_source_reg;
-    reg     [           EW-1:0] eval_port_epoch_reg;
-    reg     [           EW-1:0] eval_dom_epoch_reg;
+    wire    [              3:0] eval_type_reg;
+    wire    [`ATW_PORTID_W-1:0] eval_source_reg;
+    wire    [           EW-1:0] eval_port_epoch_reg;
+    wire    [           EW-1:0] eval_dom_epoch_reg;
 
     // Checks of the stage
     reg                         eval_dom_ok;
@@ -111,18 +125,35 @@ module atw_bmca_qual #(
         .grant_valid(arb_valid)
     );
 
-    assign intake     = arb_valid && !eval_valid;
-    assign pick_flags = desc_pick[`ATW_D_FLAGS];
-    assign pick_body  = desc_pick[`ATW_D_BODY];
+    // Take the next descriptor in the cycle the last word of the current one arrives
+    assign intake = arb_valid && (!fetch_reg || (word_valid && word_last));
+
+    // Ask the picked port for its head descriptor until granted
+    genvar g;
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_req
+            assign desc_req[g] = fetch_reg && !granted_reg && (fetch_port_reg == g);
+        end
+    endgenerate
+
+    // A port reset can empty the class before the grant
+    assign fetch_cancel        = fetch_reg && !granted_reg && !desc_valid[fetch_port_reg];
+    assign word_valid          = fetch_reg && granted_reg && desc_word_valid[fetch_port_reg];
+    assign word_last           = desc_word_last[fetch_port_reg];
+    assign word_drop           = desc_word_drop[fetch_port_reg];
+    assign word_data           = desc_word_data[fetch_port_reg*WW+:WW];
+
+    // Fields of the descriptor under evaluation
+    assign eval_type_reg       = desc_reg[`ATW_DA_TYPE];
+    assign eval_source_reg     = desc_reg[`ATW_DA_SRC_ID];
+    assign eval_port_epoch_reg = desc_reg[`ATW_DA_PORT_EPOCH];
+    assign eval_dom_epoch_reg  = desc_reg[`ATW_DA_DOM_EPOCH];
 
     always @(*) begin
-        desc_ready = intake ? arb_grant : {NP{1'b0}};
-        desc_pick  = desc_data[0+:DW];
-        for (p = 0; p < NP; p = p + 1) begin
-            if (arb_index == p[ARB_W-1:0]) begin
-                desc_pick = desc_data[p*DW+:DW];
-            end
-        end
+        eval_port  = {{(PW - ARB_W) {1'b0}}, eval_port_reg};
+        eval_dom   = desc_reg[`ATW_DA_DOM];
+        eval_flags = desc_reg[`ATW_DA_FLAGS];
+        eval_body  = desc_reg[`ATW_DA_BODY];
     end
 
     // Look up the port and domain of the descriptor
@@ -188,29 +219,45 @@ module atw_bmca_qual #(
                        (eval_body[`ATW_B_SIG_SUBTYPE] == SUBTYPE_MSG_INT);
     end
 
+    // Fetch one descriptor over consecutive cycles, evaluate it in the cycle after its last word
     always @(posedge clk) begin
         if (!rst_n) begin
-            eval_valid          <= 1'b0;
-            eval_port           <= {PW{1'b0}};
-            eval_type_reg       <= 4'd0;
-            eval_dom            <= {DMW{1'b0}};
-            eval_source_reg     <= {`ATW_PORTID_W{1'b0}};
-            eval_flags          <= 8'd0;
-            eval_port_epoch_reg <= {EW{1'b0}};
-            eval_dom_epoch_reg  <= {EW{1'b0}};
-            eval_body           <= {TRACE_BODY_W{1'b0}};
+            eval_valid     <= 1'b0;
+            fetch_reg      <= 1'b0;
+            granted_reg    <= 1'b0;
+            fetch_port_reg <= {ARB_W{1'b0}};
+            fetch_word_reg <= {WORD_W{1'b0}};
+            eval_port_reg  <= {ARB_W{1'b0}};
         end else begin
-            eval_valid <= intake;
-            if (intake) begin
-                eval_port           <= {{(PW - ARB_W) {1'b0}}, arb_index};
-                eval_type_reg       <= desc_pick[`ATW_D_TYPE];
-                eval_dom            <= desc_pick[`ATW_D_DOM];
-                eval_source_reg     <= desc_pick[`ATW_D_SRC_ID];
-                eval_flags          <= pick_flags[7:0];
-                eval_port_epoch_reg <= desc_pick[`ATW_D_PORT_EPOCH];
-                eval_dom_epoch_reg  <= desc_pick[`ATW_D_DOM_EPOCH];
-                eval_body           <= pick_body[TRACE_BODY_W-1:0];
+            eval_valid <= word_valid && word_last && !word_drop;
+            if (word_valid && word_last) begin
+                eval_port_reg <= fetch_port_reg;
             end
+            if (fetch_cancel) begin
+                fetch_reg <= 1'b0;
+            end
+            if (fetch_reg && desc_grant[fetch_port_reg]) begin
+                granted_reg <= 1'b1;
+            end
+            if (word_valid) begin
+                fetch_word_reg <= fetch_word_reg + 1'b1;
+                if (word_last) begin
+                    fetch_reg <= 1'b0;
+                end
+            end
+            if (intake) begin
+                fetch_reg      <= 1'b1;
+                granted_reg    <= 1'b0;
+                fetch_port_reg <= arb_index;
+                fetch_word_reg <= {WORD_W{1'b0}};
+            end
+        end
+    end
+
+    // Datapath without reset
+    always @(posedge clk) begin
+        if (word_valid) begin
+            desc_reg[fetch_word_reg*WW+:WW] <= word_data;
         end
     end
 

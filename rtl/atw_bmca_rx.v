@@ -22,11 +22,13 @@ module atw_bmca_rx #(
     input wire [NUM_DOMAINS*32-1:0] cfg_sig_timeout,
 
     // Announce and Signaling descriptors per port
-    input  wire [            NUM_PORTS-1:0] desc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [NUM_PORTS*`ATW_DESC_W-1:0] desc_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [            NUM_PORTS-1:0] desc_ready,
+    input  wire [                 NUM_PORTS-1:0] desc_valid,
+    output wire [                 NUM_PORTS-1:0] desc_req,
+    input  wire [                 NUM_PORTS-1:0] desc_grant,
+    input  wire [                 NUM_PORTS-1:0] desc_word_valid,
+    input  wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] desc_word_data,
+    input  wire [                 NUM_PORTS-1:0] desc_word_last,
+    input  wire [                 NUM_PORTS-1:0] desc_word_drop,
 
     // Roles in force and the data-set comparison
     input  wire [NUM_DOMAINS*NUM_PORTS*`ATW_ROLE_W-1:0] role,
@@ -187,8 +189,12 @@ module atw_bmca_rx #(
         .cfg_steps_limit  (cfg_steps_limit),
         .cfg_sig_timeout  (cfg_sig_timeout),
         .desc_valid       (desc_valid),
-        .desc_data        (desc_data),
-        .desc_ready       (desc_ready),
+        .desc_req         (desc_req),
+        .desc_grant       (desc_grant),
+        .desc_word_valid  (desc_word_valid),
+        .desc_word_data   (desc_word_data),
+        .desc_word_last   (desc_word_last),
+        .desc_word_drop   (desc_word_drop),
         .role             (role),
         .port_enable      (port_enable),
         .store_valid      (store_valid),

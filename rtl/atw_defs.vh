@@ -216,26 +216,6 @@
 `define ATW_B_SIG_INT2      111:104
 `define ATW_B_SIG_FLAGS     119:112
 
-// Descriptor, one per accepted L2 message
-`define ATW_DESC_W          669
-`define ATW_D_TYPE          3:0
-`define ATW_D_PORT          6:4
-`define ATW_D_DOM           8:7
-`define ATW_D_DOMAIN_NUM    16:9
-`define ATW_D_MAJOR_SDO     20:17
-`define ATW_D_MINOR_SDO     28:21
-`define ATW_D_SEQ           44:29
-`define ATW_D_FLAGS         60:45
-`define ATW_D_CORR          124:61
-`define ATW_D_SRC_ID        204:125
-`define ATW_D_LOG_INT       212:205
-`define ATW_D_TS_LOCAL      306:213
-`define ATW_D_TS_DOM        400:307
-`define ATW_D_STEP_EPOCH    404:401
-`define ATW_D_PORT_EPOCH    408:405
-`define ATW_D_DOM_EPOCH     412:409
-`define ATW_D_BODY          668:413
-
 // TX request from an engine to a port
 `define ATW_TXREQ_W         538
 `define ATW_Q_HANDLE        11:0

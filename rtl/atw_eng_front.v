@@ -5,7 +5,8 @@
 module atw_eng_front #(
     parameter NUM_PORTS    = 4,
     parameter NUM_WORK     = 1,
-    parameter DESC_W       = `ATW_DESC_W,
+    parameter DESC_W       = `ATW_DS_W,
+    parameter DESC_WORDS   = `ATW_DS_WORDS,
     parameter REC_W        = `ATW_REC_W,
     parameter NUM_CLASSES  = NUM_WORK + 2,
     parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
@@ -13,13 +14,17 @@ module atw_eng_front #(
     input wire clk,
     input wire rst_n,
 
-    input  wire [       NUM_PORTS-1:0] s_desc_valid,
-    input  wire [NUM_PORTS*DESC_W-1:0] s_desc_data,
-    output wire [       NUM_PORTS-1:0] s_desc_ready,
-    input  wire [       NUM_PORTS-1:0] s_rec_valid,
-    input  wire [ NUM_PORTS*REC_W-1:0] s_rec_data,
-    output wire [       NUM_PORTS-1:0] s_rec_ready,
-    input  wire [        NUM_WORK-1:0] work_req,
+    input  wire [                 NUM_PORTS-1:0] s_desc_valid,
+    output wire [                 NUM_PORTS-1:0] s_desc_req,
+    input  wire [                 NUM_PORTS-1:0] s_desc_grant,
+    input  wire [                 NUM_PORTS-1:0] s_desc_word_valid,
+    input  wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] s_desc_word_data,
+    input  wire [                 NUM_PORTS-1:0] s_desc_word_last,
+    input  wire [                 NUM_PORTS-1:0] s_desc_word_drop,
+    input  wire [                 NUM_PORTS-1:0] s_rec_valid,
+    input  wire [           NUM_PORTS*REC_W-1:0] s_rec_data,
+    output wire [                 NUM_PORTS-1:0] s_rec_ready,
+    input  wire [                  NUM_WORK-1:0] work_req,
 
     output wire                    m_item_valid,
     input  wire                    m_item_ready,
@@ -33,6 +38,8 @@ module atw_eng_front #(
     localparam NC = NUM_CLASSES;
     localparam CLASS_W = (NC > 1) ? $clog2(NC) : 1;
     localparam DATA_W = (DESC_W > REC_W) ? DESC_W : REC_W;
+    localparam WW = `ATW_DESC_WORD_W;
+    localparam WORD_W = (DESC_WORDS > 1) ? $clog2(DESC_WORDS) : 1;
     localparam CLASS_REC = 0;
     localparam CLASS_DESC = 1;
 
@@ -45,6 +52,21 @@ module atw_eng_front #(
     reg  [      DATA_W-1:0] item_data_reg;
     reg  [      DATA_W-1:0] item_data_next;
 
+    // Descriptor fetch
+    reg                     fetch_reg;
+    reg                     fetch_next;
+    reg                     granted_reg;
+    reg                     granted_next;
+    reg  [PORT_INDEX_W-1:0] fetch_port_reg;
+    reg  [PORT_INDEX_W-1:0] fetch_port_next;
+    reg  [      WORD_W-1:0] fetch_word_reg;
+    reg  [      WORD_W-1:0] fetch_word_next;
+    wire                    word_valid;
+    wire                    word_last;
+    wire                    word_drop;
+    wire [          WW-1:0] word_data;
+    wire                    fetch_cancel;
+
     wire                    load;
     wire                    take;
     wire [          NC-1:0] class_req;
@@ -56,21 +78,22 @@ module atw_eng_front #(
     wire [          NP-1:0] rec_grant;
     wire [PORT_INDEX_W-1:0] rec_index;
     wire                    rec_any;
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [          NP-1:0] desc_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [PORT_INDEX_W-1:0] desc_index;
     wire                    desc_any;
     wire [    NUM_WORK-1:0] held_work;
     wire [      DATA_W-1:0] rec_word;
-    wire [      DATA_W-1:0] desc_word;
 
     // Skip a work source while its item is in the register, also in the cycle it is taken,
     // because the request of that source reflects its state before the work is done.
     assign held_work = item_valid_reg ? item_kind_reg[NC-1:2] : {NUM_WORK{1'b0}};
     assign class_req = {work_req & ~held_work, desc_any, rec_any};
 
-    // Refill the register whenever it is empty or being taken
+    // Refill the register whenever it is empty or being taken, and not during a fetch
     assign load      = !item_valid_reg || m_item_ready;
-    assign take      = load && class_valid;
+    assign take      = load && class_valid && !fetch_reg;
 
     // Pick a class
     atw_rr_arb #(
@@ -113,22 +136,39 @@ module atw_eng_front #(
         .grant_valid(desc_any)
     );
 
-    assign rec_word     = {{(DATA_W - REC_W) {1'b0}}, s_rec_data[rec_index*REC_W+:REC_W]};
-    assign desc_word    = {{(DATA_W - DESC_W) {1'b0}}, s_desc_data[desc_index*DESC_W+:DESC_W]};
+    assign rec_word    = {{(DATA_W - REC_W) {1'b0}}, s_rec_data[rec_index*REC_W+:REC_W]};
 
-    // Pop the granted port
-    assign s_rec_ready  = (take && class_grant[CLASS_REC]) ? rec_grant : {NP{1'b0}};
-    assign s_desc_ready = (take && class_grant[CLASS_DESC]) ? desc_grant : {NP{1'b0}};
+    // Pop the granted record port
+    assign s_rec_ready = (take && class_grant[CLASS_REC]) ? rec_grant : {NP{1'b0}};
 
-    // Load the taken item
+    // Ask the fetched port for its head descriptor until granted
+    genvar g;
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_req
+            assign s_desc_req[g] = fetch_reg && !granted_reg && (fetch_port_reg == g);
+        end
+    endgenerate
+
+    // A port reset can empty the class before the grant
+    assign fetch_cancel = fetch_reg && !granted_reg && !s_desc_valid[fetch_port_reg];
+    assign word_valid   = fetch_reg && granted_reg && s_desc_word_valid[fetch_port_reg];
+    assign word_last    = s_desc_word_last[fetch_port_reg];
+    assign word_drop    = s_desc_word_drop[fetch_port_reg];
+    assign word_data    = s_desc_word_data[fetch_port_reg*WW+:WW];
+
+    // Load the taken item, a descriptor only once its last word is in
     always @(*) begin
         item_valid_next = item_valid_reg;
         item_kind_next  = item_kind_reg;
         item_port_next  = item_port_reg;
         item_data_next  = item_data_reg;
+        fetch_next      = fetch_reg;
+        granted_next    = granted_reg;
+        fetch_port_next = fetch_port_reg;
+        fetch_word_next = fetch_word_reg;
 
-        if (load) begin
-            item_valid_next = class_valid;
+        if (load && !fetch_reg) begin
+            item_valid_next = class_valid && !class_grant[CLASS_DESC];
             item_kind_next  = class_grant;
         end
 
@@ -136,8 +176,29 @@ module atw_eng_front #(
             item_port_next = rec_index;
             item_data_next = rec_word;
         end else if (take && class_grant[CLASS_DESC]) begin
-            item_port_next = desc_index;
-            item_data_next = desc_word;
+            fetch_next      = 1'b1;
+            granted_next    = 1'b0;
+            fetch_port_next = desc_index;
+            fetch_word_next = {WORD_W{1'b0}};
+        end
+
+        if (fetch_cancel) begin
+            fetch_next = 1'b0;
+        end
+
+        if (fetch_reg && s_desc_grant[fetch_port_reg]) begin
+            granted_next = 1'b1;
+        end
+
+        // Words arrive on consecutive cycles after the grant
+        if (word_valid) begin
+            item_data_next[fetch_word_reg*WW+:WW] = word_data;
+            fetch_word_next                       = fetch_word_reg + 1'b1;
+            if (word_last) begin
+                fetch_next      = 1'b0;
+                item_valid_next = !word_drop;
+                item_port_next  = fetch_port_reg;
+            end
         end
     end
 
@@ -146,10 +207,18 @@ module atw_eng_front #(
             item_valid_reg <= 1'b0;
             item_kind_reg  <= {NC{1'b0}};
             item_port_reg  <= {PORT_INDEX_W{1'b0}};
+            fetch_reg      <= 1'b0;
+            granted_reg    <= 1'b0;
+            fetch_port_reg <= {PORT_INDEX_W{1'b0}};
+            fetch_word_reg <= {WORD_W{1'b0}};
         end else begin
             item_valid_reg <= item_valid_next;
             item_kind_reg  <= item_kind_next;
             item_port_reg  <= item_port_next;
+            fetch_reg      <= fetch_next;
+            granted_reg    <= granted_next;
+            fetch_port_reg <= fetch_port_next;
+            fetch_word_reg <= fetch_word_next;
         end
     end
 

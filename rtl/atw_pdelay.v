@@ -18,12 +18,16 @@ module atw_pdelay #(
     output wire                       reg_hit,
     input  wire [   `ATW_CLKID_W-1:0] cfg_clock_id,
 
-    input  wire [            NUM_PORTS-1:0] desc_valid,
-    input  wire [NUM_PORTS*`ATW_DESC_W-1:0] desc_data,
-    output wire [            NUM_PORTS-1:0] desc_ready,
-    input  wire [            NUM_PORTS-1:0] rec_valid,
-    input  wire [ NUM_PORTS*`ATW_REC_W-1:0] rec_data,
-    output wire [            NUM_PORTS-1:0] rec_ready,
+    input  wire [                 NUM_PORTS-1:0] desc_valid,
+    output wire [                 NUM_PORTS-1:0] desc_req,
+    input  wire [                 NUM_PORTS-1:0] desc_grant,
+    input  wire [                 NUM_PORTS-1:0] desc_word_valid,
+    input  wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] desc_word_data,
+    input  wire [                 NUM_PORTS-1:0] desc_word_last,
+    input  wire [                 NUM_PORTS-1:0] desc_word_drop,
+    input  wire [                 NUM_PORTS-1:0] rec_valid,
+    input  wire [      NUM_PORTS*`ATW_REC_W-1:0] rec_data,
+    output wire [                 NUM_PORTS-1:0] rec_ready,
 
     output wire [             NUM_PORTS-1:0] resp_valid,
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] resp_data,
@@ -73,53 +77,53 @@ module atw_pdelay #(
     localparam CW = 48;
 
     // Configuration
-    wire                   cfg_enable;
-    wire [           31:0] cfg_interval;
-    wire [            7:0] cfg_log_interval;
-    wire [           31:0] cfg_timeout;
-    wire [            7:0] cfg_nrr_window;
-    wire [            7:0] cfg_allowed_lost;
-    wire [            7:0] cfg_multi_limit;
-    wire [           31:0] cfg_pause;
-    wire [           31:0] cfg_delay_thresh;
-    wire [           31:0] cfg_gate;
-    wire [            7:0] cfg_gate_limit;
-    wire                   cfg_select_min;
-    wire [            2:0] cfg_select_window;
-    wire [         NP-1:0] cfg_one_step;
-    wire                   interval_write;
-    wire                   select_write;
+    wire                  cfg_enable;
+    wire [          31:0] cfg_interval;
+    wire [           7:0] cfg_log_interval;
+    wire [          31:0] cfg_timeout;
+    wire [           7:0] cfg_nrr_window;
+    wire [           7:0] cfg_allowed_lost;
+    wire [           7:0] cfg_multi_limit;
+    wire [          31:0] cfg_pause;
+    wire [          31:0] cfg_delay_thresh;
+    wire [          31:0] cfg_gate;
+    wire [           7:0] cfg_gate_limit;
+    wire                  cfg_select_min;
+    wire [           2:0] cfg_select_window;
+    wire [        NP-1:0] cfg_one_step;
+    wire                  interval_write;
+    wire                  select_write;
 
     // Front end to sequencer
-    wire                   item_valid;
-    wire [  NUM_KINDS-1:0] item_kind;
-    wire [        IXW-1:0] item_port;
-    wire [`ATW_DESC_W-1:0] item_desc;
-    wire [ `ATW_REC_W-1:0] item_rec;
-    wire                   timer_req;
+    wire                  item_valid;
+    wire [ NUM_KINDS-1:0] item_kind;
+    wire [       IXW-1:0] item_port;
+    wire [ `ATW_DP_W-1:0] item_desc;
+    wire [`ATW_REC_W-1:0] item_rec;
+    wire                  timer_req;
 
     // Sequencer to calculator
-    wire [         NP-1:0] done_pend;
-    wire                   done_take;
-    wire [        IXW-1:0] done_take_port;
-    wire [      NP*TW-1:0] done_t1;
-    wire [      NP*WW-1:0] done_t2;
-    wire [      NP*CW-1:0] done_t2_corr;
-    wire [      NP*WW-1:0] done_t3;
-    wire [      NP*CW-1:0] done_t3_corr;
-    wire [      NP*TW-1:0] done_t4;
+    wire [        NP-1:0] done_pend;
+    wire                  done_take;
+    wire [       IXW-1:0] done_take_port;
+    wire [     NP*TW-1:0] done_t1;
+    wire [     NP*WW-1:0] done_t2;
+    wire [     NP*CW-1:0] done_t2_corr;
+    wire [     NP*WW-1:0] done_t3;
+    wire [     NP*CW-1:0] done_t3_corr;
+    wire [     NP*TW-1:0] done_t4;
 
     // Results, status and events
-    wire [         NP-1:0] delay_valid;
-    wire [         NP-1:0] nrr_valid;
-    wire [       NP*8-1:0] gate_count;
-    wire [      NP*24-1:0] port_health;
-    wire [         NP-1:0] outlier_inc;
-    wire [ NP*NUM_CNT-1:0] seq_count_inc;
-    reg  [ NP*NUM_CNT-1:0] count_inc;
-    reg  [      NP*32-1:0] port_status;
-    wire                   irq_as_capable;
-    wire                   irq_multi_resp;
+    wire [        NP-1:0] delay_valid;
+    wire [        NP-1:0] nrr_valid;
+    wire [      NP*8-1:0] gate_count;
+    wire [     NP*24-1:0] port_health;
+    wire [        NP-1:0] outlier_inc;
+    wire [NP*NUM_CNT-1:0] seq_count_inc;
+    reg  [NP*NUM_CNT-1:0] count_inc;
+    reg  [     NP*32-1:0] port_status;
+    wire                  irq_as_capable;
+    wire                  irq_multi_resp;
 
     atw_pdelay_regs #(
         .NUM_PORTS(NP),
@@ -157,24 +161,30 @@ module atw_pdelay #(
 
     // Records, descriptors and timers share one turn each
     atw_eng_front #(
-        .NUM_PORTS(NP),
-        .NUM_WORK (NUM_WORK)
+        .NUM_PORTS (NP),
+        .NUM_WORK  (NUM_WORK),
+        .DESC_W    (`ATW_DP_W),
+        .DESC_WORDS(`ATW_DP_WORDS)
     ) u_front (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .s_desc_valid(desc_valid),
-        .s_desc_data (desc_data),
-        .s_desc_ready(desc_ready),
-        .s_rec_valid (rec_valid),
-        .s_rec_data  (rec_data),
-        .s_rec_ready (rec_ready),
-        .work_req    (timer_req),
-        .m_item_valid(item_valid),
-        .m_item_ready(1'b1),
-        .m_item_kind (item_kind),
-        .m_item_port (item_port),
-        .m_item_desc (item_desc),
-        .m_item_rec  (item_rec)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .s_desc_valid     (desc_valid),
+        .s_desc_req       (desc_req),
+        .s_desc_grant     (desc_grant),
+        .s_desc_word_valid(desc_word_valid),
+        .s_desc_word_data (desc_word_data),
+        .s_desc_word_last (desc_word_last),
+        .s_desc_word_drop (desc_word_drop),
+        .s_rec_valid      (rec_valid),
+        .s_rec_data       (rec_data),
+        .s_rec_ready      (rec_ready),
+        .work_req         (timer_req),
+        .m_item_valid     (item_valid),
+        .m_item_ready     (1'b1),
+        .m_item_kind      (item_kind),
+        .m_item_port      (item_port),
+        .m_item_desc      (item_desc),
+        .m_item_rec       (item_rec)
     );
 
     atw_pdelay_seq #(

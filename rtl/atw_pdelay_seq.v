@@ -30,7 +30,7 @@ module atw_pdelay_seq #(
     input  wire [PORT_INDEX_W-1:0] s_item_port,
     // Synthesis trims the descriptor and record fields this engine ignores
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `ATW_DESC_W-1:0] s_item_desc,
+    input  wire [   `ATW_DP_W-1:0] s_item_desc,
     input  wire [  `ATW_REC_W-1:0] s_item_rec,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                    timer_req,
@@ -101,7 +101,6 @@ module atw_pdelay_seq #(
     wire [          IDW-1:0] desc_src_id;
     wire [           TW-1:0] desc_ts;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [  `ATW_BODY_W-1:0] desc_body;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [           WW-1:0] desc_body_ts;
     wire [          IDW-1:0] desc_body_id;
@@ -129,16 +128,15 @@ module atw_pdelay_seq #(
     assign rec_is_resp = (rec_handle[`ATW_H_ENG] == `ATW_ENG_PDELAY)
         && (rec_handle[`ATW_H_TYPE] == `ATW_MSG_PDELAY_RESP);
 
-    assign desc_type = s_item_desc[`ATW_D_TYPE];
-    assign desc_seq = s_item_desc[`ATW_D_SEQ];
-    assign desc_flags = s_item_desc[`ATW_D_FLAGS];
-    assign desc_corr = s_item_desc[`ATW_D_CORR];
-    assign desc_src_id = s_item_desc[`ATW_D_SRC_ID];
-    assign desc_ts = s_item_desc[`ATW_D_TS_LOCAL];
-    assign desc_body = s_item_desc[`ATW_D_BODY];
-    assign desc_body_ts = desc_body[`ATW_B_PD_TS];
-    assign desc_body_id = desc_body[`ATW_B_PD_REQ_ID];
-    assign desc_live = (s_item_desc[`ATW_D_PORT_EPOCH] == item_epoch) && !port_rst[s_item_port]
+    assign desc_type = s_item_desc[`ATW_DP_TYPE];
+    assign desc_seq = s_item_desc[`ATW_DP_SEQ];
+    assign desc_flags = s_item_desc[`ATW_DP_FLAGS];
+    assign desc_corr = s_item_desc[`ATW_DP_CORR];
+    assign desc_src_id = s_item_desc[`ATW_DP_SRC_ID];
+    assign desc_ts = s_item_desc[`ATW_DP_TS_LOCAL];
+    assign desc_body_ts = s_item_desc[`ATW_DP_TS];
+    assign desc_body_id = s_item_desc[`ATW_DP_REQ_ID];
+    assign desc_live = (s_item_desc[`ATW_DP_PORT_EPOCH] == item_epoch) && !port_rst[s_item_port]
         && cfg_enable;
 
     always @(*) begin

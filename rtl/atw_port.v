@@ -80,9 +80,13 @@ module atw_port #(
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
 
     // Descriptors to the engines
-    output wire [            `ATW_NUM_CLASSES-1:0] desc_valid,
-    output wire [`ATW_NUM_CLASSES*`ATW_DESC_W-1:0] desc_data,
-    input  wire [            `ATW_NUM_CLASSES-1:0] desc_ready,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_valid,
+    input  wire [`ATW_NUM_CLASSES-1:0] desc_req,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_grant,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_word_valid,
+    output wire [`ATW_DESC_WORD_W-1:0] desc_word_data,
+    output wire                        desc_word_last,
+    output wire                        desc_word_drop,
 
     // TX requests from the engines
     input  wire [             `ATW_NUM_TXQ-1:0] txq_valid,
@@ -235,8 +239,12 @@ module atw_port #(
         .ts_step_epoch    (rx_ts_step_epoch),
         .sof_ts           (rx_sof_ts),
         .desc_valid       (desc_valid),
-        .desc_data        (desc_data),
-        .desc_ready       (desc_ready),
+        .desc_req         (desc_req),
+        .desc_grant       (desc_grant),
+        .desc_word_valid  (desc_word_valid),
+        .desc_word_data   (desc_word_data),
+        .desc_word_last   (desc_word_last),
+        .desc_word_drop   (desc_word_drop),
         .tr_alloc_req     (tr_alloc_req),
         .tr_alloc_grant   (tr_alloc_grant),
         .tr_alloc_slot    (tr_alloc_slot),

@@ -52,9 +52,13 @@ module atw_port_rx #(
     input  wire [`ATW_EPOCH_W-1:0] ts_step_epoch,
     input  wire [   `ATW_TS_W-1:0] sof_ts,
 
-    output wire [            `ATW_NUM_CLASSES-1:0] desc_valid,
-    output wire [`ATW_NUM_CLASSES*`ATW_DESC_W-1:0] desc_data,
-    input  wire [            `ATW_NUM_CLASSES-1:0] desc_ready,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_valid,
+    input  wire [`ATW_NUM_CLASSES-1:0] desc_req,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_grant,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_word_valid,
+    output wire [`ATW_DESC_WORD_W-1:0] desc_word_data,
+    output wire                        desc_word_last,
+    output wire                        desc_word_drop,
 
     output wire        tr_alloc_req,
     input  wire        tr_alloc_grant,
@@ -70,7 +74,7 @@ module atw_port_rx #(
     output wire [`ATW_IRQ_W-1:0] irq_event
 );
 
-    localparam DW = `ATW_DESC_W;
+    localparam DW = `ATW_DESC_MAX_W;
     localparam EW = `ATW_EPOCH_W;
     localparam NC = `ATW_NUM_CLASSES;
     localparam DELAY = 6;
@@ -81,7 +85,7 @@ module atw_port_rx #(
     localparam [15:0] WINDOW = PORT_BASE + `ATW_PWIN_RX;
 
     // Counters, one word each from offset 0
-    localparam NUM_COUNTERS = 15;
+    localparam NUM_COUNTERS = 16;
     localparam CNT_FRAMES = 0;
     localparam CNT_PTP = 1;
     localparam CNT_GOOD = 2;
@@ -97,6 +101,7 @@ module atw_port_rx #(
     localparam CNT_DROP_SYNC = 12;
     localparam CNT_DROP_ANNOUNCE = 13;
     localparam CNT_TRACE_DROP = 14;
+    localparam CNT_DROP_EPOCH = 15;
 
     // Delay line to MAC RX, stage 1 also feeds the parser
     reg [DELAY*STAGE_W-1:0] stage_reg;
@@ -136,14 +141,10 @@ module atw_port_rx #(
     wire [15:0] msg_length;
     wire [15:0] msg_min_length;
     wire [3:0] msg_type;
-    wire [3:0] msg_major_sdo;
-    wire [7:0] msg_domain_num;
-    wire [7:0] msg_minor_sdo;
     wire [15:0] msg_flags;
     wire [63:0] msg_corr;
     wire [`ATW_PORTID_W-1:0] msg_src_id;
     wire [15:0] msg_seq;
-    wire [7:0] msg_log_int;
     wire [335:0] msg_body;
     wire [`ATW_DOM_W-1:0] msg_dom;
     wire trace_valid;
@@ -179,9 +180,9 @@ module atw_port_rx #(
     wire counted = fire && is_ptp && !frame_in_reset && !port_rst;
     wire good = counted && (reason == 8'd0);
     wire queue = good && !frame_udp;
-    wire [NC-1:0] class_ready;
-    wire [NC-1:0] class_push;
-    wire pushed = |class_push;
+    wire [NC-1:0] class_room;
+    wire pushed = queue && class_room[class_index];
+    wire epoch_drop;
     wire dropped = queue && !pushed;
 
     reg [NUM_COUNTERS-1:0] event_reg;
@@ -254,14 +255,10 @@ module atw_port_rx #(
         .msg_length        (msg_length),
         .msg_min_length    (msg_min_length),
         .msg_type          (msg_type),
-        .msg_major_sdo     (msg_major_sdo),
-        .msg_domain_num    (msg_domain_num),
-        .msg_minor_sdo     (msg_minor_sdo),
         .msg_flags         (msg_flags),
         .msg_corr          (msg_corr),
         .msg_src_id        (msg_src_id),
         .msg_seq           (msg_seq),
-        .msg_log_int       (msg_log_int),
         .msg_body          (msg_body),
         .msg_dom           (msg_dom),
         .meta_valid        (meta_valid),
@@ -400,51 +397,68 @@ module atw_port_rx #(
             end
         end
 
-        desc                    = {DW{1'b0}};
-        desc[`ATW_D_TYPE]       = msg_type;
-        desc[`ATW_D_PORT]       = PORT_INDEX[`ATW_PORT_W-1:0];
-        desc[`ATW_D_DOM]        = msg_dom;
-        desc[`ATW_D_DOMAIN_NUM] = msg_domain_num;
-        desc[`ATW_D_MAJOR_SDO]  = msg_major_sdo;
-        desc[`ATW_D_MINOR_SDO]  = msg_minor_sdo;
-        desc[`ATW_D_SEQ]        = msg_seq;
-        desc[`ATW_D_FLAGS]      = msg_flags;
-        desc[`ATW_D_CORR]       = msg_corr;
-        desc[`ATW_D_SRC_ID]     = msg_src_id;
-        desc[`ATW_D_LOG_INT]    = msg_log_int;
-        desc[`ATW_D_TS_LOCAL]   = ts_local_reg;
-        desc[`ATW_D_TS_DOM]     = ts_dom_reg;
-        desc[`ATW_D_STEP_EPOCH] = ts_epoch_reg;
-        desc[`ATW_D_PORT_EPOCH] = port_epoch;
-        desc[`ATW_D_DOM_EPOCH]  = msg_dom_epoch;
-        desc[`ATW_D_BODY]       = body;
+        desc = {DW{1'b0}};
+        case (class_index)
+            `ATW_CLASS_PDELAY: begin
+                desc[`ATW_DP_TYPE]       = msg_type;
+                desc[`ATW_DP_PORT_EPOCH] = port_epoch;
+                desc[`ATW_DP_FLAGS]      = msg_flags;
+                desc[`ATW_DP_SEQ]        = msg_seq;
+                desc[`ATW_DP_CORR]       = msg_corr;
+                desc[`ATW_DP_SRC_ID]     = msg_src_id;
+                desc[`ATW_DP_TS_LOCAL]   = ts_local_reg;
+                desc[`ATW_DP_TS]         = body[`ATW_B_PD_TS];
+                desc[`ATW_DP_REQ_ID]     = body[`ATW_B_PD_REQ_ID];
+            end
+            `ATW_CLASS_SYNC: begin
+                desc[`ATW_DS_TYPE]       = msg_type;
+                desc[`ATW_DS_DOM]        = msg_dom;
+                desc[`ATW_DS_PORT_EPOCH] = port_epoch;
+                desc[`ATW_DS_DOM_EPOCH]  = msg_dom_epoch;
+                desc[`ATW_DS_STEP_EPOCH] = ts_epoch_reg;
+                desc[`ATW_DS_FLAGS]      = msg_flags;
+                desc[`ATW_DS_SEQ]        = msg_seq;
+                desc[`ATW_DS_CORR]       = msg_corr;
+                desc[`ATW_DS_SRC_ID]     = msg_src_id;
+                desc[`ATW_DS_TS_LOCAL]   = ts_local_reg;
+                desc[`ATW_DS_TS_DOM]     = ts_dom_reg;
+                desc[`ATW_DS_ORIGIN]     = body[`ATW_B_ORIGIN];
+                desc[`ATW_DS_CSRO]       = body[`ATW_B_CSRO];
+                desc[`ATW_DS_GM_TBI]     = body[`ATW_B_GM_TBI];
+                desc[`ATW_DS_GM_PHASE]   = body[`ATW_B_GM_PHASE];
+                desc[`ATW_DS_GM_FREQ]    = body[`ATW_B_GM_FREQ];
+            end
+            default: begin
+                desc[`ATW_DA_TYPE]       = msg_type;
+                desc[`ATW_DA_DOM]        = msg_dom;
+                desc[`ATW_DA_PORT_EPOCH] = port_epoch;
+                desc[`ATW_DA_DOM_EPOCH]  = msg_dom_epoch;
+                desc[`ATW_DA_FLAGS]      = msg_flags[7:0];
+                desc[`ATW_DA_SRC_ID]     = msg_src_id;
+                desc[`ATW_DA_BODY]       = body[`ATW_DA_BODY_W-1:0];
+            end
+        endcase
     end
 
-    // Queue by class, a full FIFO drops the descriptor
-    genvar g;
-    generate
-        for (g = 0; g < NC; g = g + 1) begin : g_class
-            assign class_push[g] = queue && (class_index == g) && class_ready[g];
-
-            atw_fifo #(
-                .WIDTH(DW),
-                .DEPTH(`ATW_CLASS_FIFO_DEPTH)
-            ) u_fifo (
-                .clk    (clk),
-                .rst_n  (rst_n),
-                .clear  (port_rst),
-                .s_valid(class_push[g]),
-                .s_ready(class_ready[g]),
-                .s_data (desc),
-                .m_valid(desc_valid[g]),
-                .m_ready(desc_ready[g]),
-                .m_data (desc_data[g*DW+:DW]),
-                // verilator lint_off PINCONNECTEMPTY
-                .level  ()
-                // verilator lint_on PINCONNECTEMPTY
-            );
-        end
-    endgenerate
+    // Store by class, a full class drops the descriptor
+    atw_desc_store u_store (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .port_epoch     (port_epoch),
+        .class_room     (class_room),
+        .s_valid        (queue),
+        .s_class        (class_index),
+        .s_data         (desc),
+        .desc_valid     (desc_valid),
+        .desc_req       (desc_req),
+        .desc_grant     (desc_grant),
+        .desc_word_valid(desc_word_valid),
+        .desc_word_data (desc_word_data),
+        .desc_word_last (desc_word_last),
+        .desc_word_drop (desc_word_drop),
+        .epoch_drop     (epoch_drop)
+    );
 
     // Release the trace slot
     always @(posedge clk) begin
@@ -481,6 +495,7 @@ module atw_port_rx #(
         event_next[CNT_DROP_SYNC]     = dropped && (class_index == `ATW_CLASS_SYNC);
         event_next[CNT_DROP_ANNOUNCE] = dropped && (class_index == `ATW_CLASS_ANNOUNCE);
         event_next[CNT_TRACE_DROP]    = trace_drop;
+        event_next[CNT_DROP_EPOCH]    = epoch_drop;
     end
 
     // Saturate the counters, a clear in the same cycle keeps the new event

@@ -90,7 +90,8 @@ module atw_ptp #(
     localparam NUM_DIV = `ATW_NUM_DIV;
     localparam PW = `ATW_PORT_W;
     localparam EW = `ATW_EPOCH_W;
-    localparam DW = `ATW_DESC_W;
+    localparam NC = `ATW_NUM_CLASSES;
+    localparam WW = `ATW_DESC_WORD_W;
     localparam QW = `ATW_TXREQ_W;
     localparam RW = `ATW_REC_W;
     localparam TAGW = `ATW_ARITH_TAG_W;
@@ -161,18 +162,17 @@ module atw_ptp #(
     wire [                     TAGW-1:0] div_rsp_tag;
 
     // Descriptors per port and class
-    wire [      NP*`ATW_NUM_CLASSES-1:0] desc_valid;
-    wire [   NP*`ATW_NUM_CLASSES*DW-1:0] desc_data;
-    wire [      NP*`ATW_NUM_CLASSES-1:0] desc_ready;
-    wire [                       NP-1:0] pd_desc_valid;
-    wire [                    NP*DW-1:0] pd_desc_data;
-    wire [                       NP-1:0] pd_desc_ready;
-    wire [                       NP-1:0] sy_desc_valid;
-    wire [                    NP*DW-1:0] sy_desc_data;
-    wire [                       NP-1:0] sy_desc_ready;
-    wire [                       NP-1:0] an_desc_valid;
-    wire [                    NP*DW-1:0] an_desc_data;
-    wire [                       NP-1:0] an_desc_ready;
+    wire [                    NP*NC-1:0] desc_valid;
+    wire [                    NP*NC-1:0] desc_req;
+    wire [                    NP*NC-1:0] desc_grant;
+    wire [                    NP*NC-1:0] desc_word_valid;
+    wire [                    NP*WW-1:0] desc_word_data;
+    wire [                       NP-1:0] desc_word_last;
+    wire [                       NP-1:0] desc_word_drop;
+    wire [                    NC*NP-1:0] class_valid;
+    wire [                    NC*NP-1:0] class_req;
+    wire [                    NC*NP-1:0] class_grant;
+    wire [                    NC*NP-1:0] class_word_valid;
 
     // TX requests per port and line
     wire [          NP*`ATW_NUM_TXQ-1:0] txq_valid;
@@ -261,6 +261,7 @@ module atw_ptp #(
     wire [               `ATW_IVL_W-1:0] mon_smp_offset;
 
     genvar p;
+    genvar c;
     integer u;
 
     // Merge register responses, every unit drives zero when not addressed
@@ -387,9 +388,13 @@ module atw_ptp #(
         .reg_rdata      (unit_rdata[2*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
         .reg_hit        (unit_hit[2]),
         .cfg_clock_id   (cfg_clock_id),
-        .desc_valid     (pd_desc_valid),
-        .desc_data      (pd_desc_data),
-        .desc_ready     (pd_desc_ready),
+        .desc_valid     (class_valid[`ATW_CLASS_PDELAY*NP+:NP]),
+        .desc_req       (class_req[`ATW_CLASS_PDELAY*NP+:NP]),
+        .desc_grant     (class_grant[`ATW_CLASS_PDELAY*NP+:NP]),
+        .desc_word_valid(class_word_valid[`ATW_CLASS_PDELAY*NP+:NP]),
+        .desc_word_data (desc_word_data),
+        .desc_word_last (desc_word_last),
+        .desc_word_drop (desc_word_drop),
         .rec_valid      (pd_rec_valid),
         .rec_data       (rec_data),
         .rec_ready      (pd_rec_ready),
@@ -446,9 +451,13 @@ module atw_ptp #(
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
         .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
         .dom_step_epoch   (dom_step_epoch),
-        .desc_valid       (sy_desc_valid),
-        .desc_data        (sy_desc_data),
-        .desc_ready       (sy_desc_ready),
+        .desc_valid       (class_valid[`ATW_CLASS_SYNC*NP+:NP]),
+        .desc_req         (class_req[`ATW_CLASS_SYNC*NP+:NP]),
+        .desc_grant       (class_grant[`ATW_CLASS_SYNC*NP+:NP]),
+        .desc_word_valid  (class_word_valid[`ATW_CLASS_SYNC*NP+:NP]),
+        .desc_word_data   (desc_word_data),
+        .desc_word_last   (desc_word_last),
+        .desc_word_drop   (desc_word_drop),
         .rec_valid        (sy_rec_valid),
         .rec_data         (rec_data),
         .rec_ready        (sy_rec_ready),
@@ -540,9 +549,13 @@ module atw_ptp #(
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
         .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
-        .desc_valid       (an_desc_valid),
-        .desc_data        (an_desc_data),
-        .desc_ready       (an_desc_ready),
+        .desc_valid       (class_valid[`ATW_CLASS_ANNOUNCE*NP+:NP]),
+        .desc_req         (class_req[`ATW_CLASS_ANNOUNCE*NP+:NP]),
+        .desc_grant       (class_grant[`ATW_CLASS_ANNOUNCE*NP+:NP]),
+        .desc_word_valid  (class_word_valid[`ATW_CLASS_ANNOUNCE*NP+:NP]),
+        .desc_word_data   (desc_word_data),
+        .desc_word_last   (desc_word_last),
+        .desc_word_drop   (desc_word_drop),
         .ann_valid        (bm_ann_valid),
         .ann_data         (bm_ann_data),
         .ann_ready        (bm_ann_ready),
@@ -657,15 +670,12 @@ module atw_ptp #(
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_port
             // Steer each port's classes and lines to the engines
-            assign pd_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_PDELAY];
-            assign sy_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC];
-            assign an_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_ANNOUNCE];
-            assign pd_desc_data[p*DW +: DW] = desc_data[(p*`ATW_NUM_CLASSES + `ATW_CLASS_PDELAY)*DW +: DW];
-            assign sy_desc_data[p*DW+:DW] = desc_data[(p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC)*DW+:DW];
-            assign an_desc_data[p*DW +: DW] = desc_data[(p*`ATW_NUM_CLASSES + `ATW_CLASS_ANNOUNCE)*DW +: DW];
-            assign desc_ready[p*`ATW_NUM_CLASSES+`ATW_CLASS_PDELAY] = pd_desc_ready[p];
-            assign desc_ready[p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC] = sy_desc_ready[p];
-            assign desc_ready[p*`ATW_NUM_CLASSES+`ATW_CLASS_ANNOUNCE] = an_desc_ready[p];
+            for (c = 0; c < NC; c = c + 1) begin : g_class
+                assign class_valid[c*NP+p]      = desc_valid[p*NC+c];
+                assign class_grant[c*NP+p]      = desc_grant[p*NC+c];
+                assign class_word_valid[c*NP+p] = desc_word_valid[p*NC+c];
+                assign desc_req[p*NC+c]         = class_req[c*NP+p];
+            end
 
             assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_PD_RESP] = pd_resp_valid[p];
             assign txq_valid[p*`ATW_NUM_TXQ+`ATW_TXQ_SYNC] = sy_sync_valid[p];
@@ -761,9 +771,13 @@ module atw_ptp #(
                 .local_time          (local_time),
                 .dom_time            (dom_time),
                 .dom_step_epoch      (dom_step_epoch),
-                .desc_valid          (desc_valid[p*`ATW_NUM_CLASSES+:`ATW_NUM_CLASSES]),
-                .desc_data           (desc_data[p*`ATW_NUM_CLASSES*DW+:`ATW_NUM_CLASSES*DW]),
-                .desc_ready          (desc_ready[p*`ATW_NUM_CLASSES+:`ATW_NUM_CLASSES]),
+                .desc_valid          (desc_valid[p*NC+:NC]),
+                .desc_req            (desc_req[p*NC+:NC]),
+                .desc_grant          (desc_grant[p*NC+:NC]),
+                .desc_word_valid     (desc_word_valid[p*NC+:NC]),
+                .desc_word_data      (desc_word_data[p*WW+:WW]),
+                .desc_word_last      (desc_word_last[p]),
+                .desc_word_drop      (desc_word_drop[p]),
                 .txq_valid           (txq_valid_held[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),
                 .txq_data            (txq_data[p*`ATW_NUM_TXQ*QW+:`ATW_NUM_TXQ*QW]),
                 .txq_ready           (txq_ready[p*`ATW_NUM_TXQ+:`ATW_NUM_TXQ]),

@@ -39,14 +39,10 @@ module atw_rx_parse #(
     output wire [             15:0] msg_length,
     output wire [             15:0] msg_min_length,
     output wire [              3:0] msg_type,
-    output wire [              3:0] msg_major_sdo,
-    output wire [              7:0] msg_domain_num,
-    output wire [              7:0] msg_minor_sdo,
     output wire [             15:0] msg_flags,
     output wire [             63:0] msg_corr,
     output wire [`ATW_PORTID_W-1:0] msg_src_id,
     output wire [             15:0] msg_seq,
-    output wire [              7:0] msg_log_int,
     output wire [            335:0] msg_body,
     output wire [   `ATW_DOM_W-1:0] msg_dom,
 
@@ -143,8 +139,6 @@ module atw_rx_parse #(
     reg     [          79:0] src_next;
     reg     [          15:0] seq_reg;
     reg     [          15:0] seq_next;
-    reg     [           7:0] log_reg;
-    reg     [           7:0] log_next;
     reg     [         335:0] body_reg;
     reg     [         335:0] body_next;
     reg     [`ATW_DOM_W-1:0] dom_reg;
@@ -274,7 +268,6 @@ module atw_rx_parse #(
         corr_next           = corr_reg;
         src_next            = src_reg;
         seq_next            = seq_reg;
-        log_next            = log_reg;
         body_next           = body_reg;
         dom_next            = dom_reg;
         meta_valid_next     = 1'b0;
@@ -339,7 +332,6 @@ module atw_rx_parse #(
             corr_next           = 64'd0;
             src_next            = 80'd0;
             seq_next            = 16'd0;
-            log_next            = 8'd0;
             body_next           = 336'd0;
             dom_next            = {`ATW_DOM_W{1'b0}};
             trace_valid_next    = 1'b0;
@@ -479,7 +471,6 @@ module atw_rx_parse #(
                         end
                         15'd10, 15'd11, 15'd12, 15'd13, 15'd14: src_next = {src_reg[63:0], s_data};
                         15'd15: seq_next = s_data;
-                        15'd16: log_next = s_data[7:0];
                         default: ;
                     endcase
 
@@ -560,7 +551,6 @@ module atw_rx_parse #(
             corr_reg           <= 64'd0;
             src_reg            <= 80'd0;
             seq_reg            <= 16'd0;
-            log_reg            <= 8'd0;
             body_reg           <= 336'd0;
             dom_reg            <= {`ATW_DOM_W{1'b0}};
             meta_valid_reg     <= 1'b0;
@@ -607,7 +597,6 @@ module atw_rx_parse #(
             corr_reg           <= corr_next;
             src_reg            <= src_next;
             seq_reg            <= seq_next;
-            log_reg            <= log_next;
             body_reg           <= body_next;
             dom_reg            <= dom_next;
             meta_valid_reg     <= meta_valid_next;
@@ -644,14 +633,10 @@ module atw_rx_parse #(
     assign msg_length         = length_reg;
     assign msg_min_length     = min_length_reg;
     assign msg_type           = type_reg;
-    assign msg_major_sdo      = major_reg;
-    assign msg_domain_num     = domain_reg;
-    assign msg_minor_sdo      = minor_reg;
     assign msg_flags          = flags_reg;
     assign msg_corr           = corr_reg;
     assign msg_src_id         = src_reg;
     assign msg_seq            = seq_reg;
-    assign msg_log_int        = log_reg;
     assign msg_body           = body_reg;
     assign msg_dom            = dom_reg;
 

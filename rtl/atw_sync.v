@@ -25,12 +25,16 @@ module atw_sync #(
     input wire [           NUM_DOMAINS*8-1:0] cfg_dom_minor_sdo,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
 
-    input  wire [            NUM_PORTS-1:0] desc_valid,
-    input  wire [NUM_PORTS*`ATW_DESC_W-1:0] desc_data,
-    output wire [            NUM_PORTS-1:0] desc_ready,
-    input  wire [            NUM_PORTS-1:0] rec_valid,
-    input  wire [ NUM_PORTS*`ATW_REC_W-1:0] rec_data,
-    output wire [            NUM_PORTS-1:0] rec_ready,
+    input  wire [                 NUM_PORTS-1:0] desc_valid,
+    output wire [                 NUM_PORTS-1:0] desc_req,
+    input  wire [                 NUM_PORTS-1:0] desc_grant,
+    input  wire [                 NUM_PORTS-1:0] desc_word_valid,
+    input  wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] desc_word_data,
+    input  wire [                 NUM_PORTS-1:0] desc_word_last,
+    input  wire [                 NUM_PORTS-1:0] desc_word_drop,
+    input  wire [                 NUM_PORTS-1:0] rec_valid,
+    input  wire [      NUM_PORTS*`ATW_REC_W-1:0] rec_data,
+    output wire [                 NUM_PORTS-1:0] rec_ready,
 
     output wire [             NUM_PORTS-1:0] sync_valid,
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] sync_data,
@@ -110,11 +114,12 @@ module atw_sync #(
     wire                     item_ready;
     wire [    NUM_KINDS-1:0] item_kind;
     wire [           PW-1:0] item_port;
-    wire [  `ATW_DESC_W-1:0] item_desc;
+    wire [    `ATW_DS_W-1:0] item_desc;
     wire [   `ATW_REC_W-1:0] item_rec;
     wire [     NUM_WORK-1:0] work_req;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [             15:0] item_flags;
+    wire [  `ATW_BODY_W-1:0] item_body;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Slave-side commands and read port
@@ -238,28 +243,41 @@ module atw_sync #(
     // oneStepTxOper per domain and port
     assign one_step_oper = {ND{cfg_one_step_tx}} & nbr_one_step_rx;
 
-    assign work_req      = {timer_any, sync_pick_valid, fu_pick_valid};
-    assign item_flags    = item_desc[`ATW_D_FLAGS];
+    assign work_req = {timer_any, sync_pick_valid, fu_pick_valid};
+    assign item_flags = item_desc[`ATW_DS_FLAGS];
+    assign item_body = {
+        item_desc[`ATW_DS_GM_FREQ],
+        item_desc[`ATW_DS_GM_PHASE],
+        item_desc[`ATW_DS_GM_TBI],
+        item_desc[`ATW_DS_CSRO],
+        item_desc[`ATW_DS_ORIGIN]
+    };
 
     atw_eng_front #(
-        .NUM_PORTS(NP),
-        .NUM_WORK (NUM_WORK)
+        .NUM_PORTS (NP),
+        .NUM_WORK  (NUM_WORK),
+        .DESC_W    (`ATW_DS_W),
+        .DESC_WORDS(`ATW_DS_WORDS)
     ) u_front (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .s_desc_valid(desc_valid),
-        .s_desc_data (desc_data),
-        .s_desc_ready(desc_ready),
-        .s_rec_valid (rec_valid),
-        .s_rec_data  (rec_data),
-        .s_rec_ready (rec_ready),
-        .work_req    (work_req),
-        .m_item_valid(item_valid),
-        .m_item_ready(item_ready),
-        .m_item_kind (item_kind),
-        .m_item_port (item_port),
-        .m_item_desc (item_desc),
-        .m_item_rec  (item_rec)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .s_desc_valid     (desc_valid),
+        .s_desc_req       (desc_req),
+        .s_desc_grant     (desc_grant),
+        .s_desc_word_valid(desc_word_valid),
+        .s_desc_word_data (desc_word_data),
+        .s_desc_word_last (desc_word_last),
+        .s_desc_word_drop (desc_word_drop),
+        .s_rec_valid      (rec_valid),
+        .s_rec_data       (rec_data),
+        .s_rec_ready      (rec_ready),
+        .work_req         (work_req),
+        .m_item_valid     (item_valid),
+        .m_item_ready     (item_ready),
+        .m_item_kind      (item_kind),
+        .m_item_port      (item_port),
+        .m_item_desc      (item_desc),
+        .m_item_rec       (item_rec)
     );
 
     atw_sync_slave #(
@@ -281,14 +299,14 @@ module atw_sync #(
         .cmd_rx_timeout (slv_rx_timeout),
         .cmd_pend_expire(slv_pend_expire),
         .cmd_gm_tick    (slv_gm_tick),
-        .acc_seq        (item_desc[`ATW_D_SEQ]),
-        .acc_src        (item_desc[`ATW_D_SRC_ID]),
+        .acc_seq        (item_desc[`ATW_DS_SEQ]),
+        .acc_src        (item_desc[`ATW_DS_SRC_ID]),
         .acc_port       (item_port),
         .acc_two_step   (item_flags[`ATW_FLAG_TWO_STEP]),
-        .acc_t_local    (item_desc[`ATW_D_TS_LOCAL]),
-        .acc_t_dom      (item_desc[`ATW_D_TS_DOM]),
-        .acc_step       (item_desc[`ATW_D_STEP_EPOCH]),
-        .acc_corr       (item_desc[`ATW_D_CORR]),
+        .acc_t_local    (item_desc[`ATW_DS_TS_LOCAL]),
+        .acc_t_dom      (item_desc[`ATW_DS_TS_DOM]),
+        .acc_step       (item_desc[`ATW_DS_STEP_EPOCH]),
+        .acc_corr       (item_desc[`ATW_DS_CORR]),
         .rd_dom         (slv_rd_dom),
         .rd_last_valid  (slv_last_valid),
         .rd_last_seq    (slv_last_seq),
@@ -490,7 +508,7 @@ module atw_sync #(
         .link_delay     (link_delay),
         .nrr            (nrr),
         .load           (calc_load),
-        .load_body      (item_desc[`ATW_D_BODY]),
+        .load_body      (item_body),
         .load_fu_corr   (calc_load_fu_corr),
         .step_up        (calc_step_up),
         .step_rate      (calc_step_rate),

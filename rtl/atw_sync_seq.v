@@ -32,7 +32,7 @@ module atw_sync_seq #(
     input  wire [   NUM_KINDS-1:0] item_kind,
     input  wire [PORT_INDEX_W-1:0] item_port,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `ATW_DESC_W-1:0] item_desc,
+    input  wire [   `ATW_DS_W-1:0] item_desc,
     input  wire [  `ATW_REC_W-1:0] item_rec,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -299,16 +299,16 @@ module atw_sync_seq #(
     )) && !port_rst[item_port] && !dom_rst[rec_di];
 
     // Decode the descriptor
-    assign desc_dom = item_desc[`ATW_D_DOM];
+    assign desc_dom = item_desc[`ATW_DS_DOM];
     assign desc_di = desc_dom[DIW-1:0];
-    assign desc_type = item_desc[`ATW_D_TYPE];
-    assign desc_seq = item_desc[`ATW_D_SEQ];
-    assign desc_flags = item_desc[`ATW_D_FLAGS];
+    assign desc_type = item_desc[`ATW_DS_TYPE];
+    assign desc_seq = item_desc[`ATW_DS_SEQ];
+    assign desc_flags = item_desc[`ATW_DS_FLAGS];
     assign desc_two_step = desc_flags[`ATW_FLAG_TWO_STEP];
-    assign desc_src = item_desc[`ATW_D_SRC_ID];
-    assign desc_live = (item_desc[`ATW_D_DOM_EPOCH] == dom_epoch_of(
+    assign desc_src = item_desc[`ATW_DS_SRC_ID];
+    assign desc_live = (item_desc[`ATW_DS_DOM_EPOCH] == dom_epoch_of(
         desc_di
-    )) && !dom_rst[desc_di] && (item_desc[`ATW_D_PORT_EPOCH] == port_epoch_of(
+    )) && !dom_rst[desc_di] && (item_desc[`ATW_DS_PORT_EPOCH] == port_epoch_of(
         item_port
     )) && !port_rst[item_port] && ({30'd0, desc_dom} < ND);
     assign desc_from_slave = slave_valid[desc_di] && (slave_port[desc_di*PW+:PW] == item_port)
@@ -356,7 +356,7 @@ module atw_sync_seq #(
         rly_rec_ts = item_rec[`ATW_R_TS_LOCAL];
         rly_fu_sent = 1'b0;
         calc_load = pair_start;
-        calc_load_fu_corr = (desc_type == `ATW_MSG_FOLLOW_UP) ? item_desc[`ATW_D_CORR] : {IW{1'b0}};
+        calc_load_fu_corr = (desc_type == `ATW_MSG_FOLLOW_UP) ? item_desc[`ATW_DS_CORR] : {IW{1'b0}};
         post_sync = 1'b0;
         post_fu = 1'b0;
         post_port = job_port_reg;
@@ -504,7 +504,7 @@ module atw_sync_seq #(
                 if (pair_start) begin
                     job_dom_next   = desc_di;
                     job_port_next  = item_port;
-                    job_epoch_next = item_desc[`ATW_D_DOM_EPOCH];
+                    job_epoch_next = item_desc[`ATW_DS_DOM_EPOCH];
                     state_next     = S_UP_MUL;
                 end else if (relay_start) begin
                     job_dom_next   = fu_pick_dom;

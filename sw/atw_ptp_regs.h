@@ -446,6 +446,7 @@
 #define ATW_RX_DROP_SYNC(p)                      (ATW_PORT_BASE(p) + 0x030u) /* RC */
 #define ATW_RX_DROP_ANNOUNCE(p)                  (ATW_PORT_BASE(p) + 0x034u) /* RC */
 #define ATW_RX_TRACE_DROP(p)                     (ATW_PORT_BASE(p) + 0x038u) /* RC */
+#define ATW_RX_DROP_EPOCH(p)                     (ATW_PORT_BASE(p) + 0x03Cu) /* RC */
 
 /* Port TSU registers */
 #define ATW_TSU_RX_LAT_1G(p)                     (ATW_PORT_BASE(p) + 0x100u) /* RW */

@@ -12,7 +12,8 @@ module atw_bmca_chk #(
     input logic [NUM_DOMAINS-1:0]                       dom_rst,
     input logic [NUM_PORTS-1:0]                         as_capable,
     input logic [NUM_PORTS-1:0]                         desc_valid,
-    input logic [NUM_PORTS-1:0]                         desc_ready,
+    input logic [NUM_PORTS-1:0]                         desc_req,
+    input logic [NUM_PORTS-1:0]                         desc_grant,
     input logic [NUM_PORTS-1:0]                         ann_valid,
     input logic [NUM_PORTS*`ATW_TXREQ_W-1:0]            ann_data,
     input logic [NUM_PORTS-1:0]                         ann_ready,
@@ -33,11 +34,16 @@ module atw_bmca_chk #(
     localparam QW = `ATW_TXREQ_W;
     localparam RW = `ATW_ROLE_W;
 
+    // A descriptor fetch takes 6 cycles from grant to grant, plus the wait for the read port
+    localparam FETCH = 6 + `ATW_DS_WORDS + `ATW_DP_WORDS;
+
     // One descriptor at a time
     a_desc_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(desc_ready));
-    a_desc_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
-        (desc_ready & ~desc_valid) == '0);
+        $onehot0(desc_req));
+    a_desc_grant_valid: assert property (@(posedge clk) disable iff (!rst_n)
+        (desc_grant & ~desc_valid) == '0);
+    a_desc_grant_req: assert property (@(posedge clk) disable iff (!rst_n)
+        (desc_grant & ~desc_req) == '0);
 
     logic [ND-1:0]         is_gm_prev;
     logic [ND-1:0]         gm_choice_prev;
@@ -103,10 +109,10 @@ module atw_bmca_chk #(
             a_sig_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
                 sig_waiting |-> sig_valid[p] && sig_request == sig_prev);
 
-            // Announce and Signaling descriptors are taken within 2 x NUM_PORTS cycles
+            // Announce and Signaling descriptors are granted within NUM_PORTS fetches
             a_desc_wait: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
-                desc_valid[p] |-> ##[0:2*NP-1] desc_ready[p])
-                else $error("atw_bmca: descriptor of port %0d waited more than %0d cycles", p, 2 * NP - 1);
+                desc_valid[p] |-> ##[0:NP*FETCH] desc_grant[p])
+                else $error("atw_bmca: descriptor of port %0d waited more than %0d cycles", p, NP * FETCH);
 
             // Request contents
             a_ann_type: assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,7 +160,8 @@ bind atw_bmca atw_bmca_chk #(
     .dom_rst       (dom_rst),
     .as_capable    (as_capable),
     .desc_valid    (desc_valid),
-    .desc_ready    (desc_ready),
+    .desc_req      (desc_req),
+    .desc_grant    (desc_grant),
     .ann_valid     (ann_valid),
     .ann_data      (ann_data),
     .ann_ready     (ann_ready),

@@ -7,7 +7,10 @@ module atw_eng_front_chk #(
     input logic                   clk,
     input logic                   rst_n,
     input logic [NUM_PORTS-1:0]   s_desc_valid,
-    input logic [NUM_PORTS-1:0]   s_desc_ready,
+    input logic [NUM_PORTS-1:0]   s_desc_req,
+    input logic [NUM_PORTS-1:0]   s_desc_grant,
+    input logic                   fetch_reg,
+    input logic                   granted_reg,
     input logic [NUM_PORTS-1:0]   s_rec_valid,
     input logic [NUM_PORTS-1:0]   s_rec_ready,
     input logic [NUM_CLASSES-1:0] class_req,
@@ -24,11 +27,19 @@ module atw_eng_front_chk #(
     default disable iff (!rst_n);
 
     // Pops only of valid items, one per cycle
-    assert property ((s_desc_ready & ~s_desc_valid) == '0)
-        else $error("atw_eng_front: descriptor popped while not valid");
+    assert property ((s_desc_grant & ~s_desc_valid) == '0)
+        else $error("atw_eng_front: descriptor granted while not valid");
+    assert property ($onehot0(s_desc_req))
+        else $error("atw_eng_front: descriptor requested from more than one port");
+    assert property ((s_desc_grant & ~s_desc_req) == '0)
+        else $error("atw_eng_front: descriptor granted without a request");
+    assert property (fetch_reg && !granted_reg && (s_desc_grant != '0) |=> fetch_reg && granted_reg)
+        else $error("atw_eng_front: grant lost");
+    assert property (m_item_valid |-> !fetch_reg)
+        else $error("atw_eng_front: item valid during a descriptor fetch");
     assert property ((s_rec_ready & ~s_rec_valid) == '0)
         else $error("atw_eng_front: record popped while not valid");
-    assert property ($onehot0(s_rec_ready | s_desc_ready))
+    assert property ($onehot0(s_rec_ready | s_desc_grant))
         else $error("atw_eng_front: more than one item popped in a cycle");
     assert property (take |-> $onehot(class_grant))
         else $error("atw_eng_front: take without exactly one class granted");
@@ -73,9 +84,9 @@ module atw_eng_front_chk #(
             end else if ((s_rec_ready != '0) && (rec_passed[p] != 8'hFF)) begin
                 rec_passed[p] <= rec_passed[p] + 8'd1;
             end
-            if (!rst_n || !s_desc_valid[p] || s_desc_ready[p]) begin
+            if (!rst_n || !s_desc_valid[p] || s_desc_grant[p]) begin
                 desc_passed[p] <= '0;
-            end else if ((s_desc_ready != '0) && (desc_passed[p] != 8'hFF)) begin
+            end else if ((s_desc_grant != '0) && (desc_passed[p] != 8'hFF)) begin
                 desc_passed[p] <= desc_passed[p] + 8'd1;
             end
         end
@@ -100,7 +111,10 @@ bind atw_eng_front atw_eng_front_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .s_desc_valid(s_desc_valid),
-    .s_desc_ready(s_desc_ready),
+    .s_desc_req  (s_desc_req),
+    .s_desc_grant(s_desc_grant),
+    .fetch_reg   (fetch_reg),
+    .granted_reg (granted_reg),
     .s_rec_valid (s_rec_valid),
     .s_rec_ready (s_rec_ready),
     .class_req   (class_req),

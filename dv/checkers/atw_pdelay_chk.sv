@@ -9,7 +9,7 @@ module atw_pdelay_chk #(
     input logic                                  rst_n,
     input logic [NUM_PORTS-1:0]                  port_rst,
     input logic [NUM_PORTS-1:0]                  desc_valid,
-    input logic [NUM_PORTS-1:0]                  desc_ready,
+    input logic [NUM_PORTS-1:0]                  desc_grant,
     input logic [NUM_PORTS-1:0]                  rec_valid,
     input logic [NUM_PORTS-1:0]                  rec_ready,
     input logic [NUM_PORTS-1:0]                  resp_valid,
@@ -46,8 +46,8 @@ module atw_pdelay_chk #(
     default disable iff (!rst_n);
 
     // Pops only of valid items
-    assert property ((desc_ready & ~desc_valid) == '0)
-        else $error("atw_pdelay: descriptor popped while not valid");
+    assert property ((desc_grant & ~desc_valid) == '0)
+        else $error("atw_pdelay: descriptor granted while not valid");
     assert property ((rec_ready & ~rec_valid) == '0)
         else $error("atw_pdelay: record popped while not valid");
     // Records get one turn in three, and one port turn in NUM_PORTS
@@ -73,7 +73,7 @@ module atw_pdelay_chk #(
         end
     endgenerate
 
-    assert property ($onehot0(rec_ready | desc_ready))
+    assert property ($onehot0(rec_ready | desc_grant))
         else $error("atw_pdelay: more than one item popped in a cycle");
 
     // TX requests hold until taken, a port reset withdraws them
@@ -130,7 +130,7 @@ bind atw_pdelay atw_pdelay_chk #(
     .rst_n        (rst_n),
     .port_rst     (port_rst),
     .desc_valid   (desc_valid),
-    .desc_ready   (desc_ready),
+    .desc_grant   (desc_grant),
     .rec_valid    (rec_valid),
     .rec_ready    (rec_ready),
     .resp_valid   (resp_valid),

@@ -24,10 +24,7 @@ module atw_port_rx_chk #(
     input logic                                    m_mac_rx_eof,
     input logic                                    m_mac_rx_odd,
     input logic                                    m_mac_rx_err,
-    input logic [`ATW_NUM_CLASSES-1:0]             desc_valid,
-    input logic [`ATW_NUM_CLASSES*`ATW_DESC_W-1:0] desc_data,
-    input logic [`ATW_NUM_CLASSES-1:0]             desc_ready,
-    input logic [`ATW_NUM_CLASSES-1:0]             class_push,
+    input logic                                    pushed,
     input logic                                    tr_alloc_req,
     input logic                                    tr_alloc_grant,
     input logic [2:0]                              tr_alloc_slot,
@@ -190,22 +187,10 @@ module atw_port_rx_chk #(
     end
 
     // A descriptor only comes from an acceptable layer-2 frame
-    assert property (|class_push |-> last_frame_ok && last_frame_l2)
+    assert property (pushed |-> last_frame_ok && last_frame_l2)
         else $error("atw_port_rx: descriptor pushed for a frame that failed a check");
-    assert property (|class_push |-> !port_rst)
+    assert property (pushed |-> !port_rst)
         else $error("atw_port_rx: descriptor pushed during port reset");
-    assert property ($onehot0(class_push))
-        else $error("atw_port_rx: more than one class pushed at once");
-
-    // Descriptor hand-off holds until taken
-    genvar c;
-    generate
-        for (c = 0; c < `ATW_NUM_CLASSES; c = c + 1) begin : g_class
-            assert property (desc_valid[c] && !desc_ready[c] && !port_rst |=>
-                             desc_valid[c] && $stable(desc_data[c*`ATW_DESC_W +: `ATW_DESC_W]))
-                else $error("atw_port_rx: class %0d descriptor dropped or changed while waiting", c);
-        end
-    endgenerate
 
     // PathTrace writes at most one per four cycles, only into a granted slot
     assert property (tr_wr_valid |-> !$past(tr_wr_valid, 1) && !$past(tr_wr_valid, 2) &&
@@ -268,10 +253,7 @@ bind atw_port_rx atw_port_rx_chk #(
     .m_mac_rx_eof     (m_mac_rx_eof),
     .m_mac_rx_odd     (m_mac_rx_odd),
     .m_mac_rx_err     (m_mac_rx_err),
-    .desc_valid       (desc_valid),
-    .desc_data        (desc_data),
-    .desc_ready       (desc_ready),
-    .class_push       (class_push),
+    .pushed           (pushed),
     .tr_alloc_req     (tr_alloc_req),
     .tr_alloc_grant   (tr_alloc_grant),
     .tr_alloc_slot    (tr_alloc_slot),

@@ -13,7 +13,7 @@ module atw_sync_chk #(
     input logic [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_epoch,
     input logic [NUM_DOMAINS*`ATW_EPOCH_W-1:0]   dom_step_epoch,
     input logic [NUM_PORTS-1:0]                  desc_valid,
-    input logic [NUM_PORTS-1:0]                  desc_ready,
+    input logic [NUM_PORTS-1:0]                  desc_grant,
     input logic [NUM_PORTS-1:0]                  rec_valid,
     input logic [NUM_PORTS-1:0]                  rec_ready,
     input logic [NUM_PORTS-1:0]                  sync_valid,
@@ -47,8 +47,8 @@ module atw_sync_chk #(
     default disable iff (!rst_n);
 
     // Pops only of valid items
-    assert property ((desc_ready & ~desc_valid) == '0)
-        else $error("atw_sync: descriptor popped while not valid");
+    assert property ((desc_grant & ~desc_valid) == '0)
+        else $error("atw_sync: descriptor granted while not valid");
     assert property ((rec_ready & ~rec_valid) == '0)
         else $error("atw_sync: record popped while not valid");
     // Longest job J, five front end classes, and the waits they give
@@ -104,7 +104,7 @@ module atw_sync_chk #(
         end
     endgenerate
 
-    assert property ($onehot0(rec_ready | desc_ready))
+    assert property ($onehot0(rec_ready | desc_grant))
         else $error("atw_sync: more than one item popped in a cycle");
 
     // TX requests hold until taken, a port reset withdraws them
@@ -198,7 +198,7 @@ bind atw_sync atw_sync_chk #(
     .dom_epoch     (dom_epoch),
     .dom_step_epoch(dom_step_epoch),
     .desc_valid    (desc_valid),
-    .desc_ready    (desc_ready),
+    .desc_grant    (desc_grant),
     .rec_valid     (rec_valid),
     .rec_ready     (rec_ready),
     .sync_valid    (sync_valid),

@@ -9,4 +9,5 @@ rtl/atw_bmca_tx.v
 rtl/atw_bmca.v
 dv/checkers/atw_bmca_chk.sv
 dv/ref/atw_ref_pkg.sv
+dv/env/atw_desc_bfm.sv
 dv/unit/bmca/tb_bmca.sv

@@ -10,7 +10,7 @@ module tb_bmca;
     localparam NP = 4;
     localparam ND = 2;
     localparam EW = `ATW_EPOCH_W;
-    localparam DW = `ATW_DESC_W;
+    localparam DW = `ATW_DA_W;
     localparam QW = `ATW_TXREQ_W;
     localparam WATCHDOG = 600_000;
 
@@ -64,9 +64,13 @@ module tb_bmca;
     logic [ND*8-1:0]             cfg_dom_number = {8'd20, 8'd0};
     logic [ND*4-1:0]             cfg_dom_major_sdo = {4'd1, 4'd1};
     logic [ND*8-1:0]             cfg_dom_minor_sdo = '0;
-    logic [NP-1:0]               desc_valid = '0;
-    logic [NP*DW-1:0]            desc_data = '0;
-    logic [NP-1:0]               desc_ready;
+    logic [NP-1:0]               desc_valid;
+    logic [NP-1:0]               desc_req;
+    logic [NP-1:0]               desc_grant;
+    logic [NP-1:0]               desc_word_valid;
+    logic [NP*`ATW_DESC_WORD_W-1:0] desc_word_data;
+    logic [NP-1:0]               desc_word_last;
+    logic [NP-1:0]               desc_word_drop;
     logic [NP-1:0]               ann_valid;
     logic [NP*QW-1:0]            ann_data;
     logic [NP-1:0]               ann_ready = '0;
@@ -109,8 +113,12 @@ module tb_bmca;
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
         .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
         .desc_valid       (desc_valid),
-        .desc_data        (desc_data),
-        .desc_ready       (desc_ready),
+        .desc_req         (desc_req),
+        .desc_grant       (desc_grant),
+        .desc_word_valid  (desc_word_valid),
+        .desc_word_data   (desc_word_data),
+        .desc_word_last   (desc_word_last),
+        .desc_word_drop   (desc_word_drop),
         .ann_valid        (ann_valid),
         .ann_data         (ann_data),
         .ann_ready        (ann_ready),
@@ -134,6 +142,23 @@ module tb_bmca;
     );
 
     always #6.25 clk = ~clk;
+
+    // Descriptor store of every port, the other engines hold the read port a quarter of the time
+    atw_desc_bfm #(
+        .NP    (NP),
+        .DESC_W(DW),
+        .WORDS (`ATW_DA_WORDS)
+    ) u_desc (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .desc_valid     (desc_valid),
+        .desc_req       (desc_req),
+        .desc_grant     (desc_grant),
+        .desc_word_valid(desc_word_valid),
+        .desc_word_data (desc_word_data),
+        .desc_word_last (desc_word_last),
+        .desc_word_drop (desc_word_drop)
+    );
 
     // Observed traffic
     typedef struct {
@@ -231,14 +256,13 @@ module tb_bmca;
         body[`ATW_B_TR_OWN_ID] = own_in_trace;
         body[`ATW_B_TR_PORT] = port[2:0];
         body[`ATW_B_TR_VALID] = trace_valid;
-        desc[`ATW_D_TYPE] = `ATW_MSG_ANNOUNCE;
-        desc[`ATW_D_PORT] = port[2:0];
-        desc[`ATW_D_DOM] = dom[1:0];
-        desc[`ATW_D_FLAGS] = 16'h0008;
-        desc[`ATW_D_SRC_ID] = source_port;
-        desc[`ATW_D_PORT_EPOCH] = port_epoch[port*EW +: EW];
-        desc[`ATW_D_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
-        desc[`ATW_D_BODY] = body;
+        desc[`ATW_DA_TYPE] = `ATW_MSG_ANNOUNCE;
+        desc[`ATW_DA_DOM] = dom[1:0];
+        desc[`ATW_DA_FLAGS] = 8'h08;
+        desc[`ATW_DA_SRC_ID] = source_port;
+        desc[`ATW_DA_PORT_EPOCH] = port_epoch[port*EW +: EW];
+        desc[`ATW_DA_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
+        desc[`ATW_DA_BODY] = body[`ATW_DA_BODY_W-1:0];
         return desc;
     endfunction
 
@@ -251,27 +275,23 @@ module tb_bmca;
         body[`ATW_B_SIG_SUBTYPE] = subtype;
         body[`ATW_B_SIG_INT0] = 8'hFD;
         body[`ATW_B_SIG_FLAGS] = flags;
-        desc[`ATW_D_TYPE] = `ATW_MSG_SIGNALING;
-        desc[`ATW_D_PORT] = port[2:0];
-        desc[`ATW_D_DOM] = dom[1:0];
-        desc[`ATW_D_SRC_ID] = {source, 16'd1};
-        desc[`ATW_D_BODY] = body;
-        desc[`ATW_D_PORT_EPOCH] = port_epoch[port*EW +: EW];
-        desc[`ATW_D_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
+        desc[`ATW_DA_TYPE] = `ATW_MSG_SIGNALING;
+        desc[`ATW_DA_DOM] = dom[1:0];
+        desc[`ATW_DA_SRC_ID] = {source, 16'd1};
+        desc[`ATW_DA_BODY] = body[`ATW_DA_BODY_W-1:0];
+        desc[`ATW_DA_PORT_EPOCH] = port_epoch[port*EW +: EW];
+        desc[`ATW_DA_DOM_EPOCH] = dom_epoch[dom*EW +: EW];
         return desc;
     endfunction
 
+    // Hand a descriptor to the port's store and wait until it has been read and evaluated
     task automatic send_desc(input int port, input logic [DW-1:0] desc);
+        automatic int granted_before;
         @(negedge clk);
-        desc_valid[port] = 1'b1;
-        desc_data[port*DW +: DW] = desc;
-        forever begin
-            @(posedge clk);
-            if (desc_ready[port]) break;
-        end
-        @(negedge clk);
-        desc_valid[port] = 1'b0;
-        repeat (4) @(negedge clk);
+        granted_before = u_desc.granted;
+        u_desc.push(port, desc);
+        while (u_desc.granted == granted_before) @(negedge clk);
+        repeat (`ATW_DA_WORDS + 4) @(negedge clk);
     endtask
 
     task automatic expect_trace(input string what, input int port, input int slot, input int dom, input bit commit);
@@ -346,10 +366,10 @@ module tb_bmca;
     function automatic logic [DW-1:0] gm_announce(input int port, input int dom, input logic [7:0] priority1,
                                                   input logic [63:0] clock_id, input int slot);
         logic [DW-1:0] desc = announce(port, dom, clock_id, 16'd0, 1, slot, 1, 0, 0);
-        logic [`ATW_BODY_W-1:0] body = desc[`ATW_D_BODY];
+        logic [`ATW_BODY_W-1:0] body = `ATW_BODY_W'(desc[`ATW_DA_BODY]);
         body[`ATW_B_PRIO1] = priority1;
         body[`ATW_B_GM_ID] = clock_id;
-        desc[`ATW_D_BODY] = body;
+        desc[`ATW_DA_BODY] = body[`ATW_DA_BODY_W-1:0];
         return desc;
     endfunction
 
@@ -450,7 +470,7 @@ module tb_bmca;
         // Stale port epoch is dropped without a trace command
         begin
             automatic logic [DW-1:0] stale = announce(0, 0, NEIGHBOR_ID, 16'd1, 1, 7, 2, 0, 0);
-            stale[`ATW_D_PORT_EPOCH] = 4'd9;
+            stale[`ATW_DA_PORT_EPOCH] = 4'd9;
             send_desc(0, stale);
             expect_no_trace("stale");
         end
@@ -680,7 +700,7 @@ module tb_bmca;
         $display("tb_bmca: synchronizationUncertain");
         begin
             automatic logic [DW-1:0] uncertain = announce(2, 0, LOW_ID, 16'd1, 1, 2, 2, 0, 0);
-            uncertain[`ATW_D_FLAGS] = 16'h0048;
+            uncertain[`ATW_DA_FLAGS] = 8'h48;
             send_desc(2, uncertain);
             expect_reg("GM_INFO uncertain", 0, R_GM_INFO, {8'd0, 8'd101, 8'd100, 2'd1, 2'd0, 3'd2, 1'b1});
             expect_equal("sync_uncertain", 64'(sync_uncertain), 64'b01);
@@ -744,18 +764,13 @@ module tb_bmca;
 
             // Announces of both in the same cycle
             for (int k = 0; k < 4; k++) begin
-                automatic logic [1:0] taken = 2'b00;
+                automatic int granted_before;
                 @(negedge clk);
-                desc_valid[1:0] = 2'b11;
-                desc_data[0 +: DW] = gm_announce(0, 0, 8'd100, FIRST_ID, 1);
-                desc_data[DW +: DW] = gm_announce(1, 0, 8'd50, SECOND_ID, 2);
-                while (taken != 2'b11) begin
-                    @(posedge clk);
-                    taken = taken | desc_ready[1:0];
-                    @(negedge clk);
-                    desc_valid[1:0] = ~taken;
-                end
-                repeat (4) @(negedge clk);
+                granted_before = u_desc.granted;
+                u_desc.push(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+                u_desc.push(1, gm_announce(1, 0, 8'd50, SECOND_ID, 2));
+                while (u_desc.granted < granted_before + 2) @(negedge clk);
+                repeat (`ATW_DA_WORDS + 4) @(negedge clk);
                 expect_model_roles($sformatf("both at once, round %0d", k), node);
             end
 

@@ -13,4 +13,5 @@ rtl/atw_sync_offset.v
 dv/checkers/atw_eng_front_chk.sv
 dv/checkers/atw_sync_chk.sv
 dv/ref/atw_ref_pkg.sv
+dv/env/atw_desc_bfm.sv
 dv/unit/sync/tb_sync.sv

@@ -9,7 +9,7 @@ module tb_sync;
   localparam int NP = 4;
   localparam int ND = 2;
   localparam int QW = `ATW_TXREQ_W;
-  localparam int DW = `ATW_DESC_W;
+  localparam int DW = `ATW_DS_W;
   localparam int RW = `ATW_REC_W;
   localparam int INTERVAL = 3000;
   localparam int UPSTREAM_EVERY = 2500;
@@ -40,8 +40,12 @@ module tb_sync;
   logic [`ATW_REG_DATA_W-1:0]         reg_rdata;
   logic                               reg_hit;
   logic [NP-1:0]                      desc_valid;
-  logic [NP*DW-1:0]                   desc_data;
-  logic [NP-1:0]                      desc_ready;
+  logic [NP-1:0]                      desc_req;
+  logic [NP-1:0]                      desc_grant;
+  logic [NP-1:0]                      desc_word_valid;
+  logic [NP*`ATW_DESC_WORD_W-1:0]     desc_word_data;
+  logic [NP-1:0]                      desc_word_last;
+  logic [NP-1:0]                      desc_word_drop;
   logic [NP-1:0]                      rec_valid;
   logic [NP*RW-1:0]                   rec_data;
   logic [NP-1:0]                      rec_ready;
@@ -91,8 +95,12 @@ module tb_sync;
       .cfg_dom_minor_sdo('0),
       .dom_step_epoch   ('0),
       .desc_valid       (desc_valid),
-      .desc_data        (desc_data),
-      .desc_ready       (desc_ready),
+      .desc_req         (desc_req),
+      .desc_grant       (desc_grant),
+      .desc_word_valid  (desc_word_valid),
+      .desc_word_data   (desc_word_data),
+      .desc_word_last   (desc_word_last),
+      .desc_word_drop   (desc_word_drop),
       .rec_valid        (rec_valid),
       .rec_data         (rec_data),
       .rec_ready        (rec_ready),
@@ -134,7 +142,6 @@ module tb_sync;
   } upstream_t;
 
   upstream_t upstream[atw_fine_t];
-  logic [DW-1:0] desc_queue[NP][$];
   logic [RW-1:0] rec_queue[NP][$];
   longint rec_due[NP][$];
   atw_fine_t egress_local[ND][NP][logic [15:0]];
@@ -172,17 +179,19 @@ module tb_sync;
     word = '0;
     flags = '0;
     flags[`ATW_FLAG_TWO_STEP] = two_step;
-    word[`ATW_D_TYPE] = msg_type;
-    word[`ATW_D_PORT] = 3'(port);
-    word[`ATW_D_DOM] = 2'(dom);
-    word[`ATW_D_MAJOR_SDO] = 4'h1;
-    word[`ATW_D_SEQ] = seq;
-    word[`ATW_D_FLAGS] = flags;
-    word[`ATW_D_CORR] = corr;
-    word[`ATW_D_SRC_ID] = src;
-    word[`ATW_D_TS_LOCAL] = ts_of(t_in);
-    word[`ATW_D_TS_DOM] = ts_of(t_dom);
-    word[`ATW_D_BODY] = body;
+    word[`ATW_DS_TYPE] = msg_type;
+    word[`ATW_DS_DOM] = 2'(dom);
+    word[`ATW_DS_SEQ] = seq;
+    word[`ATW_DS_FLAGS] = flags;
+    word[`ATW_DS_CORR] = corr;
+    word[`ATW_DS_SRC_ID] = src;
+    word[`ATW_DS_TS_LOCAL] = ts_of(t_in);
+    word[`ATW_DS_TS_DOM] = ts_of(t_dom);
+    word[`ATW_DS_ORIGIN] = body[`ATW_B_ORIGIN];
+    word[`ATW_DS_CSRO] = body[`ATW_B_CSRO];
+    word[`ATW_DS_GM_TBI] = body[`ATW_B_GM_TBI];
+    word[`ATW_DS_GM_PHASE] = body[`ATW_B_GM_PHASE];
+    word[`ATW_DS_GM_FREQ] = body[`ATW_B_GM_FREQ];
     return word;
   endfunction
 
@@ -215,11 +224,27 @@ module tb_sync;
     return `ATW_WIN_SYNC + 16'(16'h80 * d) + 16'(offset);
   endfunction
 
+  // Descriptor store of every port, the other engines hold the read port a quarter of the time
+  atw_desc_bfm #(
+      .NP    (NP),
+      .DESC_W(DW),
+      .WORDS (`ATW_DS_WORDS)
+  ) u_desc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .desc_valid     (desc_valid),
+      .desc_req       (desc_req),
+      .desc_grant     (desc_grant),
+      .desc_word_valid(desc_word_valid),
+      .desc_word_data (desc_word_data),
+      .desc_word_last (desc_word_last),
+      .desc_word_drop (desc_word_drop)
+  );
+
   // Queues towards the design, multiplier and TX ports
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int p = 0; p < NP; p++) begin
-      if (desc_valid[p] && desc_ready[p]) void'(desc_queue[p].pop_front());
       if (rec_valid[p] && rec_ready[p]) begin
         void'(rec_queue[p].pop_front());
         void'(rec_due[p].pop_front());
@@ -244,8 +269,6 @@ module tb_sync;
 
   always @(*) begin
     for (int p = 0; p < NP; p++) begin
-      desc_valid[p] = desc_queue[p].size() > 0;
-      desc_data[p*DW+:DW] = desc_valid[p] ? desc_queue[p][0] : '0;
       rec_valid[p] = rec_queue[p].size() > 0 && rec_due[p][0] <= cycle;
       rec_data[p*RW+:RW] = (rec_queue[p].size() > 0) ? rec_queue[p][0] : '0;
     end
@@ -420,13 +443,13 @@ module tb_sync;
     up.csro = csro;
     upstream[atw_wts_to_fine(origin)] = up;
     if (two_step) begin
-      desc_queue[SLAVE_PORT].push_back(descriptor(`ATW_MSG_SYNC, 0, seq, 1, sync_corr, t_in, t_dom, '0,
+      u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_SYNC, 0, seq, 1, sync_corr, t_in, t_dom, '0,
                                                   UPSTREAM_ID, SLAVE_PORT));
       repeat (300) @(posedge clk);
-      desc_queue[SLAVE_PORT].push_back(descriptor(`ATW_MSG_FOLLOW_UP, 0, seq, 0, fu_corr, 0, 0, body,
+      u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_FOLLOW_UP, 0, seq, 0, fu_corr, 0, 0, body,
                                                   UPSTREAM_ID, SLAVE_PORT));
     end else begin
-      desc_queue[SLAVE_PORT].push_back(descriptor(`ATW_MSG_SYNC, 0, seq, 0, fu_corr, t_in, t_dom, body,
+      u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_SYNC, 0, seq, 0, fu_corr, t_in, t_dom, body,
                                                   UPSTREAM_ID, SLAVE_PORT));
     end
   endtask
@@ -436,8 +459,8 @@ module tb_sync;
     forever begin
       @(posedge clk);
       for (int p = 1; p < NP; p++) begin
-        if (desc_queue[p].size() < 4) begin
-          desc_queue[p].push_back(descriptor(`ATW_MSG_SYNC, 0, 16'(noise_sent), 1, 0, local_at(cycle),
+        if (u_desc.size(p) < 4) begin
+          u_desc.push(p, descriptor(`ATW_MSG_SYNC, 0, 16'(noise_sent), 1, 0, local_at(cycle),
                                              local_at(cycle), '0, 80'h55, p));
           noise_sent++;
         end

@@ -1,0 +1,331 @@
+// Port descriptor store
+
+`include "atw_defs.vh"
+
+module atw_desc_store (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    port_rst,
+    input wire [`ATW_EPOCH_W-1:0] port_epoch,
+
+    // Parser side
+    output wire [`ATW_NUM_CLASSES-1:0] class_room,
+    input  wire                        s_valid,
+    input  wire [                 1:0] s_class,
+    input  wire [ `ATW_DESC_MAX_W-1:0] s_data,
+
+    // Engine side, one request and grant per class
+    output wire [`ATW_NUM_CLASSES-1:0] desc_valid,
+    input  wire [`ATW_NUM_CLASSES-1:0] desc_req,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_grant,
+    output wire [`ATW_NUM_CLASSES-1:0] desc_word_valid,
+    output wire [`ATW_DESC_WORD_W-1:0] desc_word_data,
+    output wire                        desc_word_last,
+    output wire                        desc_word_drop,
+
+    output wire epoch_drop
+);
+
+    localparam NC = `ATW_NUM_CLASSES;
+    localparam NS = `ATW_DESC_SLOTS;
+    localparam SW = `ATW_DESC_SLOT_W;
+    localparam XW = `ATW_DESC_STRIDE_W;
+    localparam WW = `ATW_DESC_WORD_W;
+    localparam MW = `ATW_DESC_MAX_W;
+    localparam EW = `ATW_EPOCH_W;
+    localparam DEPTH = `ATW_CLASS_FIFO_DEPTH;
+    localparam PTR_W = $clog2(DEPTH);
+    localparam LEVEL_W = $clog2(DEPTH + 1);
+    localparam CW = (NC > 1) ? $clog2(NC) : 1;
+
+    // Last word index of a class
+    function [XW-1:0] last_word;
+        input [1:0] class_index;
+        begin
+            case (class_index)
+                `ATW_CLASS_PDELAY: last_word = `ATW_DP_WORDS - 1;
+                `ATW_CLASS_SYNC:   last_word = `ATW_DS_WORDS - 1;
+                default:           last_word = `ATW_DA_WORDS - 1;
+            endcase
+        end
+    endfunction
+
+    // Slot state
+    reg     [         NS-1:0] free_reg;
+    reg     [         NS-1:0] free_next;
+    reg     [NC*DEPTH*SW-1:0] queue_reg;
+    reg     [NC*DEPTH*SW-1:0] queue_next;
+    reg     [   NC*PTR_W-1:0] head_reg;
+    reg     [   NC*PTR_W-1:0] head_next;
+    reg     [ NC*LEVEL_W-1:0] level_reg;
+    reg     [ NC*LEVEL_W-1:0] level_next;
+
+    // Write sequencer
+    reg                       wr_busy_reg;
+    reg                       wr_busy_next;
+    reg     [         SW-1:0] wr_slot_reg;
+    reg     [         SW-1:0] wr_slot_next;
+    reg     [            1:0] wr_class_reg;
+    reg     [            1:0] wr_class_next;
+    reg     [         XW-1:0] wr_word_reg;
+    reg     [         XW-1:0] wr_word_next;
+    reg     [         MW-1:0] stage_reg;
+    reg     [         MW-1:0] stage_next;
+
+    // Read sequencer and output word
+    reg                       rd_busy_reg;
+    reg                       rd_busy_next;
+    reg     [         SW-1:0] rd_slot_reg;
+    reg     [         SW-1:0] rd_slot_next;
+    reg     [            1:0] rd_class_reg;
+    reg     [            1:0] rd_class_next;
+    reg     [         XW-1:0] rd_word_reg;
+    reg     [         XW-1:0] rd_word_next;
+    reg                       out_valid_reg;
+    reg                       out_last_reg;
+    reg     [            1:0] out_class_reg;
+    reg     [         SW-1:0] out_slot_reg;
+    reg     [         EW-1:0] rd_epoch_reg;
+    reg     [         EW-1:0] rd_epoch_next;
+    reg                       rd_stale_reg;
+    reg                       rd_stale_next;
+
+    reg                       ram_rd_en;
+    reg     [      SW+XW-1:0] ram_rd_addr;
+    reg                       ram_rd_last;
+    reg     [            1:0] ram_rd_class;
+    reg     [         SW-1:0] ram_rd_slot;
+
+    wire    [         NC-1:0] arb_req;
+    wire    [         NC-1:0] arb_grant;
+    wire    [         CW-1:0] arb_index;
+    wire                      arb_valid;
+    wire                      grant;
+    wire    [         SW-1:0] head_slot;
+    wire                      alloc_found;
+    wire    [         SW-1:0] alloc_slot;
+    wire                      push;
+    wire                      wr_last;
+    wire                      out_drop;
+    wire    [         WW-1:0] ram_rd_data;
+
+    wire    [   NC*PTR_W-1:0] tail;
+    integer                   c;
+
+    // Room per class, a write in flight counts against its class
+    genvar g;
+    generate
+        for (g = 0; g < NC; g = g + 1) begin : g_class
+            wire [LEVEL_W-1:0] level = level_reg[g*LEVEL_W+:LEVEL_W];
+            assign class_room[g]        = !wr_busy_reg && (level != DEPTH[LEVEL_W-1:0]);
+            assign desc_valid[g]        = (level != {LEVEL_W{1'b0}});
+            assign tail[g*PTR_W+:PTR_W] = head_reg[g*PTR_W+:PTR_W] + level[PTR_W-1:0];
+        end
+    endgenerate
+
+    // Pick a free slot
+    atw_pick_lowest #(
+        .N      (NS),
+        .INDEX_W(SW)
+    ) u_alloc (
+        .request(free_reg),
+        .found  (alloc_found),
+        .index  (alloc_slot)
+    );
+
+    assign push    = s_valid && class_room[s_class] && alloc_found && !port_rst;
+    assign wr_last = wr_busy_reg && (wr_word_reg == last_word(wr_class_reg));
+
+    // Grant the read port to one class at a time
+    assign arb_req = desc_req & desc_valid;
+
+    atw_rr_arb #(
+        .N(NC)
+    ) u_read_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (arb_req),
+        .advance    (grant),
+        .grant      (arb_grant),
+        .grant_index(arb_index),
+        .grant_valid(arb_valid)
+    );
+
+    assign grant = arb_valid && !rd_busy_reg && !port_rst;
+    assign desc_grant = grant ? arb_grant : {NC{1'b0}};
+    assign head_slot  = queue_reg[({30'd0, arb_index} * DEPTH + {30'd0, head_reg[arb_index*PTR_W+:PTR_W]}) * SW+:SW];
+
+    // Issue one read per cycle from the grant to the last word
+    always @(*) begin
+        rd_busy_next  = rd_busy_reg;
+        rd_slot_next  = rd_slot_reg;
+        rd_class_next = rd_class_reg;
+        rd_word_next  = rd_word_reg;
+        rd_epoch_next = rd_epoch_reg;
+        rd_stale_next = rd_stale_reg || port_rst;
+        ram_rd_en     = 1'b0;
+        ram_rd_addr   = {rd_slot_reg, rd_word_reg};
+        ram_rd_last   = 1'b0;
+        ram_rd_class  = rd_class_reg;
+        ram_rd_slot   = rd_slot_reg;
+
+        if (grant) begin
+            ram_rd_en     = 1'b1;
+            ram_rd_addr   = {head_slot, {XW{1'b0}}};
+            ram_rd_last   = (last_word(arb_index) == {XW{1'b0}});
+            ram_rd_class  = arb_index;
+            ram_rd_slot   = head_slot;
+            rd_busy_next  = !ram_rd_last;
+            rd_slot_next  = head_slot;
+            rd_class_next = arb_index;
+            rd_word_next  = {{(XW - 1) {1'b0}}, 1'b1};
+            rd_epoch_next = port_epoch;
+            rd_stale_next = 1'b0;
+        end else if (rd_busy_reg) begin
+            ram_rd_en    = 1'b1;
+            ram_rd_last  = (rd_word_reg == last_word(rd_class_reg));
+            rd_busy_next = !ram_rd_last;
+            rd_word_next = rd_word_reg + 1'b1;
+        end
+    end
+
+    // Write the staged descriptor one word per cycle
+    always @(*) begin
+        wr_busy_next  = wr_busy_reg;
+        wr_slot_next  = wr_slot_reg;
+        wr_class_next = wr_class_reg;
+        wr_word_next  = wr_word_reg;
+        stage_next    = stage_reg;
+
+        if (port_rst) begin
+            wr_busy_next = 1'b0;
+        end else if (push) begin
+            wr_busy_next  = 1'b1;
+            wr_slot_next  = alloc_slot;
+            wr_class_next = s_class;
+            wr_word_next  = {XW{1'b0}};
+            stage_next    = s_data;
+        end else if (wr_busy_reg) begin
+            wr_busy_next = !wr_last;
+            wr_word_next = wr_word_reg + 1'b1;
+            stage_next   = {{WW{1'b0}}, stage_reg[MW-1:WW]};
+        end
+    end
+
+    // Move slots between the free list and the class queues
+    always @(*) begin
+        free_next  = free_reg;
+        queue_next = queue_reg;
+        head_next  = head_reg;
+        level_next = level_reg;
+
+        if (port_rst) begin
+            // Keep the slot under read out of the free list until its last word is read
+            free_next  = {NS{1'b1}};
+            head_next  = {(NC * PTR_W) {1'b0}};
+            level_next = {(NC * LEVEL_W) {1'b0}};
+            if (rd_busy_reg) begin
+                free_next[rd_slot_reg] = 1'b0;
+            end
+            if (out_valid_reg && !out_last_reg) begin
+                free_next[out_slot_reg] = 1'b0;
+            end
+        end else begin
+            if (push) begin
+                free_next[alloc_slot] = 1'b0;
+            end
+            if (out_valid_reg && out_last_reg) begin
+                free_next[out_slot_reg] = 1'b1;
+            end
+
+            for (c = 0; c < NC; c = c + 1) begin
+                if (wr_last && wr_class_reg == c[1:0]) begin
+                    queue_next[(c*DEPTH+{{(32-PTR_W) {1'b0}}, tail[c*PTR_W+:PTR_W]})*SW+:SW] = wr_slot_reg;
+                end
+                if (desc_grant[c]) begin
+                    head_next[c*PTR_W+:PTR_W] = head_reg[c*PTR_W+:PTR_W] + 1'b1;
+                end
+                if ((wr_last && wr_class_reg == c[1:0]) && !desc_grant[c]) begin
+                    level_next[c*LEVEL_W+:LEVEL_W] = level_reg[c*LEVEL_W+:LEVEL_W] + 1'b1;
+                end else if (!(wr_last && wr_class_reg == c[1:0]) && desc_grant[c]) begin
+                    level_next[c*LEVEL_W+:LEVEL_W] = level_reg[c*LEVEL_W+:LEVEL_W] - 1'b1;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            free_reg      <= {NS{1'b1}};
+            head_reg      <= {(NC * PTR_W) {1'b0}};
+            level_reg     <= {(NC * LEVEL_W) {1'b0}};
+            wr_busy_reg   <= 1'b0;
+            wr_slot_reg   <= {SW{1'b0}};
+            wr_class_reg  <= 2'd0;
+            wr_word_reg   <= {XW{1'b0}};
+            rd_busy_reg   <= 1'b0;
+            rd_slot_reg   <= {SW{1'b0}};
+            rd_class_reg  <= 2'd0;
+            rd_word_reg   <= {XW{1'b0}};
+            rd_epoch_reg  <= {EW{1'b0}};
+            rd_stale_reg  <= 1'b0;
+            out_valid_reg <= 1'b0;
+            out_last_reg  <= 1'b0;
+            out_class_reg <= 2'd0;
+            out_slot_reg  <= {SW{1'b0}};
+        end else begin
+            free_reg      <= free_next;
+            head_reg      <= head_next;
+            level_reg     <= level_next;
+            wr_busy_reg   <= wr_busy_next;
+            wr_slot_reg   <= wr_slot_next;
+            wr_class_reg  <= wr_class_next;
+            wr_word_reg   <= wr_word_next;
+            rd_busy_reg   <= rd_busy_next;
+            rd_slot_reg   <= rd_slot_next;
+            rd_class_reg  <= rd_class_next;
+            rd_word_reg   <= rd_word_next;
+            rd_epoch_reg  <= rd_epoch_next;
+            rd_stale_reg  <= rd_stale_next;
+            out_valid_reg <= ram_rd_en;
+            out_last_reg  <= ram_rd_last;
+            out_class_reg <= ram_rd_class;
+            out_slot_reg  <= ram_rd_slot;
+        end
+    end
+
+    // Datapath without reset
+    always @(posedge clk) begin
+        queue_reg <= queue_next;
+        stage_reg <= stage_next;
+    end
+
+    atw_ram_2p #(
+        .WIDTH      (WW),
+        .DEPTH      (NS << XW),
+        .FORCE_MACRO(1)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (wr_busy_reg),
+        .wr_addr({wr_slot_reg, wr_word_reg}),
+        .wr_data(stage_reg[WW-1:0]),
+        .rd_en  (ram_rd_en),
+        .rd_addr(ram_rd_addr),
+        .rd_data(ram_rd_data)
+    );
+
+    // A port reset or epoch change during the read drops the descriptor
+    assign out_drop = rd_stale_reg || port_rst || (port_epoch != rd_epoch_reg);
+
+    generate
+        for (g = 0; g < NC; g = g + 1) begin : g_word
+            assign desc_word_valid[g] = out_valid_reg && (out_class_reg == g);
+        end
+    endgenerate
+
+    assign desc_word_data = ram_rd_data;
+    assign desc_word_last = out_last_reg;
+    assign desc_word_drop = out_valid_reg && out_last_reg && out_drop;
+    assign epoch_drop     = desc_word_drop;
+
+endmodule
