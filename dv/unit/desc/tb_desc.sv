@@ -1,0 +1,249 @@
+// Descriptor store unit testbench
+
+`timescale 1ns / 1ps
+`include "atw_defs.vh"
+
+module tb_desc;
+
+    localparam int NC = `ATW_NUM_CLASSES;
+    localparam int WW = `ATW_DESC_WORD_W;
+    localparam int MW = `ATW_DESC_MAX_W;
+    localparam int EW = `ATW_EPOCH_W;
+    localparam int DEPTH = `ATW_CLASS_FIFO_DEPTH;
+    localparam int CYCLES = 200_000;
+
+    logic                    clk = 1'b0;
+    logic                    rst_n = 1'b0;
+    logic                    port_rst = 1'b0;
+    logic [EW-1:0]           port_epoch = '0;
+    logic [NC-1:0]           class_room;
+    logic                    s_valid = 1'b0;
+    logic [1:0]              s_class = '0;
+    logic [MW-1:0]           s_data = '0;
+    logic [NC-1:0]           desc_valid;
+    logic [NC-1:0]           desc_req = '0;
+    logic [NC-1:0]           desc_grant;
+    logic [NC-1:0]           desc_word_valid;
+    logic [WW-1:0]           desc_word_data;
+    logic                    desc_word_last;
+    logic                    desc_word_drop;
+    logic                    epoch_drop;
+
+    longint cycle = 0;
+    int     errors = 0;
+
+    always #6.25 clk = ~clk;
+
+    atw_desc_store dut (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .port_epoch     (port_epoch),
+        .class_room     (class_room),
+        .s_valid        (s_valid),
+        .s_class        (s_class),
+        .s_data         (s_data),
+        .desc_valid     (desc_valid),
+        .desc_req       (desc_req),
+        .desc_grant     (desc_grant),
+        .desc_word_valid(desc_word_valid),
+        .desc_word_data (desc_word_data),
+        .desc_word_last (desc_word_last),
+        .desc_word_drop (desc_word_drop),
+        .epoch_drop     (epoch_drop)
+    );
+
+    function automatic int words_of(int c);
+        case (c)
+            `ATW_CLASS_PDELAY: return `ATW_DP_WORDS;
+            `ATW_CLASS_SYNC:   return `ATW_DS_WORDS;
+            default:           return `ATW_DA_WORDS;
+        endcase
+    endfunction
+
+    function automatic void error(string text);
+        errors++;
+        if (errors <= 20) $display("ERROR: cycle %0d: %s", cycle, text);
+    endfunction
+
+    // Reference: what each class holds, in order, and the write in flight
+    logic [MW-1:0] expected[NC][$];
+    logic [MW-1:0] written_data;
+    int            written_class;
+    longint        written_ready;
+    bit            writing;
+
+    // Engines: request, grant and the words of the read in progress
+    bit            engine_wait[NC];
+    bit            reading[NC];
+    bit            reset_seen[NC];
+    int            word_count[NC];
+    logic [MW-1:0] read_expect[NC];
+    logic [MW-1:0] read_data[NC];
+
+    int accepted;
+    int refused;
+    int delivered;
+    int dropped_read;
+    int cleared;
+    int epoch_count;
+    int drops_expected;
+    int full_seen[NC];
+
+    logic [MW-1:0] next_data;
+    int            next_class;
+    bit            want_push;
+
+    // Offer a descriptor every 31 cycles or more, a burst of resets now and then
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if (rst_n) begin
+            // Classes visible to the engines
+            for (int c = 0; c < NC; c++) begin
+                if (desc_valid[c] != (expected[c].size() > 0))
+                    error($sformatf("class %0d valid %0b, reference holds %0d", c, desc_valid[c],
+                                    expected[c].size()));
+            end
+
+            // Score the push of this cycle against the reference
+            if (s_valid) begin
+                int level;
+                bit room;
+                level = expected[s_class].size() + ((writing && written_class == s_class) ? 1 : 0);
+                room = !writing && level < DEPTH;
+                if (class_room[s_class] != room)
+                    error($sformatf("class %0d room %0b, reference level %0d writing %0b", s_class,
+                                    class_room[s_class], level, writing));
+                if (room && !port_rst) begin
+                    accepted++;
+                    writing <= 1;
+                    written_data <= s_data;
+                    written_class <= s_class;
+                    written_ready <= cycle + words_of(s_class) + 1;
+                end else begin
+                    refused++;
+                    if (level >= DEPTH) full_seen[s_class]++;
+                end
+            end
+            if (writing && cycle + 1 == written_ready && !port_rst) begin
+                expected[written_class].push_back(written_data);
+                writing <= 0;
+            end
+            if (port_rst) begin
+                for (int c = 0; c < NC; c++) begin
+                    cleared += expected[c].size();
+                    expected[c].delete();
+                    if (reading[c]) reset_seen[c] = 1;
+                end
+                if (writing) cleared++;
+                writing <= 0;
+            end
+
+            // Grants and words
+            for (int c = 0; c < NC; c++) begin
+                if (desc_grant[c]) begin
+                    if (!desc_req[c]) error($sformatf("class %0d granted without a request", c));
+                    if (expected[c].size() == 0) begin
+                        error($sformatf("class %0d granted while empty", c));
+                    end else begin
+                        read_expect[c] = expected[c].pop_front();
+                    end
+                    reading[c] = 1;
+                    reset_seen[c] = port_rst;
+                    word_count[c] = 0;
+                    desc_req[c] <= 0;
+                    engine_wait[c] = 0;
+                end else if (desc_word_valid[c]) begin
+                    if (!reading[c]) error($sformatf("class %0d word without a read", c));
+                    read_data[c][word_count[c]*WW+:WW] = desc_word_data;
+                    word_count[c]++;
+                    if (port_rst) reset_seen[c] = 1;
+                    if (desc_word_last != (word_count[c] == words_of(c)))
+                        error($sformatf("class %0d last flag %0b at word %0d", c, desc_word_last,
+                                        word_count[c]));
+                    if (desc_word_last) begin
+                        reading[c] = 0;
+                        if (desc_word_drop != reset_seen[c])
+                            error($sformatf("class %0d drop %0b, port reset during read %0b", c,
+                                            desc_word_drop, reset_seen[c]));
+                        if (desc_word_drop) begin
+                            dropped_read++;
+                            drops_expected++;
+                        end else begin
+                            delivered++;
+                            for (int k = 0; k < words_of(c); k++) begin
+                                if (read_data[c][k*WW+:WW] != read_expect[c][k*WW+:WW])
+                                    error($sformatf("class %0d word %0d read %h, written %h", c, k,
+                                                    read_data[c][k*WW+:WW], read_expect[c][k*WW+:WW]));
+                            end
+                        end
+                    end
+                end else if (reading[c]) begin
+                    error($sformatf("class %0d word %0d missing after the grant", c, word_count[c]));
+                end
+            end
+            if (epoch_drop) epoch_count++;
+
+            // Engines ask for the head at random, slowly in every other phase so the classes fill,
+            // and withdraw when the class empties
+            for (int c = 0; c < NC; c++) begin
+                if (engine_wait[c] && !desc_valid[c]) begin
+                    engine_wait[c] = 0;
+                    desc_req[c] <= 0;
+                end else if (!engine_wait[c] && !reading[c] && desc_valid[c] &&
+                             $urandom_range(999) < (((cycle / 20000) % 2 == 1) ? 2 : 400)) begin
+                    engine_wait[c] = 1;
+                    desc_req[c] <= 1;
+                end
+            end
+        end
+    end
+
+    // Descriptor source and port resets
+    initial begin
+        int gap;
+        repeat (5) @(posedge clk);
+        rst_n <= 1;
+        gap = 0;
+        while (cycle < CYCLES) begin
+            @(posedge clk);
+            s_valid <= 0;
+            gap++;
+            if (gap >= 31 && $urandom_range(99) < 30) begin
+                logic [MW-1:0] data;
+                int c;
+                c = $urandom_range(NC - 1);
+                for (int k = 0; k < MW / 32; k++) data[k*32+:32] = $urandom;
+                for (int k = words_of(c) * WW; k < MW; k++) data[k] = 1'b0;
+                s_valid <= 1;
+                s_class <= 2'(c);
+                s_data <= data;
+                gap = 0;
+            end
+            if (!port_rst && $urandom_range(999) < 2) begin
+                port_rst <= 1;
+                port_epoch <= port_epoch + 1'b1;
+            end else if (port_rst && $urandom_range(3) == 0) begin
+                port_rst <= 0;
+            end
+        end
+        s_valid <= 0;
+        port_rst <= 0;
+        repeat (400) @(posedge clk);
+
+        $display("desc: %0d accepted, %0d refused (full %0d/%0d/%0d), %0d delivered, %0d dropped in a read, %0d cleared by reset",
+                 accepted, refused, full_seen[0], full_seen[1], full_seen[2], delivered, dropped_read,
+                 cleared);
+        if (accepted != delivered + dropped_read + cleared)
+            error($sformatf("%0d accepted, %0d accounted for", accepted, delivered + dropped_read + cleared));
+        if (epoch_count != drops_expected)
+            error($sformatf("epoch drop counted %0d times, %0d reads dropped", epoch_count, drops_expected));
+        if (dropped_read == 0) error("no port reset landed inside a read");
+        if (full_seen[0] == 0 || full_seen[1] == 0 || full_seen[2] == 0) error("a class never filled");
+        if (delivered < 1000) error($sformatf("only %0d descriptors delivered", delivered));
+        if (errors == 0) $display("TEST PASSED");
+        else $display("TEST FAILED: %0d errors", errors);
+        $finish;
+    end
+
+endmodule
