@@ -96,19 +96,6 @@ module atw_desc_store_chk (
                     write_on <= 0;
                 end
             end
-            for (int c = 0; c < NC; c++) begin
-                if (desc_grant[c]) begin
-                    assert (shadow_queue[c].size() > 0)
-                    else $error("atw_desc_store: class %0d granted while its queue is empty", c);
-                    if (shadow_queue[c].size() > 0) begin
-                        read_slot <= shadow_queue[c].pop_front();
-                        read_class <= c;
-                        read_word <= 0;
-                        read_left <= words_of(c);
-                        read_on <= 1;
-                    end
-                end
-            end
             if (read_on && wr_en) begin
                 assert (int'(wr_addr[SW+XW-1:XW]) != read_slot)
                 else $error("atw_desc_store: write to slot %0d while it is read", read_slot);
@@ -129,6 +116,20 @@ module atw_desc_store_chk (
                 read_word <= read_word + 1;
                 read_left <= read_left - 1;
                 if (desc_word_last) read_on <= 0;
+            end
+            // A grant in the cycle of the last word starts the next read
+            for (int c = 0; c < NC; c++) begin
+                if (desc_grant[c]) begin
+                    assert (shadow_queue[c].size() > 0)
+                    else $error("atw_desc_store: class %0d granted while its queue is empty", c);
+                    if (shadow_queue[c].size() > 0) begin
+                        read_slot <= shadow_queue[c].pop_front();
+                        read_class <= c;
+                        read_word <= 0;
+                        read_left <= words_of(c);
+                        read_on <= 1;
+                    end
+                end
             end
         end
     end

@@ -18,14 +18,15 @@
     return frames - taken;
   endfunction
 
-  // Longest wait of a port's queued descriptor in its engine front end, in
-  // cycles, or -1 for a class whose engine states no bound. The pdelay engine
-  // has three classes and J = 1, the sync engine five and J = 3 x NUM_PORTS + 30.
+  // Longest wait of a port's queued descriptor for its engine's read grant, in
+  // cycles. The pdelay engine turns its three classes in R = 3 + 24 cycles,
+  // the sync engine its five in R = 5 x (3 x NUM_PORTS + 30) + 24, and the BMCA
+  // reads a descriptor every 6 + 17 cycles at most.
   function automatic longint atw_class_pop_bound(int class_index, int num_ports);
     case (class_index)
-      `ATW_CLASS_PDELAY: return longint'(3 * num_ports);
-      `ATW_CLASS_SYNC: return longint'(num_ports) * 5 * longint'(3 * num_ports + 30);
-      default: return -1;
+      `ATW_CLASS_PDELAY: return longint'(num_ports) * 27;
+      `ATW_CLASS_SYNC: return longint'(num_ports) * (5 * longint'(3 * num_ports + 30) + 24);
+      default: return longint'(num_ports) * 23;
     endcase
   endfunction
 
