@@ -433,23 +433,24 @@ port at once:
 4. the Syncs of flood 2 on port 0, and on the other ports a Pdelay_Req, a
    Sync pair, an Announce, a one-step Sync and a Signaling message in turn.
 
-A class FIFO holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors at every size,
+A class holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors at every size,
 because ``FIFO_DEPTH`` sets only the record, software timestamp and event
-FIFOs. The engine front end bounds the wait of a queued descriptor, and at
-1 Gb/s a descriptor-making frame needs at least 53.8 cycles on the wire (a
-padded two-step Sync with preamble and gap):
+FIFOs. The engines bound the wait of a queued descriptor for its read grant,
+and at 1 Gb/s a descriptor-making frame needs at least 53.8 cycles on the wire
+(a padded two-step Sync with preamble and gap):
 
 ======== =============================== ============ ============ ==========================
 Class    Longest wait of a descriptor    2 ports      8 ports      Frames of one port in it
 ======== =============================== ============ ============ ==========================
-pdelay   3 x NUM_PORTS                   6 cycles     24 cycles    1, so no overflow
-sync     NUM_PORTS x 5 x (3 x NUM_PORTS  360 cycles   2160 cycles  7 and 41, so overflow is
-         + 30)                                                     allowed
-announce not stated                      \-           \-           \-
+pdelay   NUM_PORTS x 27                  54 cycles    216 cycles   2 and 5, so overflow is
+                                                                   allowed at 8 ports
+sync     NUM_PORTS x (5 x (3 x NUM_PORTS 408 cycles   2352 cycles  8 and 44, so overflow is
+         + 30) + 24)                                               allowed
+announce NUM_PORTS x 23                  46 cycles    184 cycles   1 and 4
 ======== =============================== ============ ============ ==========================
 
 The specification gives no shortest service time, so no stimulus is certain
-to overflow a class FIFO, and the test does not require a drop.
+to overflow a class, and the test does not require a drop.
 
 After each flood the testbench waits until no descriptor can still be queued
 (the sync bound plus 8 cycles without a frame) and reads the counters. The
@@ -550,7 +551,33 @@ every grandmaster Follow_Up must carry the domain egress time of its record,
 every offset sample must equal ``atw_offset_sample``, and ``REC_MISMATCH`` must
 stay zero. The engine and front end checkers are bound in, so the job length
 and the service bound of the interface specification are checked in every
-cycle of the flood.
+cycle of the flood. The descriptor stores of the ports are modelled by
+dv/env/atw_desc_bfm.sv, which answers a request, holds the read port of a port
+busy in a quarter of the cycles at random for the other engines, and sends the
+words on consecutive cycles. The bmca unit testbench uses the same model.
+
+desc (unit)
+~~~~~~~~~~~
+
+The unit testbench dv/unit/desc/tb_desc.sv drives one ``atw_desc_store``
+(``make test TEST=desc``) for 200,000 cycles. A descriptor of a random class
+and random contents is offered at least 31 cycles after the previous one, and
+port resets of one to a few cycles come at random, each advancing the port
+epoch. Three engine models request the head of their class at random, fast and
+slow in alternate phases of 20,000 cycles so that every class fills. The
+testbench keeps its own model of each class's contents and of the write in
+flight, and checks ``class_room`` and ``desc_valid`` against it in every cycle,
+every word of every read against the descriptor written, the words on the
+consecutive cycles after the grant with the last flag on the last one, and the
+drop flag against a port reset between the grant and the last word. At the end
+every accepted descriptor must have been delivered, dropped in a read or
+cleared by a port reset, the RX_DROP_EPOCH event must have fired once per
+dropped read, and every class must have been full at least once. The store
+checker dv/checkers/atw_desc_store_chk.sv is bound in and asserts in every
+cycle that every slot is in exactly one place (free, queued, being written or
+under read), that the level of each class equals its queue in a shadow model,
+that no write lands in a slot under read, and that the data read equals the
+data written. It is bound into the top-level builds as well.
 
 offset (unit)
 ~~~~~~~~~~~~~
