@@ -261,12 +261,16 @@ Each figure is from one seed.
   has shown it, but it could flag a correct answer as mis-paired.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
   test runs at that size.
-- No class FIFO overflowed in `fifo_brim`, so the RX_DROP counters were only
-  seen at 0. The interface bounds the pdelay wait at 3 x NUM_PORTS cycles,
-  shorter than one frame, and states no shortest service time for the other
-  classes, so no stimulus can be certain to overflow one. The class FIFOs are
-  4 deep at every size; FIFO_DEPTH sizes the record, software timestamp and
-  event FIFOs, which `fifo_full` fills.
+- No descriptor class overflowed in `fifo_brim` before the descriptor store
+  moved to SRAM, so the RX_DROP counters were only seen at 0. The interface
+  states no shortest service time for any class, so no stimulus can be
+  certain to overflow one. The classes are 4 deep at every size; FIFO_DEPTH
+  sizes the record, software timestamp and event FIFOs, which `fifo_full`
+  fills.
+- With the descriptor read time, a Pdelay flood at 1 Gb/s on every port of an
+  8-port build, and an Announce or Signaling flood at one beat per cycle on
+  every port of an 8-port build, can fill their classes and drop descriptors,
+  which are counted. Four ports keep up with both.
 - The editor rate unit no longer takes a 12.5 ns step back when the
   multiplier request is issued in the same cycle as its frame's `sof`, and no
   test reaches that case. `make test TEST=edit_rate_sof` aims at it with
