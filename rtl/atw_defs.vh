@@ -116,6 +116,59 @@
 `define ATW_CLASS_ANNOUNCE  2
 `define ATW_CLASS_FIFO_DEPTH 4
 
+// Descriptor memory of a port, slot s holds words {s, 0} to {s, WORDS - 1}
+`define ATW_DESC_WORD_W     64
+`define ATW_DESC_SLOTS      16
+`define ATW_DESC_SLOT_W     4
+`define ATW_DESC_STRIDE_W   4
+`define ATW_DESC_MAX_W      640
+`define ATW_DESC_MAX_WORDS  10
+
+// Pdelay class descriptor, Pdelay_Req, Pdelay_Resp, Pdelay_Resp_Follow_Up
+`define ATW_DP_W            448
+`define ATW_DP_WORDS        7
+`define ATW_DP_TYPE         3:0
+`define ATW_DP_PORT_EPOCH   7:4
+`define ATW_DP_FLAGS        23:8
+`define ATW_DP_SEQ          39:24
+`define ATW_DP_CORR         103:40
+`define ATW_DP_SRC_ID       183:104
+`define ATW_DP_TS_LOCAL     277:184
+`define ATW_DP_TS           357:278
+`define ATW_DP_REQ_ID       437:358
+
+// Sync class descriptor, Sync and Follow_Up
+`define ATW_DS_W            640
+`define ATW_DS_WORDS        10
+`define ATW_DS_TYPE         3:0
+`define ATW_DS_DOM          5:4
+`define ATW_DS_PORT_EPOCH   9:6
+`define ATW_DS_DOM_EPOCH    13:10
+`define ATW_DS_STEP_EPOCH   17:14
+`define ATW_DS_FLAGS        33:18
+`define ATW_DS_SEQ          49:34
+`define ATW_DS_CORR         113:50
+`define ATW_DS_SRC_ID       193:114
+`define ATW_DS_TS_LOCAL     287:194
+`define ATW_DS_TS_DOM       381:288
+`define ATW_DS_ORIGIN       461:382
+`define ATW_DS_CSRO         493:462
+`define ATW_DS_GM_TBI       509:494
+`define ATW_DS_GM_PHASE     605:510
+`define ATW_DS_GM_FREQ      637:606
+
+// Announce class descriptor, Announce and Signaling, BODY is ATW_B_* [167:0]
+`define ATW_DA_W            320
+`define ATW_DA_WORDS        5
+`define ATW_DA_BODY_W       168
+`define ATW_DA_TYPE         3:0
+`define ATW_DA_DOM          5:4
+`define ATW_DA_PORT_EPOCH   9:6
+`define ATW_DA_DOM_EPOCH    13:10
+`define ATW_DA_FLAGS        21:14
+`define ATW_DA_SRC_ID       101:22
+`define ATW_DA_BODY         269:102
+
 // Engines named in a handle
 `define ATW_ENG_W           2
 `define ATW_ENG_PDELAY      2'd0
@@ -162,26 +215,6 @@
 `define ATW_B_SIG_INT1      103:96
 `define ATW_B_SIG_INT2      111:104
 `define ATW_B_SIG_FLAGS     119:112
-
-// Descriptor, one per accepted L2 message
-`define ATW_DESC_W          669
-`define ATW_D_TYPE          3:0
-`define ATW_D_PORT          6:4
-`define ATW_D_DOM           8:7
-`define ATW_D_DOMAIN_NUM    16:9
-`define ATW_D_MAJOR_SDO     20:17
-`define ATW_D_MINOR_SDO     28:21
-`define ATW_D_SEQ           44:29
-`define ATW_D_FLAGS         60:45
-`define ATW_D_CORR          124:61
-`define ATW_D_SRC_ID        204:125
-`define ATW_D_LOG_INT       212:205
-`define ATW_D_TS_LOCAL      306:213
-`define ATW_D_TS_DOM        400:307
-`define ATW_D_STEP_EPOCH    404:401
-`define ATW_D_PORT_EPOCH    408:405
-`define ATW_D_DOM_EPOCH     412:409
-`define ATW_D_BODY          668:413
 
 // TX request from an engine to a port, the body waits in the port's TX body memory
 `define ATW_TXREQ_W         234

@@ -11,4 +11,5 @@ rtl/atw_bmca.v
 dv/checkers/atw_bmca_chk.sv
 dv/checkers/atw_tx_store_chk.sv
 dv/ref/atw_ref_pkg.sv
+dv/env/atw_desc_bfm.sv
 dv/unit/bmca/tb_bmca.sv
