@@ -3,12 +3,12 @@
 `include "atw_defs.vh"
 
 module atw_edit #(
-    parameter PORT_INDEX  = 0,
     parameter NUM_PORTS   = 4,
     parameter NUM_DOMAINS = 4
 ) (
     input wire                   clk,
     input wire                   rst_n,
+    input wire [`ATW_PORT_W-1:0] port_index,
     input wire                   port_rst,
     input wire                   port_speed,
     input wire [`ATW_TIME_W-1:0] local_time,
@@ -547,11 +547,10 @@ module atw_edit #(
     assign skipped_event = e_move && corr_beat && corr_word == 2'd0 && !corr_go;
     assign csum_event    = e_move && cks_beat && cks_valid_reg;
 
-    atw_edit_regs #(
-        .PORT_INDEX(PORT_INDEX)
-    ) u_regs (
+    atw_edit_regs u_regs (
         .clk          (clk),
         .rst_n        (rst_n),
+        .port_index   (port_index),
         .reg_valid    (reg_valid),
         .reg_write    (reg_write),
         .reg_addr     (reg_addr),
@@ -565,11 +564,11 @@ module atw_edit #(
     );
 
     atw_edit_rate #(
-        .PORT_INDEX(PORT_INDEX),
-        .PLANS     (PLANS)
+        .PLANS(PLANS)
     ) u_rate (
         .clk            (clk),
         .rst_n          (rst_n),
+        .port_index     (port_index),
         .port_rst       (port_rst),
         .port_speed     (port_speed),
         .reg_valid      (reg_valid),

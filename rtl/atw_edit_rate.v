@@ -3,13 +3,13 @@
 `include "atw_defs.vh"
 
 module atw_edit_rate #(
-    parameter PORT_INDEX = 0,
-    parameter PLANS      = 2
+    parameter PLANS = 2
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire port_rst,
-    input wire port_speed,
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [`ATW_PORT_W-1:0] port_index,
+    input wire                   port_rst,
+    input wire                   port_speed,
 
     input wire                       reg_valid,
     input wire                       reg_write,
@@ -62,7 +62,7 @@ module atw_edit_rate #(
     localparam [RUN_W-1:0] SUB_PER_SEC = 50'd65536000000000;
 
     // TX latency registers of the TSU, shadowed from the register bus
-    localparam [15:0] TSU_WINDOW = `ATW_WIN_PORT0 + PORT_INDEX * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TSU;
+    wire [15:0] tsu_window = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_TSU;
     localparam [7:0] OFF_TX_LAT_1G = 8'h08;
     localparam [7:0] OFF_TX_LAT_100M = 8'h0C;
 
@@ -145,7 +145,7 @@ module atw_edit_rate #(
     reg pick;
     reg issue;
 
-    wire lat_write = reg_valid && reg_write && reg_addr[15:8] == TSU_WINDOW[15:8];
+    wire lat_write = reg_valid && reg_write && (reg_addr & 16'hFF00) == tsu_window;
     wire [`ATW_TS_W-1:0] now = local_time[`ATW_TIME_W-1-:`ATW_TS_W];
     wire req_free = !req_valid_reg || mul_req_ready;
 

@@ -2,11 +2,10 @@
 
 `include "atw_defs.vh"
 
-module atw_edit_regs #(
-    parameter PORT_INDEX = 0
-) (
+module atw_edit_regs (
     input  wire                       clk,
     input  wire                       rst_n,
+    input  wire [    `ATW_PORT_W-1:0] port_index,
     input  wire                       reg_valid,
     input  wire                       reg_write,
     input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
@@ -26,24 +25,24 @@ module atw_edit_regs #(
     localparam [7:0] OFF_EDITED = 8'h10;
     localparam [7:0] OFF_CSUM = 8'h14;
     localparam [7:0] OFF_SKIPPED = 8'h18;
-    localparam [15:0] WIN_BASE = `ATW_WIN_PORT0 + PORT_INDEX * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_EDIT;
 
-    reg  [ 1:0] tc_cfg_reg;
-    reg  [ 1:0] tc_cfg_next;
-    reg  [31:0] edited_reg;
-    reg  [31:0] edited_next;
-    reg  [31:0] csum_reg;
-    reg  [31:0] csum_next;
-    reg  [31:0] skipped_reg;
-    reg  [31:0] skipped_next;
-    reg  [31:0] rdata_reg;
-    reg  [31:0] rdata_next;
-    reg         hit_reg;
-    reg         hit_next;
+    reg [1:0] tc_cfg_reg;
+    reg [1:0] tc_cfg_next;
+    reg [31:0] edited_reg;
+    reg [31:0] edited_next;
+    reg [31:0] csum_reg;
+    reg [31:0] csum_next;
+    reg [31:0] skipped_reg;
+    reg [31:0] skipped_next;
+    reg [31:0] rdata_reg;
+    reg [31:0] rdata_next;
+    reg hit_reg;
+    reg hit_next;
 
-    wire        window = (reg_addr & 16'hFF00) == WIN_BASE;
-    wire [ 7:0] offset = reg_addr[7:0];
-    wire        clear = reg_valid && reg_write && window;
+    wire [15:0] win_base = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_EDIT;
+    wire window = (reg_addr & 16'hFF00) == win_base;
+    wire [7:0] offset = reg_addr[7:0];
+    wire clear = reg_valid && reg_write && window;
 
     function [31:0] count_up;
         input [31:0] value;

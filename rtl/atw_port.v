@@ -3,13 +3,13 @@
 `include "atw_defs.vh"
 
 module atw_port #(
-    parameter PORT_INDEX  = 0,
     parameter NUM_PORTS   = 4,
     parameter NUM_DOMAINS = 4,
     parameter FIFO_DEPTH  = 16
 ) (
     input wire                                clk,
     input wire                                rst_n,
+    input wire [             `ATW_PORT_W-1:0] port_index,
     input wire                                port_rst,
     input wire [            `ATW_EPOCH_W-1:0] port_epoch,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
@@ -194,11 +194,11 @@ module atw_port #(
     assign irq_event = rx_irq | tsu_irq;
 
     atw_port_rx #(
-        .PORT_INDEX (PORT_INDEX),
         .NUM_DOMAINS(NUM_DOMAINS)
     ) u_rx (
         .clk              (clk),
         .rst_n            (rst_n),
+        .port_index       (port_index),
         .port_rst         (port_rst),
         .port_epoch       (port_epoch),
         .dom_epoch        (dom_epoch),
@@ -251,12 +251,12 @@ module atw_port #(
     );
 
     atw_tsu #(
-        .PORT_INDEX (PORT_INDEX),
         .NUM_DOMAINS(NUM_DOMAINS),
         .FIFO_DEPTH (FIFO_DEPTH)
     ) u_tsu (
         .clk             (clk),
         .rst_n           (rst_n),
+        .port_index      (port_index),
         .port_rst        (port_rst),
         .port_epoch      (port_epoch),
         .reg_valid       (reg_valid),
@@ -299,11 +299,11 @@ module atw_port #(
     );
 
     atw_port_tx #(
-        .PORT_INDEX (PORT_INDEX),
         .NUM_DOMAINS(NUM_DOMAINS)
     ) u_tx (
         .clk             (clk),
         .rst_n           (rst_n),
+        .port_index      (port_index),
         .port_rst        (port_rst),
         .port_epoch      (port_epoch),
         .cfg_clock_id    (cfg_clock_id),
@@ -356,12 +356,12 @@ module atw_port #(
     );
 
     atw_edit #(
-        .PORT_INDEX (PORT_INDEX),
         .NUM_PORTS  (NUM_PORTS),
         .NUM_DOMAINS(NUM_DOMAINS)
     ) u_edit (
         .clk                 (clk),
         .rst_n               (rst_n),
+        .port_index          (port_index),
         .port_rst            (port_rst),
         .port_speed          (port_speed),
         .local_time          (local_time),

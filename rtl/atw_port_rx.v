@@ -3,11 +3,11 @@
 `include "atw_defs.vh"
 
 module atw_port_rx #(
-    parameter PORT_INDEX  = 0,
     parameter NUM_DOMAINS = 4
 ) (
     input wire                                clk,
     input wire                                rst_n,
+    input wire [             `ATW_PORT_W-1:0] port_index,
     input wire                                port_rst,
     input wire [            `ATW_EPOCH_W-1:0] port_epoch,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
@@ -77,8 +77,7 @@ module atw_port_rx #(
     localparam STAGE_W = 6 + `ATW_BEAT_W;
 
     // Port windows are 0x400 apart
-    localparam [15:0] PORT_BASE = `ATW_WIN_PORT0 + {PORT_INDEX[5:0], 10'd0};
-    localparam [15:0] WINDOW = PORT_BASE + `ATW_PWIN_RX;
+    wire [15:0] window = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_RX;
 
     // Counters, one word each from offset 0
     localparam NUM_COUNTERS = 15;
@@ -197,7 +196,7 @@ module atw_port_rx #(
     reg drop_irq_reg;
     integer i;
 
-    wire sel = reg_valid && (reg_addr[15:8] == WINDOW[15:8]);
+    wire sel = reg_valid && ((reg_addr & 16'hFF00) == window);
     wire [5:0] word = reg_addr[7:2];
     wire decoded = sel && (reg_addr[1:0] == 2'b00) && (word < NUM_COUNTERS);
 
@@ -370,7 +369,7 @@ module atw_port_rx #(
                 body[`ATW_B_TR_LEN]      = trace_length;
                 body[`ATW_B_TR_OVERFLOW] = trace_overflow;
                 body[`ATW_B_TR_OWN_ID]   = trace_own_id;
-                body[`ATW_B_TR_PORT]     = PORT_INDEX[`ATW_PORT_W-1:0];
+                body[`ATW_B_TR_PORT]     = port_index;
                 body[`ATW_B_TR_VALID]    = trace_valid;
             end
             `ATW_MSG_SIGNALING: begin
@@ -402,7 +401,7 @@ module atw_port_rx #(
 
         desc                    = {DW{1'b0}};
         desc[`ATW_D_TYPE]       = msg_type;
-        desc[`ATW_D_PORT]       = PORT_INDEX[`ATW_PORT_W-1:0];
+        desc[`ATW_D_PORT]       = port_index;
         desc[`ATW_D_DOM]        = msg_dom;
         desc[`ATW_D_DOMAIN_NUM] = msg_domain_num;
         desc[`ATW_D_MAJOR_SDO]  = msg_major_sdo;

@@ -3,13 +3,13 @@
 `include "atw_defs.vh"
 
 module atw_port_tx #(
-    parameter PORT_INDEX  = 0,
     /* verilator lint_off UNUSEDPARAM */
     parameter NUM_DOMAINS = 4
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire                    clk,
     input wire                    rst_n,
+    input wire [ `ATW_PORT_W-1:0] port_index,
     input wire                    port_rst,
     input wire [`ATW_EPOCH_W-1:0] port_epoch,
     input wire [`ATW_CLKID_W-1:0] cfg_clock_id,
@@ -86,7 +86,7 @@ module atw_port_tx #(
     localparam [7:0] OFF_HEADLESS = 8'h48;
     localparam [7:0] OFF_MAC_FRAMES = 8'h4C;
     localparam [7:0] OFF_UNDERRUN = 8'h50;
-    localparam [15:0] WIN_BASE = `ATW_WIN_PORT0 + PORT_INDEX * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TX;
+    wire [15:0] win_base = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_TX;
 
     integer i;
 
@@ -203,11 +203,10 @@ module atw_port_tx #(
         .grant_valid(follow_valid)
     );
 
-    atw_tx_build #(
-        .PORT_INDEX(PORT_INDEX)
-    ) u_build (
+    atw_tx_build u_build (
         .clk          (clk),
         .rst_n        (rst_n),
+        .port_index   (port_index),
         .port_rst     (port_rst),
         .cfg_clock_id (cfg_clock_id),
         .src_mac      (src_mac_reg),
@@ -379,7 +378,7 @@ module atw_port_tx #(
 
     // Registers and counters
     always @(*) begin
-        reg_window      = (reg_addr & 16'hFF00) == WIN_BASE;
+        reg_window      = (reg_addr & 16'hFF00) == win_base;
         reg_offset      = reg_addr[7:0];
         src_mac_next    = src_mac_reg;
         mac_fair_next   = mac_fair_reg;

@@ -656,6 +656,8 @@ module atw_ptp #(
 
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_port
+            localparam [`ATW_PORT_W-1:0] INDEX = p;
+
             // Steer each port's classes and lines to the engines
             assign pd_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_PDELAY];
             assign sy_desc_valid[p] = desc_valid[p*`ATW_NUM_CLASSES+`ATW_CLASS_SYNC];
@@ -701,13 +703,13 @@ module atw_ptp #(
             assign rec_ready[p*`ATW_NUM_ENGINES+`ATW_ENG_BMCA] = 1'b1;
 
             atw_port #(
-                .PORT_INDEX (p),
                 .NUM_PORTS  (NUM_PORTS),
                 .NUM_DOMAINS(NUM_DOMAINS),
                 .FIFO_DEPTH (FIFO_DEPTH)
             ) u_port (
                 .clk                 (clk),
                 .rst_n               (rst_n),
+                .port_index          (INDEX),
                 .port_rst            (port_rst[p]),
                 .port_epoch          (port_epoch[p*EW+:EW]),
                 .dom_epoch           (dom_epoch),

@@ -3,12 +3,12 @@
 `include "atw_defs.vh"
 
 module atw_tsu #(
-    parameter PORT_INDEX  = 0,
     parameter NUM_DOMAINS = 4,
     parameter FIFO_DEPTH  = 16
 ) (
     input wire                    clk,
     input wire                    rst_n,
+    input wire [ `ATW_PORT_W-1:0] port_index,
     input wire                    port_rst,
     input wire [`ATW_EPOCH_W-1:0] port_epoch,
 
@@ -63,8 +63,7 @@ module atw_tsu #(
     localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
 
     // Port windows are 0x400 apart
-    localparam [15:0] PORT_BASE = `ATW_WIN_PORT0 + {PORT_INDEX[5:0], 10'd0};
-    localparam [15:0] WINDOW = PORT_BASE + `ATW_PWIN_TSU;
+    wire [15:0] window = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_TSU;
 
     // Register offsets
     localparam [7:0] OFS_RX_LAT_1G = 8'h00;
@@ -140,7 +139,7 @@ module atw_tsu #(
     wire                          rec_push;
     wire                          sw_push;
 
-    wire                          sel = reg_valid && (reg_addr[15:8] == WINDOW[15:8]);
+    wire                          sel = reg_valid && ((reg_addr & 16'hFF00) == window);
     wire    [                7:0] offset = reg_addr[7:0];
     wire                          rd = sel && !reg_write;
     wire                          wr = sel && reg_write;
@@ -224,7 +223,7 @@ module atw_tsu #(
         record[`ATW_R_TS_DOM]     = done_ts_dom;
         record[`ATW_R_STEP_EPOCH] = done_step_epoch;
         record[`ATW_R_PORT_EPOCH] = port_epoch;
-        record[`ATW_R_PORT]       = PORT_INDEX[`ATW_PORT_W-1:0];
+        record[`ATW_R_PORT]       = port_index;
         record[`ATW_R_DOM_EPOCH]  = dom_epoch_reg;
     end
 

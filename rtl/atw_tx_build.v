@@ -3,11 +3,11 @@
 `include "atw_defs.vh"
 
 module atw_tx_build #(
-    parameter PORT_INDEX  = 0,
     parameter TRACE_DEPTH = 4
 ) (
     input wire                    clk,
     input wire                    rst_n,
+    input wire [ `ATW_PORT_W-1:0] port_index,
     input wire                    port_rst,
     input wire [`ATW_CLKID_W-1:0] cfg_clock_id,
     input wire [            47:0] src_mac,
@@ -54,11 +54,12 @@ module atw_tx_build #(
     localparam [7:0] W_BODY = 8'd17;
     localparam [7:0] W_TRACE = 8'd34;
     localparam [7:0] ETH_WORDS = 8'd7;
-    localparam [15:0] PORT_NUMBER = PORT_INDEX + 1;
     localparam [47:0] PTP_DA = `ATW_PTP_DA;
     localparam [23:0] ORG_ID = `ATW_ORG_ID_8021;
     localparam [23:0] FU_INFO = `ATW_ORG_SUB_FU_INFO;
     localparam [23:0] GPTP_CAP = `ATW_ORG_SUB_GPTP_CAP;
+
+    wire [15:0] port_number = {13'd0, port_index} + 16'd1;
 
     reg [1:0] state_reg;
     reg [1:0] state_next;
@@ -288,7 +289,7 @@ module atw_tx_build #(
                 5'd11: word = cfg_clock_id[47:32];
                 5'd12: word = cfg_clock_id[31:16];
                 5'd13: word = cfg_clock_id[15:0];
-                5'd14: word = PORT_NUMBER;
+                5'd14: word = port_number;
                 5'd15: word = req_reg[`ATW_Q_SEQ];
                 5'd16: word = {control, req_reg[`ATW_Q_LOG_INT]};
                 default: word = 16'd0;

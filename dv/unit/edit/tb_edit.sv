@@ -145,11 +145,10 @@ module tb_edit_bench #(
     assign e_err = sel_local ? bld_err : 1'b0;
     assign e_req = bld_req;
 
-    atw_tx_build #(
-        .PORT_INDEX(0)
-    ) u_build (
+    atw_tx_build u_build (
         .clk          (clk),
         .rst_n        (rst_n),
+        .port_index   (3'd0),
         .port_rst     (1'b0),
         .cfg_clock_id (CLOCK_ID),
         .src_mac      (SRC_MAC),
@@ -179,12 +178,12 @@ module tb_edit_bench #(
     );
 
     atw_edit #(
-        .PORT_INDEX (0),
         .NUM_PORTS  (NP),
         .NUM_DOMAINS(ND)
     ) dut (
         .clk                 (clk),
         .rst_n               (rst_n),
+        .port_index          (3'd0),
         .port_rst            (!rst_n),
         .port_speed          (1'b1),
         .local_time          (local_time),
@@ -244,12 +243,12 @@ module tb_edit_bench #(
     );
 
     atw_tsu #(
-        .PORT_INDEX (0),
         .NUM_DOMAINS(ND),
         .FIFO_DEPTH (16)
     ) u_tsu (
         .clk             (clk),
         .rst_n           (rst_n),
+        .port_index      (3'd0),
         .port_rst        (!rst_n),
         .port_epoch      (4'd0),
         .reg_valid       (reg_valid),

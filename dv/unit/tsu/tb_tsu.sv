@@ -6,7 +6,8 @@ module tb_tsu;
     localparam DEPTH = 4;
     localparam WATCHDOG = 100000;
     localparam FRAME_GAP = 24;
-    localparam [15:0] WINDOW = `ATW_WIN_PORT0 + `ATW_PWIN_TSU;
+    localparam [`ATW_PORT_W-1:0] PORT = 3'd3;
+    localparam [15:0] WINDOW = `ATW_WIN_PORT0 + 16'(PORT) * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TSU;
     localparam [7:0] OFS_PHASE_LATE = 8'h40;
     localparam [7:0] OFS_REC_DROP = 8'h44;
     localparam [7:0] OFS_SW_DROP = 8'h48;
@@ -55,12 +56,12 @@ module tb_tsu;
     int checks = 0;
 
     atw_tsu #(
-        .PORT_INDEX (0),
         .NUM_DOMAINS(ND),
         .FIFO_DEPTH (DEPTH)
     ) dut (
         .clk             (clk),
         .rst_n           (rst_n),
+        .port_index      (PORT),
         .port_rst        (port_rst),
         .port_epoch      ('0),
         .reg_valid       (reg_valid),
