@@ -1856,13 +1856,13 @@ Offset Name         Access Reset Fields
 0x108  TX_LAT_1G    RW     0     Egress latency at 1 Gb/s, unsigned
 0x10C  TX_LAT_100M  RW     0     Egress latency at 100 Mb/s, unsigned
 0x110  ASYMMETRY    RW     0     delayAsymmetry, signed
-0x120  SW_TS_TAG    RO     0     Reading pops the software FIFO. [31] VALID,
+0x120  SW_TS_TAG    RO     0     Reading pops the software store. [31] VALID,
                                  [15:0] tag
 0x124  SW_TS_FRAC   RO     0     [15:0] fraction of the popped timestamp
 0x128  SW_TS_NS     RO     0     [29:0] nanoseconds
 0x12C  SW_TS_SEC_LO RO     0     Seconds [31:0]
 0x130  SW_TS_SEC_HI RO     0     [15:0] seconds [47:32]
-0x134  SW_TS_LEVEL  RO     0     Entries in the software FIFO
+0x134  SW_TS_LEVEL  RO     0     Entries in the software store
 0x140  PHASE_LATE   RC     0     Counter of PHY TX frames whose phase came late
 0x144  REC_DROP     RC     0     Counter of two-step records dropped
 0x148  SW_DROP      RC     0     Counter of software timestamps dropped
@@ -1883,21 +1883,45 @@ comes in time the timestamp is formed with phase 0 for the editor, the two-step
 record and the software timestamp of the frame are dropped, PHASE_LATE counts
 the frame and IRQ bit 8 is raised. A strobe outside that window is ignored.
 
-A two-step record holds the request handle, sequenceId, both egress timestamps,
-the domain's step epoch in the ``sof`` cycle, the port number and epoch, and the
-domain epoch of the request. It waits in a ``FIFO_DEPTH`` deep FIFO and is
-offered only to the engine that the handle names. A record that finds the FIFO
-full, or whose handle names no engine, is dropped and counted in REC_DROP, and
-IRQ bit 8 is raised.
+A two-step record carries only the fields that the engines read. The engine
+front end adds the port number, and no engine reads the domain's step epoch at
+egress, so neither is stored.
+
+=========== ======= ===========================================================
+Field       Bits    Contents
+=========== ======= ===========================================================
+HANDLE      11:0    Request handle {slot, domain, messageType, engine}
+SEQ         27:12   sequenceId of the request
+TS_LOCAL    121:28  LocalClock egress timestamp
+TS_DOM      215:122 Egress timestamp in the request's domain
+PORT_EPOCH  219:216 Port reset epoch in the push cycle
+DOM_EPOCH   223:220 Domain reset epoch of the request
+=========== ======= ===========================================================
+
+A record waits in the port's ``FIFO_DEPTH`` deep record store and is offered
+only to the engine that the handle names. A record that finds the store full,
+or whose handle names no engine, is dropped and counted in REC_DROP, and IRQ
+bit 8 is raised. A record pushed into an empty store is offered from the
+second cycle after the push, and after that the engine can take one record a
+cycle.
 
 A MAC TX frame sent with ``s_mac_tx_sw_req`` pushes its tag and its LocalClock
-egress timestamp into the ``FIFO_DEPTH`` deep software FIFO and raises IRQ bit
-5. A full FIFO drops the new entry, counts it in SW_DROP and raises IRQ bit 8.
-You read an entry by reading SW_TS_TAG first, which pops the entry and latches
-its timestamp into SW_TS_FRAC to SW_TS_SEC_HI. When SW_TS_TAG shows VALID
-clear, the FIFO was empty and the other words still hold the previous entry.
+egress timestamp into the ``FIFO_DEPTH`` deep software store and raises IRQ
+bit 5. A full store drops the new entry, counts it in SW_DROP and raises IRQ
+bit 8. You read an entry by reading SW_TS_TAG first, which pops the entry and
+latches its timestamp into SW_TS_FRAC to SW_TS_SEC_HI. SW_TS_TAG shows VALID
+whenever SW_TS_LEVEL was not zero in the cycle of the read, the cycle right
+after a push included. When SW_TS_TAG shows VALID clear, the store was empty
+and the other words still hold the previous entry.
 
-A port reset empties both FIFOs and cancels an egress capture in progress.
+Each store is a single-port SRAM (``atw_ram_1p`` with an SRAM macro at every
+``FIFO_DEPTH``) with its pointers and level in flip-flops. The RAM's output
+register holds the head entry, so a pop fetches the next entry in the same
+cycle. A push has the RAM port first and delays a fetch by one cycle, which
+never costs throughput because pushes are at least eight cycles apart. The
+record store is four 64 x 64 macros per port and the software store two.
+
+A port reset empties both stores and cancels an egress capture in progress.
 
 Port TX registers
 ~~~~~~~~~~~~~~~~~
@@ -1953,7 +1977,7 @@ ready held high this is 3 + depth cycles (21 up to 4 ports). An Announce with
 a pathTrace TLV starts later, once its first entries are buffered as described
 below. A request that finds the port busy also waits for the
 frame in progress and for the lines that win over it. The two-step record of
-a frame is pushed into the record FIFO six cycles after its ``sof`` beat is
+a frame is pushed into the record store six cycles after its ``sof`` beat is
 accepted on PHY TX.
 
 A taken request leaves as one frame at one beat per cycle. The messageType

@@ -131,6 +131,24 @@ Every egress frame of every instance and port is written to
 ``<PCAP_DIR>/inst<i>_port<p>.pcap`` (nanosecond timestamps, FCS included) for
 the tshark check.
 
+SRAM models
+~~~~~~~~~~~
+
+dv/models/ holds a simulation model of every SRAM macro that ``atw_ram_1p``
+and ``atw_ram_2p`` can instantiate (single-port 64, 256, 512, 1024 and 2048 x
+64, two-port 64, 256, 512 and 1024 x 32). Each was written from the macro's
+pin list in the PDK LEF and datasheet and has the same ports. A read returns
+its data one cycle after the enabled read, the output holds while the macro
+is not read, and a write with read enable on a single-port macro writes
+through. Every bit starts unwritten, and a read returns X for each bit that
+has never been written, whatever the bit mask. A read on one port of a
+two-port macro of the row the other port writes in the same cycle returns X,
+because the datasheet defines no conflict handling. Lint, ``make elab`` and
+every test read the models through dv/models.f (the unit tests that use a RAM
+wrapper name the file as well). ``make synth`` reads only rtl/atw.f and takes
+the macros from the PDK LEF and Liberty files named in syn/config.mk, which
+lists every macro of the default build.
+
 Checks
 ------
 
@@ -567,22 +585,44 @@ corrections up to 2^29 ns of either sign.
 tsu (unit)
 ~~~~~~~~~~
 
-The unit testbench dv/unit/tsu/tb_tsu.sv drives ``atw_tsu`` of port 0 with
-FIFO depth 4 and its checker bound in (``make test TEST=tsu``). It reads the
-three drop counters after reset and after each of these steps:
+The unit testbench dv/unit/tsu/tb_tsu.sv drives ``atw_tsu`` with port index 3,
+store depth 4 and its checkers bound in (``make test TEST=tsu``). It builds the
+expected record and software timestamp of every frame from its own stimulus:
+the handle and sequenceId it sends, and the LocalClock and domain 0 values of
+the ``sof`` cycle plus phase x 0.78125 ns. Every record an engine takes is
+compared field by field with the oldest expected one, and every software
+timestamp is read in register order (SW_TS_TAG, then SW_TS_FRAC to
+SW_TS_SEC_HI) and compared. The steps are:
 
-========================================== ==================================
-Step                                       Counters read
-========================================== ==================================
-5 frames with no phase strobe              PHASE_LATE 5, REC_DROP 0, SW_DROP 0
-10 frames while no engine is ready         REC_DROP 6, SW_DROP 6
-3 frames for engine 3 after a drain        REC_DROP 9
-A write to REC_DROP                        REC_DROP 0, PHASE_LATE 5, SW_DROP 6
-A write of 0 to SW_DROP                    SW_DROP 0
-A write of 1 to PHASE_LATE                 PHASE_LATE 0
-========================================== ==================================
+============================================ ==================================
+Step                                         Checked
+============================================ ==================================
+5 frames with no phase strobe                PHASE_LATE 5, REC_DROP 0, SW_DROP 0
+3 frames while engine 1 is ready at random   3 records, SW_TS_LEVEL 3, 3 software
+                                             timestamps, then VALID clear and
+                                             SW_TS_LEVEL 0
+1 frame whose tag is read in the cycle after Tag with VALID, SW_TS_LEVEL 0
+the push, before the head is fetched
+10 frames while no engine is ready           REC_DROP 6, SW_DROP 6, SW_TS_LEVEL 4
+Engine 0 ready                               4 records in 4 consecutive cycles,
+                                             then 4 software timestamps
+2 frames, then a port reset                  SW_TS_LEVEL 2, then no record,
+                                             SW_TS_LEVEL 0 and VALID clear
+2 frames, then a third whose push cycle is  Exactly 1 record taken in that
+the only cycle with engine 0 ready           cycle, then all 3 in order
+3 frames for engine 3                        REC_DROP 9
+A write to REC_DROP                          REC_DROP 0, PHASE_LATE 5, SW_DROP 6
+A write of 0 to SW_DROP                      SW_DROP 0
+A write of 1 to PHASE_LATE                   PHASE_LATE 0
+============================================ ==================================
 
-The test passes when all 14 reads match.
+The test passes when all 60 checks match. The store checker
+(dv/checkers/atw_tsu_chk.sv, bound to every ``atw_tsu_store``) asserts that
+the level follows push and pop exactly and never passes the depth, that the
+single RAM port never serves a push and a fetch together or fetches from an
+empty store, that the head stays unchanged until it is taken and is filled
+within one cycle of a push into an empty store, and that entries leave in
+push order, against a queue of the pushed data.
 
 servo (unit)
 ~~~~~~~~~~~~
@@ -1184,7 +1224,18 @@ Row  Unit          Tests                   Result
 32   io            io_out                  equivalent
 33   servo_dom     servo                   killed
 34   bmca_regs     bmca                    killed
+35   tsu_store     tsu                     killed (assertion)
+36   tsu_store     tsu                     killed (assertion)
+37   tsu_store     tsu                     killed
+38   tsu_store     tsu                     killed (assertion)
 ==== ============= ======================= ===================================
+
+Rows 35 to 38 were drawn from rtl/atw_tsu_store.v alone with
+``scripts/mutants_draw.py --add 4 --unit tsu_store`` when the store was added,
+and ``make mutants ROWS="35 36 37 38"`` killed all four. Row 36 (a fetch
+allowed in a push cycle) survived the first version of the tsu test, which
+never took a record in the push cycle of another, so the test gained that
+step.
 
 Results on the current design
 -----------------------------

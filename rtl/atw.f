@@ -44,6 +44,7 @@ rtl/atw_io.v
 rtl/atw_port_rx.v
 rtl/atw_rx_parse.v
 rtl/atw_tsu.v
+rtl/atw_tsu_store.v
 rtl/atw_tsu_rx.v
 rtl/atw_tsu_tx.v
 rtl/atw_tsu_add.v

@@ -217,15 +217,13 @@
 `define ATW_TXQ_SIGNALING   6
 
 // Egress record of a two-step message
-`define ATW_REC_W           231
+`define ATW_REC_W           224
 `define ATW_R_HANDLE        11:0
 `define ATW_R_SEQ           27:12
 `define ATW_R_TS_LOCAL      121:28
 `define ATW_R_TS_DOM        215:122
-`define ATW_R_STEP_EPOCH    219:216
-`define ATW_R_PORT_EPOCH    223:220
-`define ATW_R_PORT          226:224
-`define ATW_R_DOM_EPOCH     230:227
+`define ATW_R_PORT_EPOCH    219:216
+`define ATW_R_DOM_EPOCH     223:220
 
 // Offset sample from sync to servo
 `define ATW_SMP_W           120

@@ -102,7 +102,10 @@ module atw_tsu #(
     reg     [NUM_COUNTERS*32-1:0] count_next;
     reg     [               31:0] count_value;
     reg     [     `ATW_IRQ_W-1:0] irq_reg;
-    reg                           sw_pop;
+    reg                           tag_read_reg;
+    reg                           tag_read_next;
+    wire                          sw_pop;
+    wire    [`ATW_REG_DATA_W-1:0] tag_word;
     integer                       c;
 
     // Egress capture results
@@ -110,7 +113,11 @@ module atw_tsu #(
     wire                          done_late;
     wire                          done_rec_req;
     wire                          done_sw_req;
+    // No engine reads the egress step epoch, the record carries the request's
+    // domain epoch instead
+    // verilator lint_off UNUSEDSIGNAL
     wire    [             EW-1:0] done_step_epoch;
+    // verilator lint_on UNUSEDSIGNAL
     wire    [             SW-1:0] done_ts_local;
     wire    [             SW-1:0] done_ts_dom;
 
@@ -120,7 +127,7 @@ module atw_tsu #(
     reg     [             EW-1:0] dom_epoch_reg;
     reg     [               15:0] sw_tag_reg;
 
-    // FIFOs
+    // Stores
     wire                          rec_s_ready;
     wire                          rec_m_valid;
     wire    [             RW-1:0] rec_m_data;
@@ -221,23 +228,21 @@ module atw_tsu #(
         record[`ATW_R_SEQ]        = seq_reg;
         record[`ATW_R_TS_LOCAL]   = done_ts_local;
         record[`ATW_R_TS_DOM]     = done_ts_dom;
-        record[`ATW_R_STEP_EPOCH] = done_step_epoch;
         record[`ATW_R_PORT_EPOCH] = port_epoch;
-        record[`ATW_R_PORT]       = port_index;
         record[`ATW_R_DOM_EPOCH]  = dom_epoch_reg;
     end
 
-    // Push records and software timestamps, dropping on a full FIFO
+    // Push records and software timestamps, dropping on a full store
     assign engine_ok = (handle_reg[`ATW_H_ENG] < `ATW_NUM_ENGINES);
     assign rec_want  = done_valid && done_rec_req && !done_late && !port_rst;
     assign sw_want   = done_valid && done_sw_req && !done_late && !port_rst;
     assign rec_push  = rec_want && engine_ok && rec_s_ready;
     assign sw_push   = sw_want && sw_s_ready;
 
-    atw_fifo #(
+    atw_tsu_store #(
         .WIDTH(RW),
         .DEPTH(FIFO_DEPTH)
-    ) u_rec_fifo (
+    ) u_rec_store (
         .clk    (clk),
         .rst_n  (rst_n),
         .clear  (port_rst),
@@ -261,10 +266,10 @@ module atw_tsu #(
     assign rec_m_ready = |(rec_valid & rec_ready);
     assign rec_data    = rec_m_data;
 
-    atw_fifo #(
+    atw_tsu_store #(
         .WIDTH(SWTS_W),
         .DEPTH(FIFO_DEPTH)
-    ) u_sw_fifo (
+    ) u_sw_store (
         .clk    (clk),
         .rst_n  (rst_n),
         .clear  (port_rst),
@@ -330,11 +335,11 @@ module atw_tsu #(
         end
     end
 
-    // Decode reads, the tag word pops the software FIFO
+    // Decode reads, the tag word pops the software store
     always @(*) begin
-        hit_next   = 1'b0;
-        rdata_next = 32'd0;
-        sw_pop     = 1'b0;
+        hit_next      = 1'b0;
+        rdata_next    = 32'd0;
+        tag_read_next = 1'b0;
         if (sel) begin
             hit_next = 1'b1;
             case (offset)
@@ -343,12 +348,7 @@ module atw_tsu #(
                 OFS_TX_LAT_1G:    rdata_next = tx_lat_1g_reg;
                 OFS_TX_LAT_100M:  rdata_next = tx_lat_100m_reg;
                 OFS_ASYMMETRY:    rdata_next = asymmetry_reg;
-                OFS_SW_TS_TAG: begin
-                    if (rd && sw_m_valid) begin
-                        rdata_next = {1'b1, 15'd0, sw_m_data[SWTS_W-1-:16]};
-                        sw_pop     = 1'b1;
-                    end
-                end
+                OFS_SW_TS_TAG:    tag_read_next = rd;
                 OFS_SW_TS_FRAC:   rdata_next = {16'd0, sw_latch_reg[`ATW_TS_FRAC]};
                 OFS_SW_TS_NS:     rdata_next = {2'd0, sw_latch_reg[`ATW_TS_NS]};
                 OFS_SW_TS_SEC_LO: rdata_next = sw_latch_reg[77:46];
@@ -369,17 +369,24 @@ module atw_tsu #(
         if (!rst_n) begin
             rdata_reg    <= 32'd0;
             hit_reg      <= 1'b0;
+            tag_read_reg <= 1'b0;
             sw_latch_reg <= {SW{1'b0}};
         end else begin
-            rdata_reg <= rdata_next;
-            hit_reg   <= hit_next;
+            rdata_reg    <= rdata_next;
+            hit_reg      <= hit_next;
+            tag_read_reg <= tag_read_next;
             if (sw_pop) begin
                 sw_latch_reg <= sw_m_data[SW-1:0];
             end
         end
     end
 
-    assign reg_rdata = rdata_reg;
+    // Answer a tag read from the store head in the response cycle and pop it
+    // there. The head is fetched by then whenever the store held an entry in
+    // the read cycle, because pushes are at least eight cycles apart.
+    assign sw_pop    = tag_read_reg && sw_m_valid;
+    assign tag_word  = sw_pop ? {1'b1, 15'd0, sw_m_data[SWTS_W-1-:16]} : 32'd0;
+    assign reg_rdata = rdata_reg | tag_word;
     assign reg_hit   = hit_reg;
 
     // Raise interrupt events

@@ -4,7 +4,7 @@
 The rows are deliberate test bugs. scripts/mutants_run.py selects each one by
 +MUTANT=<id> in a schemata copy of rtl/, and the test named in its row must
 catch it. The table is drawn once and committed before any run; later draws
-only add rows.
+only add rows (--add N, optionally --unit NAME to draw from one unit).
 """
 import os
 import random
@@ -39,6 +39,7 @@ UNIT_TEST = {
     "pdelay_calc": "pdelay", "pdelay_select": "pdelay_select", "edit_rate": "edit",
     "edit_regs": "edit", "bmca_rx": "bmca", "bmca_tx": "bmca",
     "fifo": "passthrough", "crc32_16": "passthrough", "rr_arb": "arith",
+    "tsu_store": "tsu",
 }
 
 CONTROL = re.compile(r"\b(if|case|else)\b|_state|state_|\?")
@@ -74,13 +75,16 @@ def main():
     count = COUNT
     if "--add" in sys.argv:
         count = int(sys.argv[sys.argv.index("--add") + 1])
+    # Draw only from one unit, for rows that cover a new unit
+    only = sys.argv[sys.argv.index("--unit") + 1] if "--unit" in sys.argv else None
     random.seed(20261220 + count)
     taken = set()
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             taken = {(fields[1], fields[5]) for fields in
                      (line.rstrip("\n").split("\t") for line in handle if line[:1].isdigit())}
-    pool = [row for row in candidates() if ("rtl/" + row[1], row[3].strip()) not in taken]
+    pool = [row for row in candidates() if ("rtl/" + row[1], row[3].strip()) not in taken
+            and (only is None or row[0] == only)]
     print(f"mutants: {len(pool)} candidate lines")
 
     # Draw half control and half data lines, spreading over the units

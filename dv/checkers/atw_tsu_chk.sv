@@ -45,11 +45,11 @@ module atw_tsu_chk (
 
     // Nothing enters a FIFO while the port is in reset
     assert property (port_rst |-> !rec_push && !sw_push)
-        else $error("atw_tsu: FIFO push during port reset");
+        else $error("atw_tsu: store push during port reset");
 
-    // The software FIFO pops only on a register read
-    assert property (sw_pop |-> reg_valid && !reg_write)
-        else $error("atw_tsu: software FIFO popped without a read");
+    // The software store pops only in the response cycle of a register read
+    assert property (sw_pop |-> $past(reg_valid && !reg_write))
+        else $error("atw_tsu: software store popped without a read");
 
     // Fixed latencies, a port reset on the way cancels the egress capture
     logic [TX_LATENCY-1:0] reset_history;
@@ -104,4 +104,105 @@ bind atw_tsu atw_tsu_chk u_atw_tsu_chk (
     .rec_push     (rec_push),
     .sw_push      (sw_push),
     .sw_pop       (sw_pop)
+);
+
+// Timestamp store checker
+
+module atw_tsu_store_chk #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 16,
+    parameter LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               s_valid,
+    input logic               s_ready,
+    input logic [  WIDTH-1:0] s_data,
+    input logic               m_valid,
+    input logic               m_ready,
+    input logic [  WIDTH-1:0] m_data,
+    input logic [LEVEL_W-1:0] level,
+    input logic               push,
+    input logic               pop,
+    input logic               fetch
+);
+
+    logic [WIDTH-1:0] expected[$];
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Level is exact and never passes the depth
+    assert property (level <= DEPTH)
+        else $error("atw_tsu_store: level %0d above depth %0d", level, DEPTH);
+    assert property ((level == DEPTH) |-> !push)
+        else $error("atw_tsu_store: push while full");
+    assert property (s_ready == (!clear && level != DEPTH))
+        else $error("atw_tsu_store: s_ready does not match level %0d", level);
+    assert property (clear |=> (level == 0) && !m_valid)
+        else $error("atw_tsu_store: clear left level %0d", level);
+    assert property (!clear |=> (level == $past(level) + ($past(push) ? 1 : 0) - ($past(pop) ? 1 : 0)))
+        else $error("atw_tsu_store: level %0d does not follow push and pop", level);
+
+    // The single RAM port serves one push or one fetch, never from an empty store
+    assert property (!(push && fetch))
+        else $error("atw_tsu_store: push and fetch in one cycle");
+    assert property (fetch |-> (level > (pop ? 1 : 0)))
+        else $error("atw_tsu_store: fetch with no stored entry behind the head");
+    assert property (m_valid |-> level != 0)
+        else $error("atw_tsu_store: head valid in an empty store");
+    assert property (pop |-> m_valid && level != 0)
+        else $error("atw_tsu_store: pop of an empty store");
+
+    // The head waits unchanged until it is taken
+    assert property (m_valid && !m_ready && !clear |=> m_valid && $stable(m_data))
+        else $error("atw_tsu_store: head changed before it was taken");
+
+    // The head is filled within one cycle of a push into an empty store
+    assert property (level != 0 && !m_valid && !push && !clear |=> m_valid)
+        else $error("atw_tsu_store: head not fetched although level is %0d", $past(level));
+
+    // Keep entries in push order
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            expected.delete();
+        end else begin
+            if (m_valid) begin
+                if (expected.size() == 0) begin
+                    $error("atw_tsu_store: head valid but no entry was pushed");
+                end else if (m_data !== expected[0]) begin
+                    $error("atw_tsu_store: head %h is not the oldest entry %h", m_data, expected[0]);
+                end
+            end
+            if (pop && expected.size() != 0) begin
+                void'(expected.pop_front());
+            end
+            if (push) begin
+                expected.push_back(s_data);
+            end
+        end
+    end
+
+endmodule
+
+bind atw_tsu_store atw_tsu_store_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_atw_tsu_store_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .clear  (clear),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .level  (level),
+    .push   (push),
+    .pop    (pop),
+    .fetch  (fetch)
 );

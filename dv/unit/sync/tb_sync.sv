@@ -292,7 +292,6 @@ module tb_sync;
       record[`ATW_R_SEQ] = seq;
       record[`ATW_R_TS_LOCAL] = ts_of(egress);
       record[`ATW_R_TS_DOM] = ts_of(egress + (atw_fine_t'(d + 1) * 777 * ATW_FINE_PER_NS) + 12345);
-      record[`ATW_R_PORT] = 3'(p);
       rec_queue[p].push_back(record);
       rec_due[p].push_back(cycle + 40);
     end else begin

@@ -1,4 +1,4 @@
-// TSU drop counter testbench
+// TSU store and drop counter testbench
 
 module tb_tsu;
 
@@ -8,6 +8,12 @@ module tb_tsu;
     localparam FRAME_GAP = 24;
     localparam [`ATW_PORT_W-1:0] PORT = 3'd3;
     localparam [15:0] WINDOW = `ATW_WIN_PORT0 + 16'(PORT) * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TSU;
+    localparam [7:0] OFS_SW_TS_TAG = 8'h20;
+    localparam [7:0] OFS_SW_TS_FRAC = 8'h24;
+    localparam [7:0] OFS_SW_TS_NS = 8'h28;
+    localparam [7:0] OFS_SW_TS_SEC_LO = 8'h2C;
+    localparam [7:0] OFS_SW_TS_SEC_HI = 8'h30;
+    localparam [7:0] OFS_SW_TS_LEVEL = 8'h34;
     localparam [7:0] OFS_PHASE_LATE = 8'h40;
     localparam [7:0] OFS_REC_DROP = 8'h44;
     localparam [7:0] OFS_SW_DROP = 8'h48;
@@ -16,6 +22,12 @@ module tb_tsu;
     localparam LATE_FRAMES = 5;
     localparam FULL_FRAMES = 10;
     localparam NO_ENGINE_FRAMES = 3;
+    localparam CONTENT_FRAMES = 3;
+    localparam RESET_FRAMES = 2;
+
+    // Counter reads, then the store checks of each step in order
+    localparam EXPECTED_CHECKS = 14 + (4 + 3 * CONTENT_FRAMES) + CONTENT_FRAMES + 2 + 1 + 1 + DEPTH
+        + 3 * DEPTH + 1 + 4 + 5;
 
     logic clk = 1'b0;
     logic rst_n = 1'b0;
@@ -54,6 +66,18 @@ module tb_tsu;
     int seed = 1;
     int errors = 0;
     int checks = 0;
+    int records_taken = 0;
+
+    // Expected store contents, filled from the stimulus
+    typedef struct {
+        logic [`ATW_HANDLE_W-1:0] handle;
+        logic [15:0]              seq;
+        logic [`ATW_TS_W-1:0]     ts_local;
+        logic [`ATW_TS_W-1:0]     ts_dom;
+    } entry_t;
+    entry_t rec_expected[$];
+    entry_t sw_expected[$];
+    logic   check_records = 1'b0;
 
     atw_tsu #(
         .NUM_DOMAINS(ND),
@@ -136,8 +160,30 @@ module tb_tsu;
         end
     endtask
 
+    task automatic check(string name, logic [63:0] seen, logic [63:0] expected);
+        checks++;
+        if (seen !== expected) begin
+            errors++;
+            $display("ERROR: %s is %0h, expected %0h", name, seen, expected);
+        end
+    endtask
+
+    // Add latency zero plus phase x 0.78125 ns to a clock value, as the specification states
+    function automatic logic [`ATW_TS_W-1:0] egress_ts(logic [`ATW_TIME_W-1:0] clock,
+                                                       logic [`ATW_PHASE_W-1:0] phase);
+        logic [47:0] sec = clock[`ATW_TIME_SEC];
+        longint unsigned sub = longint'(clock[`ATW_TIME_NS]) * 65536 + longint'(clock[31:16]);
+        sub = sub + longint'(phase) * 51200;
+        if (sub >= 64'd65536000000000) begin
+            sub = sub - 64'd65536000000000;
+            sec = sec + 1;
+        end
+        return {sec, 30'(sub / 65536), 16'(sub % 65536)};
+    endfunction
+
     // Send one PHY TX frame start, with its phase strobe in the sof cycle or none
     task automatic send_frame(int engine, logic rec_req, logic sw_req, logic with_phase);
+        entry_t entry;
         @(negedge clk);
         tx_sof         = 1'b1;
         tx_seq         = tx_seq + 16'd1;
@@ -146,10 +192,70 @@ module tb_tsu;
         tx_sw_req      = sw_req;
         tx_phase_valid = with_phase;
         tx_phase       = `ATW_PHASE_W'($urandom);
+        entry.handle   = tx_handle;
+        entry.seq      = tx_seq;
+        entry.ts_local = egress_ts(local_time, tx_phase);
+        entry.ts_dom   = egress_ts(dom_time[0+:`ATW_TIME_W], tx_phase);
+        if (with_phase && rec_req && engine < `ATW_NUM_ENGINES && rec_expected.size() < DEPTH) begin
+            rec_expected.push_back(entry);
+        end
+        if (with_phase && sw_req && sw_expected.size() < DEPTH) begin
+            sw_expected.push_back(entry);
+        end
         @(negedge clk);
         tx_sof         = 1'b0;
         tx_phase_valid = 1'b0;
         repeat (FRAME_GAP) @(negedge clk);
+    endtask
+
+    // Compare every record an engine takes with the oldest expected one
+    entry_t taken;
+    always @(posedge clk) begin
+        if (rst_n && check_records && (rec_valid & rec_ready) != '0) begin
+            records_taken++;
+            if (rec_expected.size() == 0) begin
+                errors++;
+                $display("ERROR: record %0h taken, none expected", rec_data[`ATW_R_SEQ]);
+            end else begin
+                taken = rec_expected.pop_front();
+                checks++;
+                if (rec_data[`ATW_R_HANDLE] !== taken.handle || rec_data[`ATW_R_SEQ] !== taken.seq
+                    || rec_data[`ATW_R_TS_LOCAL] !== taken.ts_local
+                    || rec_data[`ATW_R_TS_DOM] !== taken.ts_dom
+                    || rec_data[`ATW_R_PORT_EPOCH] !== '0 || rec_data[`ATW_R_DOM_EPOCH] !== '0) begin
+                    errors++;
+                    $display("ERROR: record seq %0h local %0h dom %0h, expected seq %0h local %0h dom %0h",
+                             rec_data[`ATW_R_SEQ], rec_data[`ATW_R_TS_LOCAL], rec_data[`ATW_R_TS_DOM],
+                             taken.seq, taken.ts_local, taken.ts_dom);
+                end
+            end
+        end
+    end
+
+    // Read one software timestamp in register order and compare it
+    task automatic read_sw_entry(string name);
+        logic [31:0] tag, frac, ns, sec_lo, sec_hi;
+        entry_t entry;
+        reg_access(1'b0, OFS_SW_TS_TAG, '0, tag);
+        reg_access(1'b0, OFS_SW_TS_FRAC, '0, frac);
+        reg_access(1'b0, OFS_SW_TS_NS, '0, ns);
+        reg_access(1'b0, OFS_SW_TS_SEC_LO, '0, sec_lo);
+        reg_access(1'b0, OFS_SW_TS_SEC_HI, '0, sec_hi);
+        if (sw_expected.size() == 0) begin
+            check({name, " tag of an empty store"}, 64'(tag[31]), 64'd0);
+            return;
+        end
+        entry = sw_expected.pop_front();
+        check({name, " tag"}, 64'(tag), 64'({1'b1, 15'd0, entry.seq}));
+        check({name, " timestamp"}, {sec_hi[15:0], sec_lo, ns[29:0]},
+              {entry.ts_local[`ATW_TS_SEC], entry.ts_local[`ATW_TS_NS]});
+        check({name, " fraction"}, 64'(frac), 64'(entry.ts_local[`ATW_TS_FRAC]));
+    endtask
+
+    task automatic expect_level(string name, int expected);
+        logic [31:0] value;
+        reg_access(1'b0, OFS_SW_TS_LEVEL, '0, value);
+        check(name, 64'(value), 64'(expected));
     endtask
 
     initial begin
@@ -179,19 +285,104 @@ module tb_tsu;
         expect_counter("REC_DROP", OFS_REC_DROP, 0);
         expect_counter("SW_DROP", OFS_SW_DROP, 0);
 
-        // Fill both FIFOs while engine 0 takes nothing
-        $display("tb_tsu: %0d frames into full FIFOs", FULL_FRAMES);
+        check_records = 1'b1;
+
+        // Take a few records while the engine is ready at random
+        $display("tb_tsu: %0d frames taken at random", CONTENT_FRAMES);
+        fork
+            begin
+                for (int i = 0; i < CONTENT_FRAMES; i++) send_frame(1, 1'b1, 1'b1, 1'b1);
+            end
+            begin
+                repeat (CONTENT_FRAMES * (FRAME_GAP + 2) + 8) begin
+                    @(negedge clk);
+                    rec_ready = `ATW_NUM_ENGINES'($urandom_range(0, 1) << 1);
+                end
+            end
+        join
+        rec_ready = '1;
+        repeat (4) @(negedge clk);
+        rec_ready = '0;
+        check("records left after random taking", 64'(rec_expected.size()), 64'd0);
+        expect_level("SW_TS_LEVEL after random taking", CONTENT_FRAMES);
+        for (int i = 0; i < CONTENT_FRAMES; i++) read_sw_entry("software timestamp");
+        read_sw_entry("software timestamp of an empty store");
+        expect_level("SW_TS_LEVEL after reading", 0);
+
+        // Read the tag in the cycle after the push, before the head is fetched
+        $display("tb_tsu: tag read right after the push");
+        fork
+            send_frame(1, 1'b0, 1'b1, 1'b1);
+            begin
+                logic [31:0] tag;
+                entry_t entry;
+                do @(negedge clk); while (!irq_event[`ATW_IRQ_SW_TS]);
+                reg_valid = 1'b1;
+                reg_addr  = WINDOW + 16'(OFS_SW_TS_TAG);
+                @(negedge clk);
+                reg_valid = 1'b0;
+                tag = reg_rdata;
+                entry = sw_expected.pop_front();
+                check("tag read in the cycle after the push", 64'(tag), 64'({1'b1, 15'd0, entry.seq}));
+            end
+        join
+        expect_level("SW_TS_LEVEL after the early read", 0);
+
+        // Fill both stores while engine 0 takes nothing
+        $display("tb_tsu: %0d frames into full stores", FULL_FRAMES);
         for (int i = 0; i < FULL_FRAMES; i++) send_frame(0, 1'b1, 1'b1, 1'b1);
         expect_counter("REC_DROP", OFS_REC_DROP, FULL_FRAMES - DEPTH);
         expect_counter("SW_DROP", OFS_SW_DROP, FULL_FRAMES - DEPTH);
+        expect_level("SW_TS_LEVEL during overflow", DEPTH);
 
-        // Drain the record FIFO, then name an engine that does not exist
+        // Drain the record store at one record a cycle
+        records_taken = 0;
         rec_ready = '1;
-        repeat (DEPTH + 4) @(negedge clk);
+        repeat (DEPTH) @(negedge clk);
+        check("records taken in consecutive cycles", 64'(records_taken), 64'(DEPTH));
+        repeat (4) @(negedge clk);
         if (rec_valid !== '0) begin
             errors++;
-            $display("ERROR: record FIFO not empty after the engine took %0d records", DEPTH);
+            $display("ERROR: record store not empty after the engine took %0d records", DEPTH);
         end
+        for (int i = 0; i < DEPTH; i++) read_sw_entry("software timestamp after overflow");
+        expect_level("SW_TS_LEVEL after draining", 0);
+
+        // Clear both stores by a port reset
+        $display("tb_tsu: port reset with %0d entries stored", RESET_FRAMES);
+        rec_ready = '0;
+        for (int i = 0; i < RESET_FRAMES; i++) send_frame(0, 1'b1, 1'b1, 1'b1);
+        expect_level("SW_TS_LEVEL before the port reset", RESET_FRAMES);
+        @(negedge clk);
+        port_rst = 1'b1;
+        @(negedge clk);
+        port_rst = 1'b0;
+        rec_expected.delete();
+        sw_expected.delete();
+        check("record valid after the port reset", 64'(rec_valid), 64'd0);
+        expect_level("SW_TS_LEVEL after the port reset", 0);
+        read_sw_entry("software timestamp after the port reset");
+
+        // Take a record in the push cycle of another while a third waits
+        $display("tb_tsu: record taken in the cycle of a push");
+        rec_ready = '0;
+        for (int i = 0; i < 2; i++) send_frame(0, 1'b1, 1'b0, 1'b1);
+        records_taken = 0;
+        fork
+            send_frame(0, 1'b1, 1'b0, 1'b1);
+            begin
+                repeat (7) @(negedge clk);
+                rec_ready = `ATW_NUM_ENGINES'(1);
+                @(negedge clk);
+                rec_ready = '0;
+            end
+        join
+        check("records taken in the push cycle", 64'(records_taken), 64'd1);
+        rec_ready = '1;
+        repeat (6) @(negedge clk);
+        check("records left after the push-cycle take", 64'(rec_expected.size()), 64'd0);
+
+        // Name an engine that does not exist
         $display("tb_tsu: %0d frames for engine %0d", NO_ENGINE_FRAMES, `ATW_NUM_ENGINES);
         for (int i = 0; i < NO_ENGINE_FRAMES; i++) send_frame(`ATW_NUM_ENGINES, 1'b1, 1'b0, 1'b1);
         expect_counter("REC_DROP", OFS_REC_DROP, FULL_FRAMES - DEPTH + NO_ENGINE_FRAMES);
@@ -206,8 +397,8 @@ module tb_tsu;
         reg_access(1'b1, OFS_PHASE_LATE, 32'h0000_0001, unused);
         expect_counter("PHASE_LATE after a write of 1", OFS_PHASE_LATE, 0);
 
-        $display("tb_tsu: %0d counter reads, %0d errors", checks, errors);
-        if (errors == 0 && checks == 14) begin
+        $display("tb_tsu: %0d checks, %0d records taken, %0d errors", checks, records_taken, errors);
+        if (errors == 0 && checks == EXPECTED_CHECKS) begin
             $display("TEST PASSED");
         end else begin
             $display("TEST FAILED: %0d errors", errors);
