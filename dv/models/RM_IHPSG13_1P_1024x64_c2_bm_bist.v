@@ -23,17 +23,35 @@ module RM_IHPSG13_1P_1024x64_c2_bm_bist (
 );
 
     reg [63:0] memory [0:1023];
+    reg [63:0] written [0:1023];
+    integer row;
     reg [63:0] dout_reg;
+
+    // Start with no bit written, so a read of one returns X
+    initial begin
+        for (row = 0; row < 1024; row = row + 1) begin
+            written[row] = {64{1'b0}};
+        end
+    end
+
+    function [63:0] stored;
+        input [63:0] data;
+        input [63:0] known;
+        begin
+            stored = (data & known) | ({64{1'bx}} & ~known);
+        end
+    endfunction
 
     // Write through on a write with read enable, as the macro does
     always @(posedge A_CLK) begin
         if (A_MEN && A_WEN) begin
-            memory[A_ADDR] <= (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+            memory[A_ADDR]  <= (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+            written[A_ADDR] <= written[A_ADDR] | A_BM;
             if (A_REN) begin
-                dout_reg <= (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+                dout_reg <= stored((memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM), written[A_ADDR] | A_BM);
             end
         end else if (A_MEN && A_REN) begin
-            dout_reg <= memory[A_ADDR];
+            dout_reg <= stored(memory[A_ADDR], written[A_ADDR]);
         end
     end
 

@@ -40,6 +40,8 @@ module RM_IHPSG13_2P_256x32_c2_bm_bist (
 );
 
     reg [31:0] memory [0:255];
+    reg [31:0] written [0:255];
+    integer row;
     reg [31:0] dout_a_reg;
     reg [31:0] dout_b_reg;
 
@@ -50,23 +52,40 @@ module RM_IHPSG13_2P_256x32_c2_bm_bist (
     wire read_a = A_MEN && A_REN && !A_WEN;
     wire read_b = B_MEN && B_REN && !B_WEN;
 
+    // Start with no bit written, so a read of one returns X
+    initial begin
+        for (row = 0; row < 256; row = row + 1) begin
+            written[row] = {32{1'b0}};
+        end
+    end
+
+    function [31:0] stored;
+        input [31:0] data;
+        input [31:0] known;
+        begin
+            stored = (data & known) | ({32{1'bx}} & ~known);
+        end
+    endfunction
+
     // Write both ports
     always @(posedge A_CLK) begin
         if (write_a) begin
-            memory[A_ADDR] <= (memory[A_ADDR] & ~mask_a) | (A_DIN & mask_a);
+            memory[A_ADDR]  <= (memory[A_ADDR] & ~mask_a) | (A_DIN & mask_a);
+            written[A_ADDR] <= written[A_ADDR] | mask_a;
         end
         if (write_b) begin
-            memory[B_ADDR] <= (memory[B_ADDR] & ~mask_b) | (B_DIN & mask_b);
+            memory[B_ADDR]  <= (memory[B_ADDR] & ~mask_b) | (B_DIN & mask_b);
+            written[B_ADDR] <= written[B_ADDR] | mask_b;
         end
     end
 
     // Return X on a read of a row the other port writes in the same cycle
     always @(posedge A_CLK) begin
         if (read_a) begin
-            dout_a_reg <= (write_b && B_ADDR == A_ADDR) ? {32{1'bx}} : memory[A_ADDR];
+            dout_a_reg <= (write_b && B_ADDR == A_ADDR) ? {32{1'bx}} : stored(memory[A_ADDR], written[A_ADDR]);
         end
         if (read_b) begin
-            dout_b_reg <= (write_a && A_ADDR == B_ADDR) ? {32{1'bx}} : memory[B_ADDR];
+            dout_b_reg <= (write_a && A_ADDR == B_ADDR) ? {32{1'bx}} : stored(memory[B_ADDR], written[B_ADDR]);
         end
     end
 
