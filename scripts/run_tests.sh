@@ -201,7 +201,7 @@ run_one() {
     fi
     local binary=$build_abs/obj/$(obj_name "$config")/sim
     # shellcheck disable=SC2086
-    (cd "$dir" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 $plusargs \
+    (cd "$dir" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 $plusargs +ROOT="$root" \
         +PCAP_DIR="$out_abs/pcap/$name" > "$log" 2>&1)
     local status=$?
     (( status == 124 )) && { echo "wall-clock timeout after $TIMEOUT s" >> "$log"; return 3; }

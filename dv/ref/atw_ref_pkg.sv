@@ -944,7 +944,17 @@ package atw_ref_pkg;
   // Tests run inside their build folder, so look a few levels up
   function automatic string atw_find_file(string path);
     string prefix;
+    string root;
     int fd;
+
+    // Look under the repository given by +ROOT first, then in the folders above
+    if ($value$plusargs("ROOT=%s", root)) begin
+      fd = $fopen({root, "/", path}, "r");
+      if (fd != 0) begin
+        $fclose(fd);
+        return {root, "/", path};
+      end
+    end
     prefix = "";
     for (int level = 0; level < 5; level++) begin
       fd = $fopen({prefix, path}, "r");
