@@ -50,8 +50,9 @@ module atw_pdelay_chk #(
         else $error("atw_pdelay: descriptor granted while not valid");
     assert property ((rec_ready & ~rec_valid) == '0)
         else $error("atw_pdelay: record popped while not valid");
-    // Records get one turn in three, and one port turn in NUM_PORTS
-    localparam REC_WAIT_MAX = 3 * NUM_PORTS;
+    // Records get one turn of the three classes per port, and a turn lasts
+    // up to 27 cycles when it holds a descriptor read
+    localparam REC_WAIT_MAX = 27 * NUM_PORTS;
 
     logic [7:0] rec_wait [NUM_PORTS];
 
