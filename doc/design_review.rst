@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan against the
-requirements added DR-14 to DR-18. The table keeps each failing case, its
+requirements added DR-14 to DR-18, and a review of the storage and area
+revision after the first synthesis added DR-19 to DR-23. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. A test named here is
 registered in ``dv/tests.list`` and runs with ``make test TEST=<name>``; a row
 without a test says so.
@@ -165,6 +166,15 @@ without a test says so.
      - ``tx_body_hold``, and the assertions of the ``atw_tx_store`` checker
        (no write to a held or foreign slot, every word read equals the word
        written for that request) in every top-level test
+   * - DR-20
+     - A pdelay descriptor cut to its timestamp and requestingPortIdentity
+       loses correctionField, flags, sequenceId and sourcePortIdentity. With a
+       one-step neighbour t3 - t2 becomes 0, meanLinkDelay is half a
+       turnaround high, and Pdelay_Resp_Follow_Up matching fails.
+     - high
+     - Each descriptor class carries exactly the fields its engine reads,
+       listed in ``atw_defs.vh`` and in the interface specification.
+     - ``pdelay``, ``pdelay_one_step``, ``two_responders``
    * - DR-21
      - An engine front end reads a descriptor slot over several cycles while
        the next frame of the port ends, is given the same slot and overwrites
@@ -175,3 +185,22 @@ without a test says so.
        the parser writes only free slots. A descriptor whose port epoch
        changes between its first and last word is dropped and counted.
      - ``desc_fill``, ``desc_fill_large``
+   * - DR-22
+     - Registering every output of a layout block makes the same-cycle
+       handshakes (front-end pop, multiplier grant, trace read) one cycle
+       late, so the pdelay engine pops one Pdelay_Resp twice, or a UDP
+       checksum beat leaves before its new correctionField exists.
+     - high
+     - Registered block boundaries belong to the layout work, with a skid
+       buffer or credits on every crossing handshake and an editor line deep
+       enough for the added multiplier latency.
+     - not run: the layout and its registered-boundary RTL do not exist yet
+   * - DR-23
+     - With the four named stores at no cost, about 78,500 flip-flops remain,
+       so a budget of 74,000 cannot be met, and at the default depth the
+       records and software timestamps stay below the wrapper threshold.
+     - medium
+     - The budget is 650,000 cells and 90,000 flip-flops. Records and
+       software timestamps are in SRAM macros at every depth
+       (``FORCE_MACRO``).
+     - ``make synth``, figures in the README
