@@ -693,8 +693,10 @@ the upstream ingress must also give the two-step relay correction
 a two-step grandmaster and 20 more after it switches to one-step. Sequence ids
 must advance by one, and a Follow_Up may only follow a two-step Sync. Last, the
 instance becomes grandmaster with port 0 disabled, and 18 to 21 one-step Sync
-requests with ``ATW_Q_ORIGIN_NOW`` set, ``ATW_Q_HAS_BODY`` clear and zero REF and RATE must
-reach port 1 in 20 intervals, with ``TX_FU`` unchanged.
+requests with ``ATW_Q_ORIGIN_NOW`` and ``ATW_Q_HAS_BODY`` set, zero REF and RATE, and a
+zero correctionField and body posted with them must reach port 1 in 20
+intervals, with ``TX_FU`` unchanged. The body is needed for the Follow_Up
+information TLV of the frame.
 
 sync (unit)
 ~~~~~~~~~~~

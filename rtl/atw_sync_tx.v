@@ -74,8 +74,8 @@ module atw_sync_tx #(
 
     assign msg_type = post_sync ? `ATW_MSG_SYNC : `ATW_MSG_FOLLOW_UP;
 
-    // A Sync has a body only when a relay sends it one-step
-    assign has_body = post_fu || (post_one_step && !post_origin_now);
+    // Write a body for every one-step Sync, a grandmaster one too, for its Follow_Up TLV
+    assign has_body = post_fu || post_one_step;
 
     // Build the request word
     always @(*) begin : request_build

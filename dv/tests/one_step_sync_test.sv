@@ -83,9 +83,13 @@ function automatic void one_step_check_relay(logic [`ATW_TXREQ_W-1:0] request,
   if (!matched) inst[0].error($sformatf("one-step Sync request differs from the relay model:%s", detail));
 endfunction
 
-function automatic void one_step_check_gm(logic [`ATW_TXREQ_W-1:0] request);
+// A grandmaster Sync needs its body for the Follow_Up information TLV, with zero fields
+function automatic void one_step_check_gm(logic [`ATW_TXREQ_W-1:0] request,
+                                          logic [`ATW_BODY_W-1:0] posted_body,
+                                          logic [63:0] posted_corr);
   if (!request[`ATW_Q_ORIGIN_NOW]) inst[0].error("grandmaster one-step Sync without origin at departure");
-  if (request[`ATW_Q_HAS_BODY] || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0) begin
+  if (!request[`ATW_Q_HAS_BODY]) inst[0].error("grandmaster one-step Sync without a body");
+  if (posted_corr != 0 || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0 || posted_body != 0) begin
     inst[0].error("grandmaster one-step Sync with a non-zero correction, REF, RATE or body");
   end
   one_step_checked++;
@@ -124,7 +128,7 @@ task automatic one_step_monitor();
       end else if (one_step_mode == ONE_STEP_RELAY) begin
         one_step_check_relay(request, one_step_body, one_step_corr);
       end else begin
-        one_step_check_gm(request);
+        one_step_check_gm(request, one_step_body, one_step_corr);
       end
     end
     if (g_node[0].dut.sy_fu_valid[ONE_STEP_PORT] && g_node[0].dut.sy_fu_ready[ONE_STEP_PORT]) begin

@@ -316,8 +316,9 @@ module tb_sync;
     if (d == 0 && p == RELAY_ONE_STEP) begin
       check_one_step_relay(request, body, posted_corr[p][0]);
     end else if (d == GM_DOMAIN && p == GM_ONE_STEP) begin
-      if (!request[`ATW_Q_ONE_STEP] || !request[`ATW_Q_ORIGIN_NOW] || request[`ATW_Q_HAS_BODY]
-          || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0 || body != 0) begin
+      if (!request[`ATW_Q_ONE_STEP] || !request[`ATW_Q_ORIGIN_NOW] || !request[`ATW_Q_HAS_BODY]
+          || request[`ATW_Q_REF] != 0 || request[`ATW_Q_RATE] != 0 || body != 0
+          || posted_corr[p][0] != 0) begin
         error("grandmaster one-step Sync fields");
       end
       gm_one_step++;
