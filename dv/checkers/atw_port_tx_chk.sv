@@ -64,6 +64,26 @@ module atw_port_tx_chk (
         end
     endgenerate
 
+    // Pdelay_Req and a two-step Sync alone have no body
+    logic [`ATW_NUM_TXQ-1:0] body_expected;
+
+    always_comb begin
+        logic [QW-1:0] word;
+        for (int i = 0; i < `ATW_NUM_TXQ; i++) begin
+            word = txq_data[i*QW+:QW];
+            body_expected[i] = (i == `ATW_TXQ_SYNC) ? word[`ATW_Q_ONE_STEP] : (i != `ATW_TXQ_PD_REQ);
+        end
+    end
+
+    generate
+        for (q = 0; q < `ATW_NUM_TXQ; q = q + 1) begin : g_body
+            a_txq_body: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+                txq_valid[q] |-> txq_data[q*QW + `ATW_Q_HAS_BODY] == body_expected[q])
+                else $error("atw_port_tx: TX request on line %0d %s a body", q,
+                            body_expected[q] ? "without" : "with");
+        end
+    endgenerate
+
     // Every request handed over is either built or dropped and counted, never both
     a_take_or_drop: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         txq_ready == (drop | ({{(`ATW_NUM_TXQ - 1) {1'b0}}, build_take} << pick)) && !(build_take && drop[pick]))
