@@ -224,7 +224,9 @@ TX body memory           Bound checker ``atw_tx_store_chk``: no write reaches
                          the builder reads equals the word last written to
                          it. ``atw_port_tx_chk`` requires every request
                          handed over to be built or dropped with a counter,
-                         never both
+                         never both, and the body flag of a waiting
+                         request to be clear exactly for Pdelay_Req and a
+                         two-step Sync
 ======================== =====================================================
 
 Tests
