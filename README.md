@@ -155,7 +155,7 @@ Each figure is from one seed.
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.48 ns | `make test TEST=servo_acquire` |
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 132 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
-| one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (28,090 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 10 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
+| one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (24,518 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 9 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
