@@ -54,8 +54,9 @@ module atw_sync_chk #(
     // Longest job J, five front end classes, and the waits they give
     localparam JOB_MAX = 3 * NUM_PORTS + 30;
     localparam NUM_CLASSES = 5;
-    localparam WORK_WAIT_MAX = NUM_CLASSES * JOB_MAX;
-    localparam REC_WAIT_MAX = NUM_PORTS * NUM_CLASSES * JOB_MAX;
+    localparam DESC_READ = 24;
+    localparam WORK_WAIT_MAX = NUM_CLASSES * JOB_MAX + DESC_READ;
+    localparam REC_WAIT_MAX = NUM_PORTS * WORK_WAIT_MAX;
 
     logic [11:0] rec_wait [NUM_PORTS];
     logic [11:0] work_wait [3];
@@ -87,7 +88,8 @@ module atw_sync_chk #(
     assert property (job_length < JOB_MAX)
         else $error("atw_sync: job ran longer than %0d cycles", JOB_MAX);
 
-    // A work source is served within C x J cycles; its request drops when it is served
+    // A work source is served within one turn of the classes with a descriptor
+    // read, C x J + 24 cycles; its request drops when it is served
     genvar k;
     generate
         for (k = 0; k < 3; k = k + 1) begin : g_work_wait
