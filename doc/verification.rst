@@ -1693,10 +1693,16 @@ fifo_full      82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
                            64-deep FIFOs, 65 software timestamps and 65
                            events exact in order, VALID clear after each
                            drain
-desc_fill      211  \-     At 4 ports, not yet run to the end on this design
-desc_fill      212  \-     At 8 ports (``desc_fill_large``), not yet run to
-                           the end on this design
-tx_body_hold   213  \-     Not yet run to the end on this design
+desc_fill      211  fail   At 4 ports: the monitor flags frames cut by a
+                           port reset as frames the MAC did not send, and in
+                           events 28, 37 and 40 one Announce descriptor is
+                           neither taken nor counted (known issue)
+desc_fill      212  fail   At 8 ports (``desc_fill_large``): stopped on the
+                           sync checker's work wait, whose bound now follows
+                           the specification; not run since
+tx_body_hold   213  fail   697 relayed Syncs and Follow_Ups equal the
+                           model, but the better-grandmaster and domain-reset
+                           Announce cases were never reached (known issue)
 ============== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step

@@ -217,7 +217,12 @@ checkers moved the rate (see known issues).
   `desc_fill_large` stopped on the sync checker's work-wait bound, which
   predated the descriptor read time; the bound now follows the
   specification and the test has not been run since.
-- `tx_body_hold` (DR-19) checks every Sync, Follow_Up and Announce field
+- `tx_body_hold` (seed 213) fails and is listed: every one of its 697 relayed
+  Syncs and Follow_Ups equals the model, but ports 1 and 2 never relayed the
+  second grandmaster's data set, and no better-grandmaster Announce or domain
+  reset landed while an Announce waited or was sent, so the Announce half of
+  DR-19 is not yet exercised. Whether the stimulus timing or the BMCA change
+  is at fault has not been found. The test also checks every Sync, Follow_Up and Announce field
   against the reference model, but it also accepts an Announce that takes its
   whole data set when it is built and a two-step Follow_Up that consistently
   uses a later upstream pair, because the specification states neither.
