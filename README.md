@@ -222,8 +222,7 @@ checkers moved the rate (see known issues).
   second grandmaster's data set, and no better-grandmaster Announce or domain
   reset landed while an Announce waited or was sent, so the Announce half of
   DR-19 is not yet exercised. Whether the stimulus timing or the BMCA change
-  is at fault has not been found. The test also checks every Sync, Follow_Up and Announce field
-  against the reference model, but it also accepts an Announce that takes its
+  is at fault has not been found. The test accepts an Announce that takes its
   whole data set when it is built and a two-step Follow_Up that consistently
   uses a later upstream pair, because the specification states neither.
 - The descriptor store keeps a 640-bit staging register per port, which a
