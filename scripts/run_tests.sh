@@ -239,38 +239,48 @@ report() {
         failed=$(( failed + 1 ))
     fi
 }
-# Wait for the next build or run to end and report it
+# Wait for the next build or run to end and report it. Poll each child and
+# take its status with a plain wait, because wait -n can return for no job and
+# leave its -p name unset.
 collect() {
-    local done_pid="" status config cpu
-    wait -n -p done_pid
-    status=$?
-    config=${build_of_pid[$done_pid]:-}
-    if [[ -n "$config" ]]; then
-        unset "build_of_pid[$done_pid]"
-        log=$build_abs/logs/build_${config/:/_}.log
-        cpu=$(sed -n 's/^build: \([0-9]*\) s of CPU$/\1/p' "$log" | tail -n 1)
-        build_cpu=$(( build_cpu + ${cpu:-0} ))
-        if (( status == 0 )); then
-            build_ok[$config]=1
-            echo "build: $config done (${cpu:-?} s of CPU)"
-        else
-            build_ok[$config]=0
-            echo "build: $config FAILED, see $log"
-        fi
-        if (( ${#build_of_pid[@]} == 0 )); then
-            echo "build: $count configurations in $(( SECONDS - start )) s, $build_cpu s of CPU"
-        fi
-        return
-    fi
-    local left=() j
-    for j in "${running[@]}"; do
-        if [[ "${run_pid[$j]}" == "$done_pid" ]]; then
-            report "$j" "$status"
-        else
-            left+=("$j")
-        fi
+    local pid status config cpu j found
+    while true; do
+        for pid in "${!build_of_pid[@]}"; do
+            kill -0 "$pid" 2> /dev/null && continue
+            wait "$pid"
+            status=$?
+            config=${build_of_pid[$pid]}
+            unset "build_of_pid[$pid]"
+            log=$build_abs/logs/build_${config/:/_}.log
+            cpu=$(sed -n 's/^build: \([0-9]*\) s of CPU$/\1/p' "$log" | tail -n 1)
+            build_cpu=$(( build_cpu + ${cpu:-0} ))
+            if (( status == 0 )); then
+                build_ok[$config]=1
+                echo "build: $config done (${cpu:-?} s of CPU)"
+            else
+                build_ok[$config]=0
+                echo "build: $config FAILED, see $log"
+            fi
+            if (( ${#build_of_pid[@]} == 0 )); then
+                echo "build: $count configurations in $(( SECONDS - start )) s, $build_cpu s of CPU"
+            fi
+            return
+        done
+        found=""
+        local left=()
+        for j in "${running[@]}"; do
+            if [[ -z "$found" ]] && ! kill -0 "${run_pid[$j]}" 2> /dev/null; then
+                wait "${run_pid[$j]}"
+                report "$j" $?
+                found=1
+            else
+                left+=("$j")
+            fi
+        done
+        running=("${left[@]}")
+        [[ -n "$found" ]] && return
+        sleep 1
     done
-    running=("${left[@]}")
 }
 
 # Start each run in list order once its build is done, JOBS at a time, so the
