@@ -225,6 +225,12 @@ checkers moved the rate (see known issues).
   is at fault has not been found. The test accepts an Announce that takes its
   whole data set when it is built and a two-step Follow_Up that consistently
   uses a later upstream pair, because the specification states neither.
+- `fifo_brim_large` (8 ports, seed 72) passed before the descriptor store
+  and now fails: under a flood of every class on every port, a work source
+  of the sync engine waited longer than the 294 cycles (5 x *J* + 24) that
+  the specification states with the descriptor read time. Whether the bound
+  or the engine's arbitration is wrong has not been found. It is listed in
+  dv/known_issues.list.
 - The descriptor store keeps a 640-bit staging register per port, which a
   write during the frame would remove. With the descriptor read time, a
   Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
