@@ -1697,9 +1697,9 @@ desc_fill      211  fail   At 4 ports: the monitor flags frames cut by a
                            port reset as frames the MAC did not send, and in
                            events 28, 37 and 40 one Announce descriptor is
                            neither taken nor counted (known issue)
-desc_fill      212  fail   At 8 ports (``desc_fill_large``): stopped on the
-                           sync checker's work wait, whose bound now follows
-                           the specification; not run since
+desc_fill      212  fail   At 8 ports (``desc_fill_large``): a sync engine
+                           work source waits more than the stated 294
+                           cycles, as in ``fifo_brim_large`` (known issue)
 tx_body_hold   213  fail   697 relayed Syncs and Follow_Ups equal the
                            model, but the better-grandmaster and domain-reset
                            Announce cases were never reached (known issue)

@@ -214,9 +214,7 @@ checkers moved the rate (see known issues).
   descriptor of a domain is neither taken by the BMCA nor counted in
   RX_DROP_ANNOUNCE or RX_DROP_EPOCH. Whether the descriptor store loses it
   or the test's allowance for that event is wrong has not been found.
-  `desc_fill_large` stopped on the sync checker's work-wait bound, which
-  predated the descriptor read time; the bound now follows the
-  specification and the test has not been run since.
+  `desc_fill_large` stops where `fifo_brim_large` does (next item).
 - `tx_body_hold` (seed 213) fails and is listed: every one of its 697 relayed
   Syncs and Follow_Ups equals the model, but ports 1 and 2 never relayed the
   second grandmaster's data set, and no better-grandmaster Announce or domain
