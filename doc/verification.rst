@@ -1544,13 +1544,27 @@ Row  Unit          Test                    Result
 32   io            io_out                  equivalent
 33   servo_dom     servo                   killed
 34   bmca_regs     bmca                    killed
+35   tx_store      relay                   killed
+36   tx_store      relay                   killed
+37   tx_stage      relay                   killed
+38   tx_stage      relay                   killed
+39   tx_build      edit                    killed
+40   port_tx       relay                   killed
+41   pdelay_resp   pdelay                  killed
+42   bmca_tx       bmca                    killed
+43   desc_store    desc                    killed
+44   desc_store    desc                    killed
+45   desc_store    desc                    killed
+46   desc_store    desc                    killed
 47   tsu_store     tsu                     killed (assertion)
 48   tsu_store     tsu                     killed (assertion)
 49   tsu_store     tsu                     killed
 50   tsu_store     tsu                     killed (assertion)
 ==== ============= ======================= ===================================
 
-Rows 47 to 50 were drawn from rtl/atw_tsu_store.v alone with
+Rows 35 to 46 were placed by hand on the lines of the TX body memory and the
+descriptor store when those were added, each with an operator of the drawing
+script's list, rather than drawn by ``scripts/mutants_draw.py``. Rows 47 to 50 were drawn from rtl/atw_tsu_store.v alone with
 ``scripts/mutants_draw.py --add 4 --unit tsu_store`` when the store was added,
 and ``make mutants ROWS="47 48 49 50"`` killed all four. Row 48 (a fetch
 allowed in a push cycle) survived the first version of the tsu test, which
