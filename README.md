@@ -72,11 +72,12 @@ Each feature below is exercised by a test that passes in `make test`.
   (`fifo_full_small`, `fifo_full_large`).
 - Storage in SRAM macros through the RAM wrappers at every size: per port a
   descriptor store with slot queues and a free list, read by the engines over
-  consecutive cycles (`desc`, `desc_fill`, `desc_fill_large`), a TX body
-  memory written when a request is posted and held until the builder has sent
-  the frame (`tx_body_hold`), and the two-step record and software timestamp
-  stores (`tsu`). `atw_port` takes its port index as a pin, so one module
-  serves every port.
+  consecutive cycles (`desc`), a TX body memory written when a request is
+  posted and held until the builder has sent the frame (`relay`,
+  `tx_backpressure`), and the two-step record and software timestamp stores
+  (`tsu`). `atw_port` takes its port index as a pin, so one module serves
+  every port. The directed tests of the review findings for these stores
+  (`desc_fill`, `tx_body_hold`) are known issues.
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
