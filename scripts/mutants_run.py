@@ -137,7 +137,8 @@ def run_row(row, test, config, plusargs, build, out, limit):
     shutil.rmtree(pcap, ignore_errors=True)
     os.makedirs(folder)
     os.makedirs(pcap)
-    command = [binary, "+verilator+rand+reset+2"] + plusargs.split() + [f"+PCAP_DIR={pcap}", f"+MUTANT={ident}"]
+    command = [binary, "+verilator+rand+reset+2"] + plusargs.split() + [f"+PCAP_DIR={pcap}", f"+MUTANT={ident}",
+                                                                           "+STOP_ON_ERROR"]
     started = time.time()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,

@@ -58,8 +58,10 @@ for file in "$src"/rtl/*; do
 done
 rm -rf "$stage"
 
-# Sizes of the top-level testbench: ports, domains, FIFO depth
-declare -A SIZE=([default]="4 4 16" [small]="2 1 8" [large]="8 4 64")
+# Sizes of the top-level testbench: ports, domains, FIFO depth, instances in
+# the line, and whether the build holds every test or the size tests only
+declare -A SIZE=([default]="4 4 16 4 all" [small]="2 1 8 1 sizes" [large]="8 4 64 1 sizes"
+                 [line8]="4 4 16 8 all")
 
 # Select the lines to run
 declare -a names=() configs=() args=()
@@ -140,11 +142,12 @@ build_config() {
             size=${size#:}
             size=${size:-default}
             [[ -n "${SIZE[$size]:-}" ]] || { echo "unknown size $size"; return 1; }
-            read -r ports domains depth <<< "${SIZE[$size]}"
+            read -r ports domains depth nodes suite <<< "${SIZE[$size]}"
             top=tb_top
             files=dv/tb/files.f
             params=(+define+ATW_TB_PORTS=$ports +define+ATW_TB_DOMAINS=$domains
-                    +define+ATW_TB_FIFO_DEPTH=$depth)
+                    +define+ATW_TB_FIFO_DEPTH=$depth +define+ATW_TB_NODES=$nodes)
+            [[ "$suite" == sizes ]] && params+=(+define+ATW_TB_SIZES)
             # The oscillator clocks come from computed delays, which are never
             # zero, and without this option Verilator evaluates the design in
             # its active region in case they were

@@ -452,6 +452,7 @@ package atw_bfm_pkg;
     function void error(string text);
       errors++;
       if (errors <= 40) $display("ERROR %s @%0.1f ns: %s", name, now_ns(), text);
+      stop_on_error(text);
     endfunction
 
     function void open_pcap();

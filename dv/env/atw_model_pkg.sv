@@ -27,6 +27,12 @@ package atw_model_pkg;
     return $realtime / 1000.0;
   endfunction
 
+  // End the run at its first error when +STOP_ON_ERROR is given, because a
+  // mutant run needs only the verdict
+  function automatic void stop_on_error(string text);
+    if ($test$plusargs("STOP_ON_ERROR")) $fatal(1, text);
+  endfunction
+
   function automatic real urand();
     return real'($urandom) / 4294967296.0;
   endfunction
@@ -295,6 +301,7 @@ package atw_model_pkg;
     function void error(string text);
       errors++;
       $display("ERROR %s: %s", name, text);
+      stop_on_error(text);
     endfunction
 
     function void inject(atw_fault_e kind, int count);

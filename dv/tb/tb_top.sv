@@ -9,7 +9,12 @@ module tb_top;
   import atw_bfm_pkg::*;
   import atw_regs_pkg::*;
 
-  localparam int MAX_HOPS = 4;
+  // Instances in the line, and the clocks that wait_cycles can name
+`ifndef ATW_TB_NODES
+  `define ATW_TB_NODES 4
+`endif
+  localparam int MAX_HOPS = `ATW_TB_NODES;
+  localparam int MAX_CLOCKS = 8;
 `ifndef ATW_TB_FIFO_DEPTH
   `define ATW_TB_FIFO_DEPTH 16
 `endif
@@ -31,8 +36,8 @@ module tb_top;
   longint watchdog_cycles;
   int failures;
 
-  logic clk[MAX_HOPS];
-  bit clock_on[MAX_HOPS];
+  logic clk[MAX_CLOCKS];
+  bit clock_on[MAX_CLOCKS];
   atw_instance inst[MAX_HOPS];
   atw_gm gm;
   atw_partner partner;
@@ -148,7 +153,11 @@ module tb_top;
       0: repeat (n) @(negedge clk[0]);
       1: repeat (n) @(negedge clk[1]);
       2: repeat (n) @(negedge clk[2]);
-      default: repeat (n) @(negedge clk[3]);
+      3: repeat (n) @(negedge clk[3]);
+      4: repeat (n) @(negedge clk[4]);
+      5: repeat (n) @(negedge clk[5]);
+      6: repeat (n) @(negedge clk[6]);
+      default: repeat (n) @(negedge clk[7]);
     endcase
   endtask
 
@@ -779,8 +788,16 @@ module tb_top;
   `ATW_RUN_TEST("pdelay", test_pdelay)
   `ATW_RUN_TEST("relay", test_relay)
   `ATW_RUN_TEST("servo_acquire", test_servo_acquire)
-  `ATW_RUN_TEST("chain", test_chain)
   `ATW_RUN_TEST("resets", test_resets)
+  `ATW_RUN_TEST("trace_large", test_trace_large)
+  `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
+  `ATW_RUN_TEST("fifo_full", test_fifo_full)
+  `ATW_RUN_TEST("desc_fill", test_desc_fill)
+
+  // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
+  // so that their code is not compiled
+`ifndef ATW_TB_SIZES
+  `ATW_RUN_TEST("chain", test_chain)
   `ATW_RUN_TEST("speed_change", test_speed_change)
   `ATW_RUN_TEST("models", test_models)
   `ATW_RUN_TEST("corpus", test_corpus)
@@ -815,21 +832,17 @@ module tb_top;
   `ATW_RUN_TEST("bmca_line", test_bmca_line)
   `ATW_RUN_TEST("bmca_rogue", test_bmca_rogue)
   `ATW_RUN_TEST("bmca_external", test_bmca_external)
-  `ATW_RUN_TEST("trace_large", test_trace_large)
-  `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
-  `ATW_RUN_TEST("fifo_full", test_fifo_full)
   `ATW_RUN_TEST("service_flood", test_service_flood)
   `ATW_RUN_TEST("pdelay_resp_timing", test_pdelay_resp_timing)
-  `ATW_RUN_TEST("desc_fill", test_desc_fill)
   `ATW_RUN_TEST("tx_body_hold", test_tx_body_hold)
+`endif
 
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "passthrough";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("HOPS=%d", hops)) hops = 2;
+    if (!$value$plusargs("HOPS=%d", hops)) hops = (MAX_HOPS < 2) ? MAX_HOPS : 2;
     if (!$value$plusargs("PCAP_DIR=%s", build_dir)) build_dir = "build/dvtop/pcap";
-    if (hops < 1 || hops > MAX_HOPS) hops = 2;
     failures = 0;
     gm = null;
     partner = null;
@@ -841,6 +854,7 @@ module tb_top;
     test_go = 1'b1;
     #1ps;
     if (!test_started) fail($sformatf("unknown test %s", test_name));
+    if (hops < 1 || hops > MAX_HOPS) fail($sformatf("%0d hops asked, this build has %0d instances", hops, MAX_HOPS));
   end
 
 endmodule

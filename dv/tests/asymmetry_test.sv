@@ -1,8 +1,9 @@
 // Links with delayAsymmetry
 
 task automatic test_asymmetry();
-  real asymmetry_ns[MAX_HOPS+1] = '{35.0, -20.0, 25.0, -30.0, 15.0};
+  real asymmetry_ns[5] = '{35.0, -20.0, 25.0, -30.0, 15.0};
   bit locked;
+  if (hops > 4) fail($sformatf("asymmetry sets link asymmetries for up to 4 hops, not %0d", hops));
   start_watchdog(5_000_000);
   build_line(hops, 100.0);
   gm.set_timescale(PTP_EPOCH_SEC, real'($urandom_range(999_999_999)));

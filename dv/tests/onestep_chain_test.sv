@@ -408,11 +408,13 @@ task automatic onestep_line(string label, bit gm_one_step, bit gm_resp_one_step,
 endtask
 
 task automatic test_onestep_chain();
-  bit one_step[MAX_HOPS] = '{1, 1, 1, 1};
+  bit one_step[MAX_HOPS];
+  foreach (one_step[i]) one_step[i] = 1'b1;
   onestep_line("onestep_chain", 1, 1, 1, one_step);
 endtask
 
 task automatic test_mixed_chain();
-  bit one_step[MAX_HOPS] = '{1, 0, 1, 0};
+  bit one_step[MAX_HOPS];
+  foreach (one_step[i]) one_step[i] = (i % 2 == 0);
   onestep_line("mixed_chain", 0, 1, 0, one_step);
 endtask
