@@ -289,6 +289,14 @@ package atw_bfm_pkg;
     int tx_err_frames[NP];
     atw_pcap pcap[NP];
 
+    // Port reset against the open PHY TX frame: the link was down at the last
+    // rising edge, the cycle a link-down reset first met the frame (-1 for
+    // none), a PORT_RESET request met it, and local frames cut
+    bit tx_link_rst[NP];
+    longint tx_cut_cycle[NP];
+    bit tx_cut_requested[NP];
+    int local_frames_cut[NP];
+
     // MAC models
     atw_mac_frame mac_queue[NP][$];
     atw_mac_frame mac_active[NP];
@@ -407,6 +415,10 @@ package atw_bfm_pkg;
         tx_in_frame[p] = 0;
         tx_frames[p] = 0;
         tx_err_frames[p] = 0;
+        tx_link_rst[p] = 0;
+        tx_cut_cycle[p] = -1;
+        tx_cut_requested[p] = 0;
+        local_frames_cut[p] = 0;
         rx_frames[p] = 0;
         mac_active[p] = null;
         last_offered[p] = null;
@@ -544,6 +556,7 @@ package atw_bfm_pkg;
         set_reset(1);
       end
       apb.tick(!rst_n);
+      for (int p = 0; p < NP; p++) tx_link_rst[p] = vif.port_link_up[p] !== 1'b1;
       vif.port_link_up = '0;
       for (int p = 0; p < NP; p++) begin
         vif.port_link_up[p] = link_up[p];
@@ -762,6 +775,12 @@ package atw_bfm_pkg;
       if (valid === 1'b1 && vif.phy_tx_sof[p] === 1'b1 && !tx_in_frame[p] && lead >= period_ns) ready = 0;
       vif.phy_tx_ready[p] = ready;
 
+      // Note a port reset that meets the open frame. The DUT saw the link
+      // down at the last rising edge, so its reset is in force in this cycle
+      // and only the eof beat with err may follow the beat of this cycle.
+      if (tx_in_frame[p] && tx_link_rst[p] && tx_cut_cycle[p] < 0) tx_cut_cycle[p] = cycle;
+      if (tx_in_frame[p] && port_reset[p]) tx_cut_requested[p] = 1;
+
       if (tx_in_frame[p] && valid !== 1'b1) error($sformatf("port %0d idle cycle inside a PHY TX frame", p));
       if (valid !== 1'b1 || !ready) return;
       tx_credit[p] -= 1.0;
@@ -777,6 +796,8 @@ package atw_bfm_pkg;
         for (int d = 0; d < ND; d++) tx_sof_tod[p][d] = tod_fine(d);
         tx_phase_due[p] = cycle + 2;
         tx_in_frame[p] = 1;
+        tx_cut_cycle[p] = tx_link_rst[p] ? cycle : -1;
+        tx_cut_requested[p] = port_reset[p];
         tx_bytes[p].delete();
         tx_frame[p] = new();
         tx_frame[p].depart_ns = edge_ns + fine_to_ns(atw_ivl_to_fine(tx_lat[p])) + u;
@@ -794,6 +815,9 @@ package atw_bfm_pkg;
       end else if (!tx_in_frame[p]) begin
         error($sformatf("port %0d PHY TX beat without sof", p));
         return;
+      end else if (tx_cut_cycle[p] >= 0 && cycle > tx_cut_cycle[p] && !(vif.phy_tx_eof[p] && vif.phy_tx_err[p])) begin
+        error($sformatf("port %0d PHY TX frame goes on %0d cycles after a port reset met it, without the eof beat with err",
+                        p, cycle - tx_cut_cycle[p]));
       end
 
       tx_frame[p].data.push_back(vif.phy_tx_data[16*p+8+:8]);
@@ -1131,6 +1155,7 @@ package atw_bfm_pkg;
       parsed = atw_parse(frame);
       if (transit_src_mac != 0 && parsed.src_mac == transit_src_mac) return;
       if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) begin
+        if (local_cut(p, frame, err)) return;
         mac_check(p, frame, err);
         return;
       end
@@ -1281,6 +1306,33 @@ package atw_bfm_pkg;
     // ------------------------------------------------------------------
     // MAC TX frames at the PHY: unchanged, in order, or cut by a reset
 
+    // A local frame cut by a port reset too early to parse: it ended with err
+    // after a reset met it, no MAC frame to be cut starts with its bytes, and
+    // the bytes before the eof beat begin the PTP destination address
+    function bit local_cut(int p, atw_bytes_t frame, bit err);
+      logic [47:0] dest;
+      if (!err || (tx_cut_cycle[p] < 0 && !tx_cut_requested[p])) return 0;
+      if (mac_expect[p].size() > 0 && mac_expect[p][0].may_cut &&
+          mac_prefix(frame, mac_expect[p][0].data)) begin
+        return 0;
+      end
+      dest = `ATW_PTP_DA;
+      for (int i = 0; i < frame.size() - 2 && i < 6; i++) begin
+        if (frame[i] != dest[8*(5-i)+:8]) return 0;
+      end
+      local_frames_cut[p]++;
+      return 1;
+    endfunction
+
+    // The bytes of a frame cut with err, all but its eof beat, begin the expected frame
+    function bit mac_prefix(atw_bytes_t frame, atw_bytes_t expected);
+      if (frame.size() > expected.size()) return 0;
+      for (int i = 0; i < frame.size() - 2; i++) begin
+        if (frame[i] != expected[i]) return 0;
+      end
+      return 1;
+    endfunction
+
     function void mac_check(int p, atw_bytes_t frame, bit err);
       atw_mac_frame expected;
       bit same;
@@ -1327,8 +1379,8 @@ package atw_bfm_pkg;
       end
       for (int p = 0; p < NP; p++) begin
         if (rx_frames[p] + tx_frames[p] + mac_frames_sent[p] == 0) continue;
-        $display("%s port %0d: PHY RX %0d, PHY TX %0d (err %0d), MAC TX %0d checked %0d cut %0d, ingress timestamps %0d",
-                 name, p, rx_frames[p], tx_frames[p], tx_err_frames[p], mac_frames_sent[p],
+        $display("%s port %0d: PHY RX %0d, PHY TX %0d (err %0d, local cut %0d), MAC TX %0d checked %0d cut %0d, ingress timestamps %0d",
+                 name, p, rx_frames[p], tx_frames[p], tx_err_frames[p], local_frames_cut[p], mac_frames_sent[p],
                  mac_frames_checked[p], mac_frames_cut[p], ts_checked[p]);
       end
     endfunction
