@@ -174,6 +174,7 @@ package atw_regs_pkg;
   localparam int RX_GOOD = 'h008;
   localparam int RX_ERR_FIRST = 'h00C;
   localparam int RX_DROP_PDELAY = 'h02C;
+  localparam int RX_DROP_EPOCH = 'h03C;
   localparam int RX_LAT_1G = 'h100;
   localparam int RX_LAT_100M = 'h104;
   localparam int TX_LAT_1G = 'h108;

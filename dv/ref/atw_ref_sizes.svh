@@ -59,15 +59,15 @@
   // Longest time from the push of a descriptor to the end of the job that
   // takes it, for a FIFO of the given depth served at the slowest rate the
   // bound allows: depth pops of the bound, then the longest job. A reset
-  // later than this cannot touch the descriptor. The announce class is
-  // taken within 2 x NUM_PORTS cycles of its push and evaluated in the
-  // cycle after.
+  // later than this cannot touch the descriptor. An announce descriptor is
+  // written in 5 cycles, waits the bound for itself and every descriptor
+  // ahead of it, is read in 5 and evaluated in the cycle after.
   function automatic longint atw_class_inflight_window(int class_index, int num_ports, int depth);
     case (class_index)
       `ATW_CLASS_PDELAY: return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + 1;
       `ATW_CLASS_SYNC:
       return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + longint'(3 * num_ports + 30);
-      default: return longint'(2 * num_ports + 2);
+      default: return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + 2 * `ATW_DA_WORDS + 1;
     endcase
   endfunction
 

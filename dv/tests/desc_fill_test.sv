@@ -35,6 +35,7 @@ typedef struct {
   longint frames[NP];
   longint good[NP];
   longint drop[NP * DFILL_CLASSES];
+  longint epoch[NP];
   longint pd_taken[NP];
   longint sync_taken[DFILL_DOMAINS];
   longint announce_taken[DFILL_DOMAINS];
@@ -461,6 +462,8 @@ task automatic dfill_snapshot(output dfill_counts_t counts);
         apb_read(0, PORT_RX(p, RX_DROP_PDELAY + 4 * c), value);
         counts.drop[p*DFILL_CLASSES+c] = value;
       end
+      apb_read(0, PORT_RX(p, RX_DROP_EPOCH), value);
+      counts.epoch[p] = value;
       counts.pd_taken[p] = 0;
       apb_read(0, PD_PORT(p, 'h24), value);
       counts.pd_taken[p] += value;
@@ -519,8 +522,14 @@ task automatic dfill_check(string name, dfill_counts_t earlier, dfill_counts_t l
   int lost_dom[DFILL_CLASSES][DFILL_DOMAINS];
   longint taken;
   longint dropped;
+  longint epoch[NP];
+  longint epoch_all;
+  longint made_total;
+  longint counted_total;
   int nodesc;
   nodesc = 0;
+  made_total = 0;
+  counted_total = 0;
   for (int p = 0; p < NP; p++) begin
     for (int c = 0; c < DFILL_CLASSES; c++) begin
       made[p][c] = 0;
@@ -575,6 +584,19 @@ task automatic dfill_check(string name, dfill_counts_t earlier, dfill_counts_t l
     if (later.good[p] - earlier.good[p] != good) begin
       inst[0].error($sformatf("%s: port %0d RX_GOOD +%0d, %0d frames clear of a port reset", name, p,
                               later.good[p] - earlier.good[p], good));
+    end
+  end
+
+  // Check the reads cut by a port reset, at most the one in progress per reset of the port
+  epoch_all = 0;
+  for (int p = 0; p < NP; p++) begin
+    int resets;
+    resets = 0;
+    foreach (dfill_port_windows[w]) if (dfill_port_windows[w].target == p) resets++;
+    epoch[p] = later.epoch[p] - earlier.epoch[p];
+    epoch_all += epoch[p];
+    if (epoch[p] > resets) begin
+      inst[0].error($sformatf("%s: port %0d RX_DROP_EPOCH +%0d with %0d port resets", name, p, epoch[p], resets));
     end
   end
 
@@ -633,6 +655,8 @@ task automatic dfill_check(string name, dfill_counts_t earlier, dfill_counts_t l
       inst[0].error($sformatf("%s: %s class taken %0d + dropped %0d, %0d descriptors made of which %0d may be lost",
                               name, class_names[c], taken_all, dropped, made_all, lost_all));
     end
+    made_total += made_all;
+    counted_total += taken_all + dropped;
     $display("desc_fill: %s, %s class, made %0d, taken %0d, dropped %0d, may be lost %0d", name, class_names[c],
              made_all, taken_all, dropped, lost_all);
   end
@@ -647,10 +671,22 @@ task automatic dfill_check(string name, dfill_counts_t earlier, dfill_counts_t l
       pd_made += made[p][`ATW_CLASS_PDELAY];
       pd_taken += later.pd_taken[p] - earlier.pd_taken[p];
       pd_lost += lost_port[p][`ATW_CLASS_PDELAY];
+      counted_total += later.drop[p*DFILL_CLASSES+`ATW_CLASS_PDELAY] -
+                       earlier.drop[p*DFILL_CLASSES+`ATW_CLASS_PDELAY];
     end
+    made_total += pd_made;
+    counted_total += pd_taken;
     $display("desc_fill: %s, pdelay class, made %0d, taken %0d, may be lost %0d, %0d frames without a descriptor",
              name, pd_made, pd_taken, pd_lost, nodesc);
   end
+
+  // A descriptor is taken, dropped for a full class or dropped in its read, never two of these
+  if (counted_total + epoch_all > made_total) begin
+    inst[0].error($sformatf("%s: %0d descriptors taken or dropped and %0d dropped in their read, %0d made", name,
+                            counted_total, epoch_all, made_total));
+  end
+  $display("desc_fill: %s, %0d descriptors made, %0d taken or dropped, %0d dropped in their read by a port reset",
+           name, made_total, counted_total, epoch_all);
 endtask
 
 // One event: a flood on every port, one reset placed after the target's end, then the balance
