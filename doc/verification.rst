@@ -180,7 +180,12 @@ Ingress timestamp        ``m_mac_rx_ts`` = LocalClock of the ``sof`` cycle -
                          within 8 cycles of the reset release
 PHY TX                   No idle cycle inside a frame, no beat outside one,
                          MAC frames unchanged and in order (or cut with
-                         ``err`` by a port reset)
+                         ``err`` by a port reset). A link-down reset that
+                         meets an open frame must end it with the next beat
+                         taken, the ``eof`` beat with ``err``. A cut too short
+                         to parse counts as a local frame when no MAC frame
+                         starts with its bytes and they begin the PTP
+                         destination address
 Identity                 Every layer-2 PTP message that an instance sends
                          must carry its own ``CLOCK_ID`` and port number, and
                          none may leave before ``CLOCK_ID_HI`` is written
@@ -602,12 +607,19 @@ The balance follows the rules of the interface specification:
   of its port, or, for a domain reset, of that domain, started before the
   reset ended and pushed at most the window before it began. The window is
   ``ATW_CLASS_FIFO_DEPTH`` service bounds plus the longest job
-  (``atw_class_inflight_window``: 49, 3,402 and 10 cycles at 4 ports, 97,
-  8,694 and 18 at 8 ports). One port reset can lose at most
+  (``atw_class_inflight_window``: 433, 3,786 and 379 cycles at 4 ports, 865,
+  9,462 and 747 at 8 ports). For the announce class that is the 5-cycle
+  write, ``ATW_CLASS_FIFO_DEPTH`` grant bounds of NUM_PORTS x 23 cycles, the
+  5-word read and the evaluation cycle. One port reset can lose at most
   ``ATW_CLASS_FIFO_DEPTH`` + 2 descriptors of a class (the FIFO, the front
   end register and the job), and one domain reset NUM_PORTS times the depth
-  plus 2. The specification names no counter for a descriptor dropped for a
-  stale epoch, so such a drop counts as a loss to the reset.
+  plus 2. A Signaling descriptor evaluated while its domain is in reset, or
+  with a stale domain epoch, is such a loss, because ``RX_SIGNALING`` counts
+  only messages with a current port and domain epoch.
+- A read that a port reset cuts is counted in ``RX_DROP_EPOCH`` of its port,
+  at most once per port reset of that port. Over all classes, the
+  descriptors taken, dropped for a full class and counted in
+  ``RX_DROP_EPOCH`` must not exceed those made.
 - ``RX_DROP_PDELAY`` and ``RX_DROP_SYNC`` of each port must stay within
   ``atw_class_drop_bound`` for the event's push cycles, and
   ``RX_DROP_ANNOUNCE`` at 0.
@@ -1707,10 +1719,10 @@ fifo_full      82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
                            64-deep FIFOs, 65 software timestamps and 65
                            events exact in order, VALID clear after each
                            drain
-desc_fill      211  fail   At 4 ports: the monitor flags frames cut by a
-                           port reset as frames the MAC did not send, and in
-                           events 28, 37 and 40 one Announce descriptor is
-                           neither taken nor counted (known issue)
+desc_fill      211  pass   At 4 ports: 84 events balanced, 9 reads cut by
+                           a port reset counted in RX_DROP_EPOCH, 7 local
+                           frames cut too short to parse, each ended at
+                           once with ``err``
 desc_fill      212  fail   At 8 ports (``desc_fill_large``): a sync engine
                            work source waits more than the stated 294
                            cycles, as in ``fifo_brim_large`` (known issue)

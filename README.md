@@ -76,8 +76,9 @@ Each feature below is exercised by a test that passes in `make test`.
   posted and held until the builder has sent the frame (`relay`,
   `tx_backpressure`), and the two-step record and software timestamp stores
   (`tsu`). `atw_port` takes its port index as a pin, so one module serves
-  every port. The directed tests of the review findings for these stores
-  (`desc_fill`, `tx_body_hold`) are known issues.
+  every port. The directed test of DR-21 passes at 4 ports (`desc_fill`),
+  and those of DR-21 at 8 ports and of DR-19 (`desc_fill_large`,
+  `tx_body_hold`) are known issues.
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
@@ -212,14 +213,8 @@ checkers moved the rate (see known issues).
   the effect of the -O0 test sequences on run time has not been measured
   either. The simulation rates of the results section come from a loaded
   machine and are not comparable with the earlier ones.
-- `desc_fill` and `desc_fill_large` fail and are listed in
-  dv/known_issues.list. `desc_fill` (seed 211) flags frames that a port reset
-  cut with `eof` and `err` on PHY TX as frames the MAC did not send, which is
-  a fault of its monitor, and in three of its 84 events one Announce
-  descriptor of a domain is neither taken by the BMCA nor counted in
-  RX_DROP_ANNOUNCE or RX_DROP_EPOCH. Whether the descriptor store loses it
-  or the test's allowance for that event is wrong has not been found.
-  `desc_fill_large` stops where `fifo_brim_large` does (next item).
+- `desc_fill_large` fails and is listed in dv/known_issues.list. It stops
+  where `fifo_brim_large` does (next item).
 - `tx_body_hold` (seed 213) fails and is listed: every one of its 697 relayed
   Syncs and Follow_Ups equals the model, but ports 1 and 2 never relayed the
   second grandmaster's data set, and no better-grandmaster Announce or domain
