@@ -1275,7 +1275,9 @@ information of its domain (flagField octet 1 included), commits its pathTrace
 slot to the domain and restarts the receipt timeout of that port. Every other
 Announce only releases its slot. A descriptor with a stale port epoch is
 dropped uncounted and leaves the slot alone, because the port reset has
-already freed it.
+already freed it. An Announce of a domain that is in reset, or whose domain
+epoch changed after its receipt, is dropped uncounted too, because the
+domain reset clears what it would update.
 
 The BMCA reads one Announce or Signaling descriptor at a time, with the ports
 in round robin, into its own register and evaluates it in the cycle after the
