@@ -75,12 +75,12 @@ module atw_edit_fv #(
     wire [`ATW_ARITH_TAG_W-1:0] mul_req_tag;
 
     atw_edit #(
-        .PORT_INDEX (0),
         .NUM_PORTS  (NUM_PORTS),
         .NUM_DOMAINS(NUM_DOMAINS)
     ) dut (
         .clk                 (clk),
         .rst_n               (rst_n),
+        .port_index          ({`ATW_PORT_W{1'b0}}),
         .port_rst            (port_rst),
         .port_speed          (port_speed),
         .local_time          (local_time),
