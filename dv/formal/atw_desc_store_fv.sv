@@ -1,0 +1,346 @@
+// Descriptor store proof harness
+
+`include "atw_defs.vh"
+
+module atw_desc_store_fv (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        port_rst,
+    input wire [    `ATW_EPOCH_W-1:0] port_epoch,
+    input wire                        s_valid,
+    input wire [                 1:0] s_class,
+    input wire [ `ATW_DESC_MAX_W-1:0] s_data,
+    input wire [`ATW_NUM_CLASSES-1:0] desc_req,
+    input wire                        mark
+);
+
+    localparam NC = `ATW_NUM_CLASSES;
+    localparam NS = `ATW_DESC_SLOTS;
+    localparam SW = `ATW_DESC_SLOT_W;
+    localparam WW = `ATW_DESC_WORD_W;
+    localparam EW = `ATW_EPOCH_W;
+    localparam DEPTH = `ATW_CLASS_FIFO_DEPTH;
+    localparam PTR_W = $clog2(DEPTH);
+    localparam LEVEL_W = $clog2(DEPTH + 1);
+
+    wire [NC-1:0] class_room;
+    wire [NC-1:0] desc_valid;
+    wire [NC-1:0] desc_grant;
+    wire [NC-1:0] desc_word_valid;
+    wire [WW-1:0] desc_word_data;
+    wire          desc_word_last;
+    wire          desc_word_drop;
+    wire          epoch_drop;
+
+    atw_desc_store dut (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .port_epoch     (port_epoch),
+        .class_room     (class_room),
+        .s_valid        (s_valid),
+        .s_class        (s_class),
+        .s_data         (s_data),
+        .desc_valid     (desc_valid),
+        .desc_req       (desc_req),
+        .desc_grant     (desc_grant),
+        .desc_word_valid(desc_word_valid),
+        .desc_word_data (desc_word_data),
+        .desc_word_last (desc_word_last),
+        .desc_word_drop (desc_word_drop),
+        .epoch_drop     (epoch_drop)
+    );
+
+    // Words of a class
+    function [7:0] words_of;
+        input [1:0] class_index;
+        begin
+            case (class_index)
+                `ATW_CLASS_PDELAY: words_of = `ATW_DP_WORDS;
+                `ATW_CLASS_SYNC:   words_of = `ATW_DS_WORDS;
+                default:           words_of = `ATW_DA_WORDS;
+            endcase
+        end
+    endfunction
+
+    // Start in reset
+    reg started_reg = 1'b0;
+
+    always @(posedge clk) begin
+        started_reg <= 1'b1;
+    end
+
+    // The parser names one of the three classes
+    always @(*) begin
+        if (!started_reg) begin
+            assume (!rst_n);
+        end
+        assume (s_class < NC);
+    end
+
+    wire checking = started_reg && rst_n;
+
+    // Accept a descriptor when its class shows room
+    wire accept = s_valid && class_room[s_class] && !port_rst;
+
+    // Follow the write sequencer from the interface
+    reg       wr_on_reg;
+    reg [7:0] wr_left_reg;
+    reg [1:0] wr_class_reg;
+    wire      wr_done = wr_on_reg && (wr_left_reg == 8'd1) && !port_rst;
+
+    always @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            wr_on_reg <= 1'b0;
+        end else if (accept) begin
+            wr_on_reg    <= 1'b1;
+            wr_left_reg  <= words_of(s_class);
+            wr_class_reg <= s_class;
+        end else if (wr_on_reg) begin
+            wr_on_reg   <= (wr_left_reg != 8'd1);
+            wr_left_reg <= wr_left_reg - 8'd1;
+        end
+    end
+
+    // Count the queued descriptors of each class
+    reg [8*NC-1:0] count_reg;
+    integer c;
+
+    always @(posedge clk) begin
+        for (c = 0; c < NC; c = c + 1) begin
+            if (!rst_n || port_rst) begin
+                count_reg[8*c+:8] <= 8'd0;
+            end else begin
+                count_reg[8*c+:8] <= count_reg[8*c+:8] + {7'd0, wr_done && (wr_class_reg == c)} -
+                    {7'd0, desc_grant[c]};
+            end
+        end
+    end
+
+    // Follow each read from its grant to its last word
+    reg          rd_on_reg;
+    reg [   7:0] rd_left_reg;
+    reg [   1:0] rd_class_reg;
+    reg [EW-1:0] rd_epoch_reg;
+    reg          rd_stale_reg;
+    reg [SW-1:0] rd_slot_reg;
+    wire         rd_end = rd_on_reg && (rd_left_reg == 8'd1);
+    wire [1:0]   grant_class = desc_grant[2] ? 2'd2 : desc_grant[1] ? 2'd1 : 2'd0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_on_reg <= 1'b0;
+        end else if (|desc_grant) begin
+            rd_on_reg    <= 1'b1;
+            rd_left_reg  <= words_of(grant_class);
+            rd_class_reg <= grant_class;
+            rd_epoch_reg <= port_epoch;
+            rd_stale_reg <= 1'b0;
+            rd_slot_reg  <= dut.head_slot;
+        end else if (rd_on_reg) begin
+            rd_on_reg    <= !rd_end;
+            rd_left_reg  <= rd_left_reg - 8'd1;
+            rd_stale_reg <= rd_stale_reg || port_rst;
+        end
+    end
+
+    // Follow one chosen descriptor through write, queue and read
+    localparam [1:0] T_IDLE = 2'd0;
+    localparam [1:0] T_WRITE = 2'd1;
+    localparam [1:0] T_QUEUED = 2'd2;
+    localparam [1:0] T_READ = 2'd3;
+
+    reg  [     1:0] track_reg;
+    reg  [  SW-1:0] track_slot_reg;
+    reg  [     1:0] track_class_reg;
+    reg  [     7:0] ahead_reg;
+    reg             freed_check_reg;
+    wire [     7:0] track_count = count_reg[8*track_class_reg+:8];
+    wire [PTR_W-1:0] track_head = dut.head_reg[track_class_reg*PTR_W+:PTR_W];
+    wire [PTR_W-1:0] track_pos = track_head + ahead_reg[PTR_W-1:0];
+    wire [  SW-1:0] track_queued = dut.queue_reg[({30'd0, track_class_reg} * DEPTH + {30'd0, track_pos}) * SW+:SW];
+
+    always @(posedge clk) begin
+        freed_check_reg <= 1'b0;
+        if (!rst_n) begin
+            track_reg <= T_IDLE;
+        end else begin
+            case (track_reg)
+                T_IDLE: begin
+                    if (accept && mark) begin
+                        track_reg       <= T_WRITE;
+                        track_slot_reg  <= dut.alloc_slot;
+                        track_class_reg <= s_class;
+                    end
+                end
+                T_WRITE: begin
+                    if (port_rst) begin
+                        track_reg <= T_IDLE;
+                    end else if (wr_done) begin
+                        track_reg <= T_QUEUED;
+                        ahead_reg <= track_count - {7'd0, desc_grant[track_class_reg]};
+                    end
+                end
+                T_QUEUED: begin
+                    if (port_rst) begin
+                        track_reg <= T_IDLE;
+                    end else if (desc_grant[track_class_reg]) begin
+                        if (ahead_reg == 8'd0) begin
+                            track_reg <= T_READ;
+                        end else begin
+                            ahead_reg <= ahead_reg - 8'd1;
+                        end
+                    end
+                end
+                default: begin
+                    if (rd_end) begin
+                        track_reg       <= T_IDLE;
+                        freed_check_reg <= 1'b1;
+                    end
+                end
+            endcase
+        end
+    end
+
+    // Mark the queue entries between head and tail
+    reg [NC*DEPTH-1:0] queued;
+    integer i;
+    integer q;
+
+    always @(*) begin
+        for (q = 0; q < NC; q = q + 1) begin
+            for (i = 0; i < DEPTH; i = i + 1) begin
+                queued[q*DEPTH+i] = ({1'b0, i[PTR_W-1:0] - dut.head_reg[q*PTR_W+:PTR_W]} <
+                                     dut.level_reg[q*LEVEL_W+:LEVEL_W]);
+            end
+        end
+    end
+
+    // Place every slot: free, queued, under write or under read
+    localparam PLACES = NC * DEPTH + 4;
+
+    reg [PLACES*NS-1:0] places;
+
+    function one_place;
+        input [PLACES-1:0] place;
+        begin
+            one_place = (place != {PLACES{1'b0}}) && ((place & (place - 1'b1)) == {PLACES{1'b0}});
+        end
+    endfunction
+
+    reg [NS-1:0] under_read;
+    integer s;
+
+    always @(*) begin
+        for (s = 0; s < NS; s = s + 1) begin
+            for (i = 0; i < NC * DEPTH; i = i + 1) begin
+                places[s*PLACES+i] = queued[i] && (dut.queue_reg[i*SW+:SW] == s);
+            end
+            places[s*PLACES+NC*DEPTH]   = dut.free_reg[s];
+            places[s*PLACES+NC*DEPTH+1] = dut.wr_busy_reg && (dut.wr_slot_reg == s);
+            places[s*PLACES+NC*DEPTH+2] = dut.rd_busy_reg && (dut.rd_slot_reg == s);
+            places[s*PLACES+NC*DEPTH+3] = dut.out_valid_reg && dut.out_last_reg && (dut.out_slot_reg == s);
+            under_read[s] = places[s*PLACES+NC*DEPTH+2] || places[s*PLACES+NC*DEPTH+3];
+        end
+    end
+
+    // Check queues, reads, slots and the chosen descriptor
+    always @(*) begin
+        if (checking) begin
+            // Room, level and queue depth per class
+            for (c = 0; c < NC; c = c + 1) begin
+                assert (count_reg[8*c+:8] <= DEPTH);
+                assert ({5'd0, dut.level_reg[c*LEVEL_W+:LEVEL_W]} == count_reg[8*c+:8]);
+                assert (desc_valid[c] == (count_reg[8*c+:8] != 8'd0));
+                assert (class_room[c] == (!wr_on_reg && (count_reg[8*c+:8] != DEPTH)));
+            end
+
+            // A descriptor offered with room always finds a free slot
+            if (accept) begin
+                assert (dut.alloc_found);
+            end
+            assert (dut.wr_busy_reg == wr_on_reg);
+            assert (dut.wr_last == (wr_on_reg && (wr_left_reg == 8'd1)));
+
+            // Grant only a requested, waiting class with the read port idle
+            assert ((desc_grant & ~(desc_req & desc_valid)) == {NC{1'b0}});
+            assert ((desc_grant & (desc_grant - 1'b1)) == {NC{1'b0}});
+            if (|desc_grant) begin
+                assert (!port_rst);
+                assert (!rd_on_reg || rd_end);
+            end
+
+            // Words follow the grant, one per cycle, last and drop on the last
+            assert (desc_word_valid == (rd_on_reg ? (3'b001 << rd_class_reg) : 3'b000));
+            assert (desc_word_last == rd_end);
+            assert (desc_word_drop == (rd_end && (rd_stale_reg || port_rst || (port_epoch != rd_epoch_reg))));
+            if (rd_on_reg) begin
+                assert (under_read[rd_slot_reg]);
+            end
+
+            // Every slot in exactly one place, no write to a slot under read
+            for (s = 0; s < NS; s = s + 1) begin
+                assert (one_place(places[s*PLACES+:PLACES]));
+                if (!dut.free_reg[s] && dut.free_next[s]) begin
+                    assert ((dut.out_valid_reg && dut.out_last_reg && (dut.out_slot_reg == s)) ||
+                            (port_rst && !(dut.rd_busy_reg && (dut.rd_slot_reg == s))));
+                end
+            end
+            if (dut.wr_busy_reg) begin
+                assert (!under_read[dut.wr_slot_reg]);
+            end
+
+            // Sequencer state against the interface, to make the proof inductive
+            if (wr_on_reg) begin
+                assert ((wr_left_reg != 8'd0) && (wr_left_reg <= words_of(wr_class_reg)));
+                assert (dut.wr_class_reg == wr_class_reg);
+                assert ({4'd0, dut.wr_word_reg} == words_of(wr_class_reg) - wr_left_reg);
+                assert (!dut.free_reg[dut.wr_slot_reg]);
+                assert (count_reg[8*wr_class_reg+:8] < DEPTH);
+            end
+            assert (dut.out_valid_reg == rd_on_reg);
+            assert (dut.rd_busy_reg == (rd_on_reg && (rd_left_reg != 8'd1)));
+            if (rd_on_reg) begin
+                assert ((rd_left_reg != 8'd0) && (rd_left_reg <= words_of(rd_class_reg)));
+                assert (dut.out_class_reg == rd_class_reg);
+                assert (dut.out_last_reg == rd_end);
+                assert (dut.out_slot_reg == rd_slot_reg);
+                assert (dut.rd_epoch_reg == rd_epoch_reg);
+                assert (dut.rd_stale_reg == rd_stale_reg);
+            end
+            if (dut.rd_busy_reg) begin
+                assert (dut.rd_slot_reg == rd_slot_reg);
+                assert (dut.rd_class_reg == rd_class_reg);
+                assert ({4'd0, dut.rd_word_reg} == words_of(rd_class_reg) - rd_left_reg + 8'd1);
+            end
+            assert (dut.u_read_arb.pointer_reg < NC);
+            assert (!wr_on_reg || (wr_class_reg < NC));
+            assert (!rd_on_reg || (rd_class_reg < NC));
+            assert ((track_reg == T_IDLE) || (track_class_reg < NC));
+
+            // The chosen descriptor keeps its slot and its place in its class
+            if (track_reg == T_WRITE) begin
+                assert (wr_on_reg && (wr_class_reg == track_class_reg));
+                assert (dut.wr_slot_reg == track_slot_reg);
+            end
+            if (track_reg == T_QUEUED) begin
+                assert (ahead_reg < track_count);
+                assert (track_queued == track_slot_reg);
+                if (desc_grant[track_class_reg] && (ahead_reg == 8'd0)) begin
+                    assert (dut.head_slot == track_slot_reg);
+                end
+            end
+            if (track_reg == T_READ) begin
+                assert (rd_on_reg && (rd_class_reg == track_class_reg));
+                assert (rd_slot_reg == track_slot_reg);
+                assert (!dut.free_reg[track_slot_reg]);
+            end
+
+            // Free the slot in the cycle after its last word
+            if (freed_check_reg) begin
+                assert (dut.free_reg[track_slot_reg]);
+            end
+        end
+    end
+
+endmodule
