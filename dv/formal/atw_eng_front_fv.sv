@@ -1,0 +1,197 @@
+// Engine front end proof harness
+
+`include "atw_defs.vh"
+
+module atw_eng_front_fv #(
+    parameter NUM_PORTS  = 2,
+    parameter NUM_WORK   = 1,
+    parameter DESC_WORDS = 2,
+    parameter GRANT_WAIT = 1,
+    parameter JOB_CYCLES = 3,
+    parameter REC_W      = 4
+) (
+    input wire                                  clk,
+    input wire                                  rst_n,
+    input wire [                 NUM_PORTS-1:0] s_desc_valid,
+    input wire [                 NUM_PORTS-1:0] s_desc_grant,
+    input wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] s_desc_word_data,
+    input wire [                 NUM_PORTS-1:0] s_desc_word_drop,
+    input wire [                 NUM_PORTS-1:0] s_rec_valid,
+    input wire [           NUM_PORTS*REC_W-1:0] s_rec_data,
+    input wire [                  NUM_WORK-1:0] work_req,
+    input wire                                  m_item_ready
+);
+
+    localparam NP = NUM_PORTS;
+    localparam NC = NUM_WORK + 2;
+    localparam PORT_INDEX_W = (NP > 1) ? $clog2(NP) : 1;
+    localparam DESC_W = DESC_WORDS * `ATW_DESC_WORD_W;
+
+    // Service bound of the engine front end section
+    localparam FETCH = 2 + DESC_WORDS + GRANT_WAIT;
+    localparam TURN = NC * JOB_CYCLES + FETCH;
+    localparam PORT_TURN = NP * TURN;
+
+    wire [        NP-1:0] s_desc_req;
+    wire [        NP-1:0] s_rec_ready;
+    wire                  m_item_valid;
+    wire [        NC-1:0] m_item_kind;
+    wire [PORT_INDEX_W-1:0] m_item_port;
+    wire [    DESC_W-1:0] m_item_desc;
+    wire [     REC_W-1:0] m_item_rec;
+
+    // Words of each port's descriptor read, driven by the store model below
+    reg  [        NP-1:0] word_valid;
+    reg  [        NP-1:0] word_last;
+
+    atw_eng_front #(
+        .NUM_PORTS (NP),
+        .NUM_WORK  (NUM_WORK),
+        .DESC_W    (DESC_W),
+        .DESC_WORDS(DESC_WORDS),
+        .REC_W     (REC_W)
+    ) dut (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .s_desc_valid     (s_desc_valid),
+        .s_desc_req       (s_desc_req),
+        .s_desc_grant     (s_desc_grant),
+        .s_desc_word_valid(word_valid),
+        .s_desc_word_data (s_desc_word_data),
+        .s_desc_word_last (word_last),
+        .s_desc_word_drop (s_desc_word_drop),
+        .s_rec_valid      (s_rec_valid),
+        .s_rec_data       (s_rec_data),
+        .s_rec_ready      (s_rec_ready),
+        .work_req         (work_req),
+        .m_item_valid     (m_item_valid),
+        .m_item_ready     (m_item_ready),
+        .m_item_kind      (m_item_kind),
+        .m_item_port      (m_item_port),
+        .m_item_desc      (m_item_desc),
+        .m_item_rec       (m_item_rec)
+    );
+
+    // Start in reset
+    reg started_reg = 1'b0;
+
+    always @(posedge clk) begin
+        started_reg <= 1'b1;
+    end
+
+    wire checking = started_reg && rst_n;
+
+    // Model each port's descriptor store: a grant within GRANT_WAIT cycles of
+    // the request, then DESC_WORDS words on consecutive cycles
+    reg [8*NP-1:0] read_left_reg;
+    reg [8*NP-1:0] grant_wait_reg;
+    integer p;
+
+    always @(posedge clk) begin
+        for (p = 0; p < NP; p = p + 1) begin
+            if (!rst_n) begin
+                read_left_reg[8*p+:8]  <= 8'd0;
+                grant_wait_reg[8*p+:8] <= 8'd0;
+            end else begin
+                if (s_desc_grant[p]) begin
+                    read_left_reg[8*p+:8] <= DESC_WORDS;
+                end else if (read_left_reg[8*p+:8] != 8'd0) begin
+                    read_left_reg[8*p+:8] <= read_left_reg[8*p+:8] - 8'd1;
+                end
+                if (s_desc_req[p] && s_desc_valid[p] && !s_desc_grant[p]) begin
+                    grant_wait_reg[8*p+:8] <= grant_wait_reg[8*p+:8] + 8'd1;
+                end else begin
+                    grant_wait_reg[8*p+:8] <= 8'd0;
+                end
+            end
+        end
+    end
+
+    always @(*) begin
+        for (p = 0; p < NP; p = p + 1) begin
+            word_valid[p] = (read_left_reg[8*p+:8] != 8'd0);
+            word_last[p]  = (read_left_reg[8*p+:8] == 8'd1);
+        end
+    end
+
+    // Model the engine: it takes the next item at most JOB_CYCLES after the last
+    reg [7:0] since_take_reg;
+    wire      engine_take = m_item_valid && m_item_ready;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_take_reg <= JOB_CYCLES;
+        end else if (engine_take) begin
+            since_take_reg <= 8'd1;
+        end else if (since_take_reg < JOB_CYCLES) begin
+            since_take_reg <= since_take_reg + 8'd1;
+        end
+    end
+
+    always @(*) begin
+        if (!started_reg) begin
+            assume (!rst_n);
+        end
+        for (p = 0; p < NP; p = p + 1) begin
+            if (s_desc_grant[p]) begin
+                assume (s_desc_req[p] && s_desc_valid[p] && (read_left_reg[8*p+:8] == 8'd0));
+            end
+            if (s_desc_req[p] && s_desc_valid[p] && (grant_wait_reg[8*p+:8] >= GRANT_WAIT)) begin
+                assume (s_desc_grant[p]);
+            end
+            if (s_desc_word_drop[p]) begin
+                assume (word_last[p]);
+            end
+        end
+        if (m_item_valid && (since_take_reg >= JOB_CYCLES)) begin
+            assume (m_item_ready);
+        end
+    end
+
+    // Class requests and takes as the engine front end section names them
+    wire [NC-1:0] class_wants = {work_req, |s_desc_valid, |s_rec_valid};
+    wire [NC-1:0] class_taken = dut.take ? dut.class_grant : {NC{1'b0}};
+    wire [NP-1:0] desc_taken = (dut.take && dut.class_grant[1]) ? dut.desc_grant : {NP{1'b0}};
+
+    // Count the cycles each class, record and descriptor has waited
+    reg [16*NC-1:0] class_wait_reg;
+    reg [16*NP-1:0] rec_wait_reg;
+    reg [16*NP-1:0] desc_wait_reg;
+    integer k;
+
+    always @(posedge clk) begin
+        for (k = 0; k < NC; k = k + 1) begin
+            if (!rst_n || !class_wants[k] || class_taken[k]) begin
+                class_wait_reg[16*k+:16] <= 16'd0;
+            end else if (class_wait_reg[16*k+:16] != 16'hFFFF) begin
+                class_wait_reg[16*k+:16] <= class_wait_reg[16*k+:16] + 16'd1;
+            end
+        end
+        for (p = 0; p < NP; p = p + 1) begin
+            if (!rst_n || !s_rec_valid[p] || s_rec_ready[p]) begin
+                rec_wait_reg[16*p+:16] <= 16'd0;
+            end else if (rec_wait_reg[16*p+:16] != 16'hFFFF) begin
+                rec_wait_reg[16*p+:16] <= rec_wait_reg[16*p+:16] + 16'd1;
+            end
+            if (!rst_n || !s_desc_valid[p] || desc_taken[p]) begin
+                desc_wait_reg[16*p+:16] <= 16'd0;
+            end else if (desc_wait_reg[16*p+:16] != 16'hFFFF) begin
+                desc_wait_reg[16*p+:16] <= desc_wait_reg[16*p+:16] + 16'd1;
+            end
+        end
+    end
+
+    // Check the service bounds
+    always @(*) begin
+        if (checking) begin
+            for (k = 0; k < NC; k = k + 1) begin
+                assert (class_wait_reg[16*k+:16] <= TURN);
+            end
+            for (p = 0; p < NP; p = p + 1) begin
+                assert (rec_wait_reg[16*p+:16] <= PORT_TURN);
+                assert (desc_wait_reg[16*p+:16] <= PORT_TURN);
+            end
+        end
+    end
+
+endmodule
