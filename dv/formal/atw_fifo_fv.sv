@@ -2,7 +2,8 @@
 
 module atw_fifo_fv #(
     parameter WIDTH = 4,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter ENDS_ONLY = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -98,7 +99,11 @@ module atw_fifo_fv #(
             assert ({{(8 - LEVEL_W) {1'b0}}, level} == count_reg);
             assert (!tracking_reg || (ahead_reg < count_reg));
             if (tracking_reg && pop && (ahead_reg == 8'd0)) begin
-                assert (m_data == tracked_data_reg);
+                if (ENDS_ONLY) begin
+                    assert ((m_data[0] == tracked_data_reg[0]) && (m_data[WIDTH-1] == tracked_data_reg[WIDTH-1]));
+                end else begin
+                    assert (m_data == tracked_data_reg);
+                end
             end
         end
         if (!rst_n) begin
