@@ -1590,40 +1590,72 @@ dv/known_issues.list as ``formal_<unit>_<task>``.
 Every proof in the table below is unbounded. Where a proof runs by k-induction, the harness also
 asserts the invariants that make it inductive (for example the divider state
 against the harness's count of cycles since acceptance), and these are proved
-with the rest. Every property is also written as concurrent SVA in the unit's
-bound checker in dv/checkers, so it runs in every Verilator test.
+with the rest. Every property of the first six units is also written as
+concurrent SVA in the unit's bound checker in dv/checkers, so it runs in every
+Verilator test. The three stores and the front end share part of their
+properties with their bound checkers, and the cycle bounds of the front end
+are only in the proof.
 
-============= ====================================================== =================== ===========
-Unit          Properties                                             Sizes (tasks)       Engine
-============= ====================================================== =================== ===========
-atw_rr_arb    At most one grant, a grant only to a requester,        N = 2, 3, 7         abc pdr
-              ``grant_valid`` and ``grant_index`` consistent, a
-              held request passed over by at most N - 1 grants
-atw_arith     Grants one-hot and only to a requester, nothing        3 and 7 multiply    smtbmc
-              accepted in reset, every multiply answered exactly     clients, 2 and 3    yices,
-              once on its own client's bit 4 cycles after            divide clients      induction
-              acceptance with its own tag, every divide answered                         depth 4
-              exactly once 51 cycles after acceptance with its own
-              tag and none accepted while one runs, every client
-              accepted within ``NUM_MUL`` - 1 or ``NUM_DIV`` x 51
-              cycles
-atw_clk_dom   Nanoseconds below 10^9, time rising every cycle        one domain          smtbmc
-              unless the step epoch moves (or the seconds wrap at                        yices,
-              2^48), ``stepped`` exactly with the epoch change, the                      induction
-              slew of each cycle at most ``SLEW_RATE`` forward and                       depth 5
-              the smaller of ``SLEW_RATE`` and half of ``INC`` back
-atw_clk       LocalClock nanoseconds below 10^9 and never falling,   two domains         smtbmc
-              domain nanoseconds below 10^9, time-of-day outputs                         yices,
-              equal to the broadcast, the step event exactly when                        induction
-              an epoch moves                                                             depth 3
-atw_edit      No idle cycle inside a PHY TX frame, ``sof`` exactly   2 ports, 1 domain   abc pdr
-              on the first beat of each frame, with port resets
-atw_fifo      ``s_ready`` low when full, in reset and during         depth 4 and 5,      abc pdr
-              ``clear``, ``m_valid`` exactly when not empty, level   width 4
-              equal to an independent count, and order: a freely
-              chosen entry leaves unchanged after exactly the
-              entries pushed before it
-============= ====================================================== =================== ===========
+============== ====================================================== =================== ===========
+Unit           Properties                                             Sizes (tasks)       Engine
+============== ====================================================== =================== ===========
+atw_rr_arb     At most one grant, a grant only to a requester,        N = 2, 3, 7         abc pdr
+               ``grant_valid`` and ``grant_index`` consistent, a
+               held request passed over by at most N - 1 grants
+atw_arith      Grants one-hot and only to a requester, nothing        3 and 7 multiply    smtbmc
+               accepted in reset, every multiply answered exactly     clients, 2 and 3    yices,
+               once on its own client's bit 4 cycles after            divide clients      induction
+               acceptance with its own tag, every divide answered                         depth 4
+               exactly once 51 cycles after acceptance with its own
+               tag and none accepted while one runs, every client
+               accepted within ``NUM_MUL`` - 1 or ``NUM_DIV`` x 51
+               cycles
+atw_clk_dom    Nanoseconds below 10^9, time rising every cycle        one domain          smtbmc
+               unless the step epoch moves (or the seconds wrap at                        yices,
+               2^48), ``stepped`` exactly with the epoch change, the                      induction
+               slew of each cycle at most ``SLEW_RATE`` forward and                       depth 5
+               the smaller of ``SLEW_RATE`` and half of ``INC`` back
+atw_clk        LocalClock nanoseconds below 10^9 and never falling,   two domains         smtbmc
+               domain nanoseconds below 10^9, time-of-day outputs                         yices,
+               equal to the broadcast, the step event exactly when                        induction
+               an epoch moves                                                             depth 3
+atw_edit       No idle cycle inside a PHY TX frame, ``sof`` exactly   2 ports, 1 domain   abc pdr
+               on the first beat of each frame, with port resets
+atw_fifo       ``s_ready`` low when full, in reset and during         depth 4 and 5,      abc pdr
+               ``clear``, ``m_valid`` exactly when not empty, level   width 4 on flops,
+               equal to an independent count, and order: a freely    depth 4, width
+               chosen entry leaves unchanged after exactly the        1,025 on RAM
+               entries pushed before it                               (ram_d4)
+atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2 per      smtbmc
+               independent count that never passes the class depth,   class, 3, 4 and 2   bitwuzla,
+               every offer with room finding a free slot, grants      words of 2 bits     induction
+               one-hot and only to a requesting class with a          (small)             depth 2
+               descriptor while the read port is idle and no port
+               reset, the words of each read on consecutive cycles
+               with ``last`` and ``drop`` on the last, every slot in
+               exactly one place (free, queued, under write, under
+               read), no write to a slot under read, a slot freed
+               only in the cycle after its last word or by a port
+               reset when it is not under read, and order: a freely
+               chosen descriptor keeps its slot and is granted after
+               exactly the descriptors of its class queued before it
+atw_tx_store   Every used slot owned by exactly one line or the       2 engines, 3 lines, abc pdr
+               builder, a body opens only a free slot and one is      4 slots of 4 words
+               always found, every word written into the slot of its  of 2 bits (slots,
+               own line and never into a held slot or one that        data)
+               another line owns, and every word that the builder
+               reads from the slot it holds equal to the word written
+               for that request
+atw_tsu_store  ``s_ready`` exactly when not full and not clearing,    depth 4 and 5,      abc pdr
+               level equal to an independent count, the head shown in width 4
+               the cycle after any cycle without a push, and order: a
+               freely chosen entry leaves unchanged after exactly the
+               entries pushed before it
+atw_eng_front  Every requesting class taken within R cycles and every three sets, see     abc pdr
+               waiting record and descriptor of a port within         below
+               NUM_PORTS x R cycles, R as the engine front end
+               section of the interface specification states it
+============== ====================================================== =================== ===========
 
 The arithmetic engine's data path is not in the cone of any of these
 properties, so Yosys removes it and the multiplier and divider results are
@@ -1644,17 +1676,90 @@ not proved. Those results are compared with the reference model in the
 - ``INC_NS`` is written with 2 or more for the domain clock. Below 2 ns the
   frequency adjust (up to 0.5 ns) and a backward slew (up to 1 ns) can exceed
   the increment, which then wraps and moves the clock forward by about 64 ns.
+- The parser offers only the three descriptor classes.
+- Engines write each body from word 0 in index order, at most one body per
+  line, with the last word flagged. The builder takes a line only while it
+  holds no slot (or in its ``build_done`` cycle), takes or drops only a line
+  whose body is complete or that has none, never both in one cycle, and reads
+  only the slot it holds.
+- The descriptor store of a port grants the front end only while the front
+  end requests that port, a descriptor waits and no read of that port is in
+  progress. It grants within *W* cycles of the request and then sends *N*
+  words on consecutive cycles, with ``drop`` only on the last. The engine
+  takes an item at most *J* cycles after it took the one before. Records,
+  descriptors and work requests are otherwise free, and each bound is checked
+  only while its request is held.
 
-Two proofs did not close and are not in ``make formal``. The FIFO's RAM
-variant (more than 4,096 bits, with the read stage of the RAM wrapper)
-needs words of at least 1,025 bits at depth 4, and a bounded run reached only
-3 steps in 40 s. The length of each frame through the editor (PHY TX frame
-as long as the MAC TX frame) did not converge in abc pdr after 10 minutes,
-and a bounded run took 14 minutes for its 21st step, about where the first
-frame leaves the 18-stage line. Both are checked only by the bound checkers
-in simulation: the FIFO order by ``atw_fifo_chk`` (the ``wrap`` test runs
-700 x 16 and 300 x 20 FIFOs on the RAM variant) and the frame length by
-``a_phy_length`` in ``atw_edit_chk``.
+The front end is proved for three sets of (NUM_PORTS, NUM_WORK, *N*, *W*,
+*J*): (2, 1, 2, 1, 3), (2, 1, 3, 2, 1) and (3, 3, 2, 1, 2), so *F* is 5, 7
+and 5 cycles and *R* is 14, 10 and 15 cycles. The second has the shape of the
+pdelay engine, whose *F* is many times its *J*. With *R* lowered by one cycle
+the first set still passes, so the bound is not tight at that size.
+
+The descriptor store and the TX body memory take their sizes from
+atw_defs.vh, not from parameters. Their .sby files define ``ATW_DEFS_VH`` on
+the read_slang command line, so that the shared file is skipped, and set the
+few definitions that the unit reads to the sizes of the table. The sizes keep
+the margins of the product: the descriptor store has more slots than its
+queues hold plus one descriptor under write and two under read, and the TX
+body memory has one slot per line and one for the builder. At the product
+sizes the descriptor store did not close. The induction spent more than 10
+minutes on one step with yices and more than 3 minutes with bitwuzla, and abc
+pdr had not finished after 4 minutes.
+
+The RAM wrappers are read with a model behind them. The descriptor and
+timestamp stores use the flop path of their wrapper (``ATW_RAM_FLOPS``). The
+descriptor store proof compares no data word, so Yosys removes its memory, and
+the words read are compared with the words written only by
+``atw_desc_store_chk`` in simulation. The TX body memory and the FIFO's RAM
+variant use the macro path of ``atw_ram_2p``, with the write hold and the read
+forwarding of the product, over a model of the 64 x 32 SRAM macro in
+dv/formal. For the TX body memory the model (atw_sram_2p_64x32_fv.v) stores
+one row, which the harness chooses freely and holds, so the data check covers
+every word of every slot. For the FIFO the model
+(atw_sram_2p_64x32_rows_fv.v) stores rows 0 to 7. Both models return a free
+value for a row that they do not store and for a read of a row that port A
+writes in the same cycle, where the macro output is undefined.
+
+The FIFO's RAM variant needs more than 4,096 bits, so the task ``ram_d4``
+runs it at depth 4 with words of 1,025 bits and compares only bits 0 and
+1,024 of the chosen entry. The FIFO moves every bit alike, and the other bits
+leave the cone of the proof.
+
+The timestamp store has no FCS or handle port, and the egress path that
+fills it checks no FCS. Its proof shows that an entry is stored only on
+``s_valid`` and ``s_ready`` and leaves unchanged and in order, so a record
+keeps the handle it was pushed with. That ``atw_tsu`` pushes each record with
+the handle of its own frame is not proved.
+
+Each new proof was run on a copy of the RTL with one planted fault, and every
+run failed:
+
+============== ======================================================== ================
+Task           Fault                                                    Result
+============== ======================================================== ================
+desc_store     A slot is freed with the first word of its read          Step 5 (bounded
+                                                                        run of 16)
+desc_store     A finished write goes to the head of its queue, not      Step 7 (bounded
+               the tail                                                 run of 16)
+tx_store       A take leaves its line open                              Step 3
+tx_store data  The last word of a body is not written                   Step 4 (slots
+                                                                        passes)
+tsu_store      A pop fetches the same entry again                       Step 5
+eng_front      The class arbiter does not move on past a descriptor     Step 17
+fifo ram_d4    The RAM wrapper does not forward a held write            Step 7
+fifo ram_d4    The RAM is read at the write pointer                     Step 9
+============== ======================================================== ================
+
+The two descriptor store faults leave the induction undecided at depth 2, and
+a bounded run from reset finds the failure. ``make formal`` runs 22 tasks
+and took 127 s of CPU (user and system) and 108 s of wall time with JOBS=2.
+
+The length of each frame through the editor (PHY TX frame as long as the MAC
+TX frame) did not converge in abc pdr after 10 minutes, and a bounded run
+took 14 minutes for its 21st step, about where the first frame leaves the
+18-stage line, so it is not in ``make formal``. It is checked only by
+``a_phy_length`` in ``atw_edit_chk`` in simulation.
 
 Results on the current design
 -----------------------------

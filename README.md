@@ -112,7 +112,7 @@ make lint elab test mutants
 | `make regress SEEDS=n` | Every top-level line of dv/tests.list on *n* seeds of its own, the line's seed x 1000 + 1 to + *n*. Each run prints its seed and the `make test TEST=<name> SEED=<seed>` line that repeats it, and the last line counts the runs and the failures; `TEST` selects lines |
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
-| `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and FIFO, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
+| `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
@@ -124,8 +124,8 @@ after the other, so every target reports even after one fails. It takes
 prints the wall and CPU time of each target, and closes with the count of
 passed and failed tests, in which lint, elab and mutants count as one each and
 the known issues as skipped. `make model`, `make formal`, `make test-long`,
-`make regress` and `make synth` are not part of CI. `make formal` needs `sby` with yices and
-yosys-abc.
+`make regress` and `make synth` are not part of CI. `make formal` needs `sby` with yices, bitwuzla
+and yosys-abc.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -177,7 +177,7 @@ Each figure is from one seed.
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19, see known issues); rows 7 (`io_out`) and 16 (`mon`) were still running | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | before the SRAM stores: +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros (the run on this design has not finished, so the 650,000-cell and 90,000-flip-flop budget is not yet shown) | `make synth` |
-| unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO) passed, all unbounded | all | 12 of 13 tasks, the 13th a known issue; 30 s of CPU (48 s with JOBS=3 on a loaded machine) | `make formal` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 21 of 22 tasks, the 22nd a known issue; 127 s of CPU (108 s wall) with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not met: `make lint elab test mutants` with 6 jobs took 55 min to the end of `make test` on a machine shared with a synthesis and a two-core run; `.ci/run` pinned to two cores (`taskset -c 0,1`, the other six cores busy) had finished 48 of 71 tests after 110 min, on a tree a few commits older (see known issues) | `.ci/run` |
 
 The long tests (`storm`, `chain_4d`, `liar`, `onestep_chain`, `mixed_chain`)
@@ -263,10 +263,15 @@ checkers moved the rate (see known issues).
   specification (`NUM_MUL` - 1), because `atw_arith` holds every client off
   until `active_reg` is set (task `atw_arith_mul3_exit`, listed in
   dv/known_issues.list). Client requests come from reset registers, so no
-  test has met it. The frame length through the editor and the order of the
-  FIFO's RAM variant have no closed proof and are checked only by the bound
-  checkers in simulation. The descriptor, record and TX body stores and the
-  engine front ends have no proof yet. `make formal` is not in CI.
+  test has met it. The frame length through the editor has no closed proof and is
+  checked only by its bound checker in simulation. The descriptor store and
+  the TX body memory are proved only at small sizes set in place of
+  rtl/atw_defs.vh, because the descriptor store's induction at the product
+  size did not finish a step in 10 minutes. The descriptor store proof
+  compares no data word, the FIFO's RAM variant is compared on bits 0 and
+  1,024 only, and that the TSU pushes each two-step record with its own
+  frame's handle is not proved (the timestamp store has no FCS or handle
+  port). `make formal` is not in CI.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
   test runs at that size.
 - The editor rate unit no longer takes a 12.5 ns step back when the
