@@ -2,7 +2,9 @@
 
 `include "atw_defs.vh"
 
-module atw_desc_store_fv (
+module atw_desc_store_fv #(
+    parameter CHECK_DATA = 0
+) (
     input wire                        clk,
     input wire                        rst_n,
     input wire                        port_rst,
@@ -11,7 +13,8 @@ module atw_desc_store_fv (
     input wire [                 1:0] s_class,
     input wire [ `ATW_DESC_MAX_W-1:0] s_data,
     input wire [`ATW_NUM_CLASSES-1:0] desc_req,
-    input wire                        mark
+    input wire                        mark,
+    input wire [`ATW_DESC_SLOT_W+`ATW_DESC_STRIDE_W-1:0] watch
 );
 
     localparam NC = `ATW_NUM_CLASSES;
@@ -22,6 +25,8 @@ module atw_desc_store_fv (
     localparam DEPTH = `ATW_CLASS_FIFO_DEPTH;
     localparam PTR_W = $clog2(DEPTH);
     localparam LEVEL_W = $clog2(DEPTH + 1);
+    localparam XW = `ATW_DESC_STRIDE_W;
+    localparam MW = `ATW_DESC_MAX_W;
 
     wire [NC-1:0] class_room;
     wire [NC-1:0] desc_valid;
@@ -153,6 +158,7 @@ module atw_desc_store_fv (
     reg  [     1:0] track_reg;
     reg  [  SW-1:0] track_slot_reg;
     reg  [     1:0] track_class_reg;
+    reg  [  MW-1:0] track_data_reg;
     reg  [     7:0] ahead_reg;
     reg             freed_check_reg;
     wire [     7:0] track_count = count_reg[8*track_class_reg+:8];
@@ -170,6 +176,7 @@ module atw_desc_store_fv (
                     if (accept && mark) begin
                         track_reg       <= T_WRITE;
                         track_slot_reg  <= dut.alloc_slot;
+                        track_data_reg  <= s_data;
                         track_class_reg <= s_class;
                     end
                 end
@@ -241,6 +248,59 @@ module atw_desc_store_fv (
             places[s*PLACES+NC*DEPTH+2] = dut.rd_busy_reg && (dut.rd_slot_reg == s);
             places[s*PLACES+NC*DEPTH+3] = dut.out_valid_reg && dut.out_last_reg && (dut.out_slot_reg == s);
             under_read[s] = places[s*PLACES+NC*DEPTH+2] || places[s*PLACES+NC*DEPTH+3];
+        end
+    end
+
+    // Watch one word of the memory, the same row in the SRAM model
+    reg [SW+XW-1:0] watch_reg;
+    reg [   WW-1:0] shadow_reg;
+    reg             shadow_valid_reg = 1'b0;
+
+    always @(posedge clk) begin
+        watch_reg <= watch;
+        if (dut.wr_busy_reg && ({dut.wr_slot_reg, dut.wr_word_reg} == watch)) begin
+            shadow_valid_reg <= 1'b1;
+            shadow_reg       <= dut.stage_reg[WW-1:0];
+        end
+    end
+
+    always @(*) begin
+        if (started_reg) begin
+            assume (watch == watch_reg);
+        end
+        assume (dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.watch_row == {{(6 - SW - XW) {1'b0}}, watch});
+    end
+
+    wire [  SW-1:0] watch_slot = watch[SW+XW-1:XW];
+    wire [  XW-1:0] watch_word = watch[XW-1:0];
+    wire [  WW-1:0] watch_data = track_data_reg[watch_word*WW+:WW];
+    wire [     7:0] out_word = words_of(rd_class_reg) - rd_left_reg;
+    wire            watched = (track_reg != T_IDLE) && (track_slot_reg == watch_slot) &&
+                              ({{(8 - XW) {1'b0}}, watch_word} < words_of(track_class_reg));
+    wire            written = (track_reg == T_QUEUED) || (track_reg == T_READ) ||
+                              ((track_reg == T_WRITE) && (dut.wr_word_reg > watch_word));
+    wire            pend_watch = dut.u_ram.g_macro.pend_valid_reg && (dut.u_ram.g_macro.pend_addr_reg == watch);
+    wire [  WW-1:0] row_data = dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.row_reg[WW-1:0];
+
+    // Check the words of the chosen descriptor, and the memory also in reset
+    always @(*) begin
+        if (CHECK_DATA && started_reg) begin
+            if (pend_watch) begin
+                assert (shadow_valid_reg && (dut.u_ram.g_macro.pend_data_reg == shadow_reg));
+            end else if (shadow_valid_reg) begin
+                assert (row_data == shadow_reg);
+            end
+        end
+        if (CHECK_DATA && checking) begin
+            if (watched && written) begin
+                assert (shadow_valid_reg && (shadow_reg == watch_data));
+            end
+            if (watched && (track_reg == T_WRITE) && (dut.wr_word_reg <= watch_word)) begin
+                assert (dut.stage_reg[(watch_word-dut.wr_word_reg)*WW+:WW] == watch_data);
+            end
+            if (watched && (track_reg == T_READ) && (out_word == watch_word)) begin
+                assert (desc_word_data == watch_data);
+            end
         end
     end
 
