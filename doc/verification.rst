@@ -1623,13 +1623,13 @@ atw_edit       No idle cycle inside a PHY TX frame, ``sof`` exactly   2 ports, 1
                on the first beat of each frame, with port resets
 atw_fifo       ``s_ready`` low when full, in reset and during         depth 4 and 5,      abc pdr
                ``clear``, ``m_valid`` exactly when not empty, level   width 4 on flops,
-               equal to an independent count, and order: a freely    depth 4, width
+               equal to an independent count, and order: a freely     depth 4, width
                chosen entry leaves unchanged after exactly the        1,025 on RAM
                entries pushed before it                               (ram_d4)
 atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2 per      smtbmc
                independent count that never passes the class depth,   class, 3, 4 and 2   bitwuzla,
                every offer with room finding a free slot, grants      words of 2 bits     induction
-               one-hot and only to a requesting class with a          (small)             depth 2
+               one-hot and only to a requesting class with a          (small, data)       depth 2
                descriptor while the read port is idle and no port
                reset, the words of each read on consecutive cycles
                with ``last`` and ``drop`` on the last, every slot in
@@ -1637,8 +1637,10 @@ atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2
                read), no write to a slot under read, a slot freed
                only in the cycle after its last word or by a port
                reset when it is not under read, and order: a freely
-               chosen descriptor keeps its slot and is granted after
-               exactly the descriptors of its class queued before it
+               chosen descriptor keeps its slot, is granted after
+               exactly the descriptors of its class queued before it,
+               and every word of it is read out equal to the word
+               written
 atw_tx_store   Every used slot owned by exactly one line or the       2 engines, 3 lines, abc pdr
                builder, a body opens only a free slot and one is      4 slots of 4 words
                always found, every word written into the slot of its  of 2 bits (slots,
@@ -1700,26 +1702,26 @@ The descriptor store and the TX body memory take their sizes from
 atw_defs.vh, not from parameters. Their .sby files define ``ATW_DEFS_VH`` on
 the read_slang command line, so that the shared file is skipped, and set the
 few definitions that the unit reads to the sizes of the table. The sizes keep
-the margins of the product: the descriptor store has more slots than its
-queues hold plus one descriptor under write and two under read, and the TX
-body memory has one slot per line and one for the builder. At the product
-sizes the descriptor store did not close. The induction spent more than 10
-minutes on one step with yices and more than 3 minutes with bitwuzla, and abc
-pdr had not finished after 4 minutes.
+what the product relies on: every offer with room finds a free slot in the
+descriptor store, which the proof checks, and the TX body memory has one slot
+per line and one for the builder. At the product sizes the slot properties of
+the descriptor store did not close. The induction did not finish one step in
+10 minutes with yices (on an earlier form of the slot count) or in 2 minutes
+with bitwuzla, and abc pdr had not finished after 4 minutes.
 
-The RAM wrappers are read with a model behind them. The descriptor and
-timestamp stores use the flop path of their wrapper (``ATW_RAM_FLOPS``). The
-descriptor store proof compares no data word, so Yosys removes its memory, and
-the words read are compared with the words written only by
-``atw_desc_store_chk`` in simulation. The TX body memory and the FIFO's RAM
-variant use the macro path of ``atw_ram_2p``, with the write hold and the read
-forwarding of the product, over a model of the 64 x 32 SRAM macro in
-dv/formal. For the TX body memory the model (atw_sram_2p_64x32_fv.v) stores
-one row, which the harness chooses freely and holds, so the data check covers
-every word of every slot. For the FIFO the model
-(atw_sram_2p_64x32_rows_fv.v) stores rows 0 to 7. Both models return a free
-value for a row that they do not store and for a read of a row that port A
-writes in the same cycle, where the macro output is undefined.
+The RAM wrappers are read with a model behind them. The timestamp store uses
+the flop path of its wrapper (``ATW_RAM_FLOPS``). The descriptor store, the TX
+body memory and the FIFO's RAM variant use the macro path of ``atw_ram_2p``,
+with the write hold and the read forwarding of the product, over a model of
+the 64 x 32 SRAM macro in dv/formal. For the two stores the model
+(atw_sram_2p_64x32_fv.v) stores one row, which the harness chooses freely and
+holds, so the data checks cover every word of every slot. For the FIFO the
+model (atw_sram_2p_64x32_rows_fv.v) stores rows 0 to 7. Both models return a
+free value for a row that they do not store and for a read of a row that port
+A writes in the same cycle, where the macro output is undefined. The
+descriptor store's ``data`` task also asserts that the watched row and the
+wrapper's held write agree with the last word written to that row, which
+makes its induction close.
 
 The FIFO's RAM variant needs more than 4,096 bits, so the task ``ram_d4``
 runs it at depth 4 with words of 1,025 bits and compares only bits 0 and
@@ -1742,6 +1744,9 @@ desc_store     A slot is freed with the first word of its read          Step 5 (
                                                                         run of 16)
 desc_store     A finished write goes to the head of its queue, not      Step 7 (bounded
                the tail                                                 run of 16)
+desc_store     The staged descriptor is not shifted, so every word is   Step 3 (bounded
+data           written as word 0                                        run of 16, small
+                                                                        passes)
 tx_store       A take leaves its line open                              Step 3
 tx_store data  The last word of a body is not written                   Step 4 (slots
                                                                         passes)
@@ -1751,9 +1756,14 @@ fifo ram_d4    The RAM wrapper does not forward a held write            Step 7
 fifo ram_d4    The RAM is read at the write pointer                     Step 9
 ============== ======================================================== ================
 
-The two descriptor store faults leave the induction undecided at depth 2, and
-a bounded run from reset finds the failure. ``make formal`` runs 22 tasks
-and took 127 s of CPU (user and system) and 108 s of wall time with JOBS=2.
+The three descriptor store faults leave the induction undecided at depth 2,
+and a bounded run from reset finds the failure. In the third it is the
+harness invariant on the staged words that fails first, and with that
+invariant removed the word read out fails in step 6.
+
+``make formal`` runs 23 tasks and took 156 s of CPU (user and system) with
+JOBS=2, and 167 s of wall time on a machine shared with other runs. The
+longest task, ``atw_eng_front_p3w3``, took 102 s of wall time in that run.
 
 The length of each frame through the editor (PHY TX frame as long as the MAC
 TX frame) did not converge in abc pdr after 10 minutes, and a bounded run

@@ -177,7 +177,7 @@ Each figure is from one seed.
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19, see known issues); rows 7 (`io_out`) and 16 (`mon`) were still running | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | before the SRAM stores: +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros (the run on this design has not finished, so the 650,000-cell and 90,000-flip-flop budget is not yet shown) | `make synth` |
-| unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 21 of 22 tasks, the 22nd a known issue; 127 s of CPU (108 s wall) with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not met: `make lint elab test mutants` with 6 jobs took 55 min to the end of `make test` on a machine shared with a synthesis and a two-core run; `.ci/run` pinned to two cores (`taskset -c 0,1`, the other six cores busy) had finished 48 of 71 tests after 110 min, on a tree a few commits older (see known issues) | `.ci/run` |
 
 The long tests (`storm`, `chain_4d`, `liar`, `onestep_chain`, `mixed_chain`)
@@ -267,9 +267,8 @@ checkers moved the rate (see known issues).
   checked only by its bound checker in simulation. The descriptor store and
   the TX body memory are proved only at small sizes set in place of
   rtl/atw_defs.vh, because the descriptor store's induction at the product
-  size did not finish a step in 10 minutes. The descriptor store proof
-  compares no data word, the FIFO's RAM variant is compared on bits 0 and
-  1,024 only, and that the TSU pushes each two-step record with its own
+  size did not finish a step in 10 minutes. The FIFO's RAM variant is compared on
+  bits 0 and 1,024 only, and that the TSU pushes each two-step record with its own
   frame's handle is not proved (the timestamp store has no FCS or handle
   port). `make formal` is not in CI.
 - Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
