@@ -101,7 +101,7 @@ Each feature below is exercised by a test that passes in `make test`.
 The test command, which CI runs, is:
 
 ```
-make lint elab test mutants
+make lint elab formal test mutants
 ```
 
 | Target | What it does |
