@@ -66,6 +66,10 @@ module atw_desc_store_chk (
     bit                          read_on;
     bit                          write_on;
 
+    // The level assertion reads a registered copy of the queue sizes, because
+    // a queue named in a property is copied whole at every sampling point
+    int                          queued[NC] = '{default: 0};
+
     // Slots under read, from the grant to the last word out
     logic [NS-1:0] under_read;
     always_comb begin
@@ -132,14 +136,17 @@ module atw_desc_store_chk (
                 end
             end
         end
+
+        // Copy the queue sizes after the update
+        for (int c = 0; c < NC; c++) queued[c] <= shadow_queue[c].size();
     end
 
     // The head slot of a granted class is the oldest one written
     generate
         for (genvar c = 0; c < NC; c++) begin : g_class
-            assert property (level_reg[c*3+:3] == 3'(shadow_queue[c].size()))
+            assert property (level_reg[c*3+:3] == 3'(queued[c]))
             else $error("atw_desc_store: class %0d level %0d, %0d queued", c, level_reg[c*3+:3],
-                        shadow_queue[c].size());
+                        queued[c]);
             assert property (level_reg[c*3+:3] <= DEPTH)
             else $error("atw_desc_store: class %0d level above the depth", c);
             assert property (desc_grant[c] |-> desc_req[c])
@@ -180,9 +187,16 @@ module atw_desc_store_chk (
         end
     end
 
+    // Reduce the counts to public flags, which the properties sample in place
+    // of the count array
+    logic [NS-1:0] placed_once /*verilator public_flat_rd*/;
+    always_comb begin
+        for (int s = 0; s < NS; s++) placed_once[s] = place_count[s] == 8'd1;
+    end
+
     generate
         for (genvar s = 0; s < NS; s++) begin : g_slot
-            assert property (place_count[s] == 8'd1)
+            assert property (placed_once[s])
             else $error("atw_desc_store: slot %0d is in %0d places", s, place_count[s]);
         end
     endgenerate

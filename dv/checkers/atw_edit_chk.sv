@@ -67,10 +67,21 @@ module atw_edit_chk (
         !phy_open && m_phy_tx_valid |-> m_phy_tx_sof)
         else $error("atw_edit: PHY TX beat outside a frame");
 
+    // Compare the beat with the last one outside the property. The beat is a
+    // slice of the edit line, which the property would copy whole at every
+    // sampling point, and Verilator folds a plain flag back into the line
+    // unless it is public.
+    logic [`ATW_BEAT_W-1:0] phy_data_prev;
+    logic                   phy_data_same /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) phy_data_prev <= m_phy_tx_data;
+
+    assign phy_data_same = m_phy_tx_data == phy_data_prev;
+
     // An offered beat waits unchanged for ready
     a_phy_stable: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         m_phy_tx_valid && !m_phy_tx_ready |=>
-            m_phy_tx_valid && $stable(m_phy_tx_data) && $stable(m_phy_tx_sof) &&
+            m_phy_tx_valid && phy_data_same && $stable(m_phy_tx_sof) &&
             $stable(m_phy_tx_eof) && $stable(m_phy_tx_err))
         else $error("atw_edit: PHY TX beat changed while not ready");
 
@@ -109,6 +120,11 @@ module atw_edit_chk (
     int lengths[$];
     logic out_counted;
 
+    // The assertion reads a registered copy of the oldest length, because a
+    // queue named in a property is copied whole at every sampling point
+    logic length_valid = 1'b0;
+    int length_head;
+
     always_ff @(posedge clk) begin
         if (!rst_n || port_rst) begin
             in_beats <= 0;
@@ -138,13 +154,19 @@ module atw_edit_chk (
                 out_beats <= out_beats + 1;
             end
         end
+
+        // Copy the oldest length after the update
+        length_valid <= lengths.size() != 0;
+        if (lengths.size() != 0) begin
+            length_head <= lengths[0];
+        end
     end
 
     a_phy_length: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         m_phy_tx_valid && m_phy_tx_ready && m_phy_tx_eof && (m_phy_tx_sof || out_counted) |->
-            lengths.size() != 0 && out_beats + 1 == lengths[0])
+            length_valid && out_beats + 1 == length_head)
         else $error("atw_edit: PHY TX frame of %0d beats, %0d entered", out_beats + 1,
-                    lengths.size() != 0 ? lengths[0] : 0);
+                    length_valid ? length_head : 0);
 
     // A multiply request holds its operands until it is taken
     a_mul_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst)

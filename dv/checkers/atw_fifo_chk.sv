@@ -47,6 +47,14 @@ module atw_fifo_chk #(
     // Entries leave in the order they came, each exactly once
     logic [WIDTH-1:0] queue[$];
 
+    // The assertion reads a flag from a registered copy of the queue head,
+    // because a queue or a FIFO array named in a property is copied whole at
+    // every sampling point. The flag is public, or Verilator folds it back
+    // into the FIFO array that m_data reads.
+    logic             head_valid = 1'b0;
+    logic [WIDTH-1:0] head_data;
+    logic             head_match /*verilator public_flat_rd*/;
+
     always_ff @(posedge clk) begin
         if (!rst_n || clear) begin
             queue.delete();
@@ -58,9 +66,17 @@ module atw_fifo_chk #(
                 queue.push_back(s_data);
             end
         end
+
+        // Copy the head after the update
+        head_valid <= queue.size() != 0;
+        if (queue.size() != 0) begin
+            head_data <= queue[0];
+        end
     end
 
-    assert property (m_valid && m_ready |-> queue.size() != 0 && m_data == queue[0])
+    assign head_match = head_valid && m_data == head_data;
+
+    assert property (m_valid && m_ready |-> head_match)
         else $error("atw_fifo: popped data is not the oldest entry");
 
 endmodule
