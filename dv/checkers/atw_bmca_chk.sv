@@ -80,13 +80,34 @@ module atw_bmca_chk #(
             logic [QW-1:0]            sig_prev;
             logic                     ann_waiting;
             logic                     sig_waiting;
-            logic [`ATW_DOM_W-1:0]    ann_dom;
+            logic [`ATW_DOM_W-1:0]    ann_dom /*verilator public_flat_rd*/;
             logic [RW-1:0]            ann_role;
+
+            // Decode the requests outside the properties. A property that
+            // names a request bus copies all of it at every sampling point,
+            // and Verilator folds plain flags back into the bus unless they
+            // are public.
+            logic ann_same        /*verilator public_flat_rd*/;
+            logic sig_same        /*verilator public_flat_rd*/;
+            logic ann_type_ok     /*verilator public_flat_rd*/;
+            logic sig_type_ok     /*verilator public_flat_rd*/;
+            logic ann_flags_ok    /*verilator public_flat_rd*/;
+            logic ann_trace_empty /*verilator public_flat_rd*/;
 
             assign ann_request = ann_data[p*QW +: QW];
             assign sig_request = sig_data[p*QW +: QW];
             assign ann_dom = ann_request[`ATW_Q_DOM];
             assign ann_role = role_prev[(ann_dom*NP + p)*RW +: RW];
+
+            assign ann_same = ann_request == ann_prev;
+            assign sig_same = sig_request == sig_prev;
+            assign ann_type_ok = ann_request[`ATW_Q_TYPE] == `ATW_MSG_ANNOUNCE &&
+                                 ann_request[`ATW_Q_HANDLE] == {4'd0, ann_dom, `ATW_MSG_ANNOUNCE, `ATW_ENG_BMCA} &&
+                                 {1'b0, ann_dom} < 3'(ND);
+            assign sig_type_ok = sig_request[`ATW_Q_TYPE] == `ATW_MSG_SIGNALING &&
+                                 sig_request[`ATW_Q_HANDLE] == {4'd0, sig_request[`ATW_Q_DOM], `ATW_MSG_SIGNALING, `ATW_ENG_BMCA};
+            assign ann_flags_ok = ann_request[`ATW_Q_TR_VALID] != ann_request[`ATW_Q_TR_OVERFLOW];
+            assign ann_trace_empty = ann_request[`ATW_Q_TR_VALID] && ann_request[`ATW_Q_TR_LEN] == 7'd0;
 
             // Requests hold until taken
             always_ff @(posedge clk) begin
@@ -97,9 +118,9 @@ module atw_bmca_chk #(
             end
 
             a_ann_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
-                ann_waiting |-> ann_valid[p] && ann_request == ann_prev);
+                ann_waiting |-> ann_valid[p] && ann_same);
             a_sig_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
-                sig_waiting |-> sig_valid[p] && sig_request == sig_prev);
+                sig_waiting |-> sig_valid[p] && sig_same);
 
             // Announce and Signaling descriptors are granted within NUM_PORTS fetches
             a_desc_wait: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
@@ -108,18 +129,14 @@ module atw_bmca_chk #(
 
             // Request contents
             a_ann_type: assert property (@(posedge clk) disable iff (!rst_n)
-                ann_valid[p] |-> ann_request[`ATW_Q_TYPE] == `ATW_MSG_ANNOUNCE &&
-                                 ann_request[`ATW_Q_HANDLE] == {4'd0, ann_dom, `ATW_MSG_ANNOUNCE, `ATW_ENG_BMCA} &&
-                                 {1'b0, ann_dom} < 3'(ND));
+                ann_valid[p] |-> ann_type_ok);
             a_sig_type: assert property (@(posedge clk) disable iff (!rst_n)
-                sig_valid[p] |-> sig_request[`ATW_Q_TYPE] == `ATW_MSG_SIGNALING &&
-                                 sig_request[`ATW_Q_HANDLE] == {4'd0, sig_request[`ATW_Q_DOM], `ATW_MSG_SIGNALING, `ATW_ENG_BMCA});
+                sig_valid[p] |-> sig_type_ok);
 
             a_ann_trace_flags: assert property (@(posedge clk) disable iff (!rst_n)
-                ann_valid[p] |-> ann_request[`ATW_Q_TR_VALID] != ann_request[`ATW_Q_TR_OVERFLOW]);
+                ann_valid[p] |-> ann_flags_ok);
             a_gm_announce: assert property (@(posedge clk) disable iff (!rst_n)
-                ann_valid[p] && !$past(ann_valid[p]) && is_gm_prev[ann_dom] |->
-                    ann_request[`ATW_Q_TR_VALID] && ann_request[`ATW_Q_TR_LEN] == 7'd0);
+                ann_valid[p] && !$past(ann_valid[p]) && is_gm_prev[ann_dom] |-> ann_trace_empty);
 
             // Announce leaves only master ports
             a_ann_master: assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,17 +196,24 @@ module atw_bmca_tx_chk #(
 
     logic [7:0] sig_flags;
 
+    // Decode the bodies outside the properties, so they sample two public
+    // flags and not both bodies
+    logic sig_tlv_ok  /*verilator public_flat_rd*/;
+    logic ann_gm_ok   /*verilator public_flat_rd*/;
+
     assign sig_flags = sig_body[`ATW_B_SIG_FLAGS];
+    assign sig_tlv_ok = sig_body[`ATW_B_SIG_SUBTYPE] == 8'h04 ||
+                        (sig_body[`ATW_B_SIG_SUBTYPE] == 8'h02 &&
+                         sig_body[`ATW_B_SIG_INT0] == 8'h80 && sig_body[`ATW_B_SIG_INT1] == 8'h80 &&
+                         sig_body[`ATW_B_SIG_INT2] == 8'h80 && sig_flags[7:3] == 5'd0 &&
+                         sig_flags[1:0] == 2'b11);
+    assign ann_gm_ok = ann_body[`ATW_B_STEPS] == 16'd0 && ann_body[`ATW_B_TR_LEN] == 7'd0;
 
     // Signaling carries the gPTP-capable TLV or an interval request that keeps every interval
     a_sig_tlv: assert property (@(posedge clk) disable iff (!rst_n)
-        sig_post |-> sig_body[`ATW_B_SIG_SUBTYPE] == 8'h04 ||
-                     (sig_body[`ATW_B_SIG_SUBTYPE] == 8'h02 &&
-                      sig_body[`ATW_B_SIG_INT0] == 8'h80 && sig_body[`ATW_B_SIG_INT1] == 8'h80 &&
-                      sig_body[`ATW_B_SIG_INT2] == 8'h80 && sig_flags[7:3] == 5'd0 &&
-                      sig_flags[1:0] == 2'b11));
+        sig_post |-> sig_tlv_ok);
     a_gm_steps: assert property (@(posedge clk) disable iff (!rst_n)
-        ann_post && is_gm[scan_d] |-> ann_body[`ATW_B_STEPS] == 16'd0 && ann_body[`ATW_B_TR_LEN] == 7'd0);
+        ann_post && is_gm[scan_d] |-> ann_gm_ok);
 
     // One body at a time goes to the writer
     a_one_post: assert property (@(posedge clk) disable iff (!rst_n)

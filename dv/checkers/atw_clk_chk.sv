@@ -20,10 +20,39 @@ module atw_clk_chk #(
 
     default disable iff (!rst_n);
 
+    // Compare the clocks outside the properties, against the values of the
+    // last edge. A property that names a time bus copies all of it at every
+    // sampling point, and Verilator folds plain flags back into the bus
+    // unless they are public.
+    logic [109:0]              local_time_prev;
+    logic [NUM_DOMAINS*110-1:0] dom_time_prev;
+    logic                      local_ns_ok  /*verilator public_flat_rd*/;
+    logic                      local_ahead  /*verilator public_flat_rd*/;
+    logic [NUM_DOMAINS-1:0]    dom_ns_ok    /*verilator public_flat_rd*/;
+    logic [NUM_DOMAINS-1:0]    dom_ahead    /*verilator public_flat_rd*/;
+    logic [NUM_DOMAINS-1:0]    tod_match    /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) begin
+        local_time_prev <= local_time;
+        dom_time_prev   <= dom_time;
+    end
+
+    always_comb begin
+        local_ns_ok = local_time[61:32] < 30'd1000000000;
+        local_ahead = local_time >= local_time_prev;
+        for (int i = 0; i < NUM_DOMAINS; i++) begin
+            dom_ns_ok[i] = dom_time[i*110+32+:30] < 30'd1000000000;
+            dom_ahead[i] = dom_time[i*110+:110] >= dom_time_prev[i*110+:110]
+                || (dom_time_prev[i*110+62+:48] == '1 && dom_time[i*110+62+:48] == '0);
+            tod_match[i] = {tod_sec[i*48+:48], tod_ns[i*30+:30], tod_frac[i*16+:16]}
+                == dom_time[i*110+16+:94];
+        end
+    end
+
     // LocalClock never steps
-    assert property (local_time[61:32] < 30'd1000000000)
+    assert property (local_ns_ok)
         else $error("atw_clk: LocalClock nanoseconds out of range");
-    assert property ($past(rst_n) |-> local_time >= $past(local_time))
+    assert property ($past(rst_n) |-> local_ahead)
         else $error("atw_clk: LocalClock did not advance");
 
     // Domain clocks advance unless the step epoch moves
@@ -32,15 +61,13 @@ module atw_clk_chk #(
         for (d = 0; d < NUM_DOMAINS; d = d + 1) begin : g_dom
             // Slices are used directly because Verilator mis-samples $past of
             // a net declared in a generate block.
-            assert property (dom_time[d*110+32 +: 30] < 30'd1000000000)
+            assert property (dom_ns_ok[d])
                 else $error("atw_clk: domain %0d nanoseconds out of range", d);
             // Seconds wrap modulo 2^48, which a stepped clock can reach
             assert property ($past(rst_n) && dom_step_epoch[d*4 +: 4] == $past(dom_step_epoch[d*4 +: 4])
-                             |-> dom_time[d*110 +: 110] >= $past(dom_time[d*110 +: 110])
-                                 || ($past(dom_time[d*110+62 +: 48]) == '1 && dom_time[d*110+62 +: 48] == '0))
+                             |-> dom_ahead[d])
                 else $error("atw_clk: domain %0d time went backwards without a step", d);
-            assert property ({tod_sec[d*48 +: 48], tod_ns[d*30 +: 30], tod_frac[d*16 +: 16]} == dom_time[d*110+16 +: 94]
-                             && tod_epoch[d*4 +: 4] == dom_step_epoch[d*4 +: 4])
+            assert property (tod_match[d] && tod_epoch[d*4 +: 4] == dom_step_epoch[d*4 +: 4])
                 else $error("atw_clk: domain %0d time of day differs from the broadcast", d);
             assert property ($past(rst_n) && dom_step_epoch[d*4 +: 4] != $past(dom_step_epoch[d*4 +: 4]) |-> irq_event[11])
                 else $error("atw_clk: domain %0d stepped without the step event", d);
@@ -109,10 +136,17 @@ module atw_clk_dom_chk (
     wire        inc_usable = base_history[0][36:32] >= 5'd2 && base_history[1][36:32] >= 5'd2
                           && base_history[2][36:32] >= 5'd2;
 
+    // Flags for the property, public so that it samples them and not the
+    // history arrays
+    logic       usable_flag /*verilator public_flat_rd*/;
+    logic       slew_ok     /*verilator public_flat_rd*/;
+
+    assign usable_flag = inc_usable;
+    assign slew_ok = slew <= $signed(rate_forward) && -slew <= $signed(rate_back);
+
     // A slew takes at most SLEW_RATE forward and the smaller of SLEW_RATE and
     // half of INC back in each cycle, once INC is at least 2 ns
-    assert property (run == 3'd4 && inc_usable
-                     |-> slew <= $signed(rate_forward) && -slew <= $signed(rate_back))
+    assert property (run == 3'd4 && usable_flag |-> slew_ok)
         else $error("atw_clk_dom: slew %0d outside +%0d and -%0d", slew, rate_forward, rate_back);
 
     // The step epoch moves exactly in the cycle after stepped

@@ -77,18 +77,43 @@ module atw_pdelay_chk #(
     assert property ($onehot0(rec_ready | desc_grant))
         else $error("atw_pdelay: more than one item popped in a cycle");
 
+    // Compare the TX requests with their last values outside the properties.
+    // A property that names a request bus copies all of it at every sampling
+    // point, and Verilator folds plain flags back into the bus unless they
+    // are public.
+    logic [NUM_PORTS*QW-1:0] req_data_prev;
+    logic [NUM_PORTS*QW-1:0] resp_data_prev;
+    logic [NUM_PORTS*QW-1:0] rfu_data_prev;
+    logic [NUM_PORTS-1:0]    req_same  /*verilator public_flat_rd*/;
+    logic [NUM_PORTS-1:0]    resp_same /*verilator public_flat_rd*/;
+    logic [NUM_PORTS-1:0]    rfu_same  /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) begin
+        req_data_prev  <= req_data;
+        resp_data_prev <= resp_data;
+        rfu_data_prev  <= rfu_data;
+    end
+
+    always_comb begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+            req_same[i]  = req_data[i*QW+:QW] == req_data_prev[i*QW+:QW];
+            resp_same[i] = resp_data[i*QW+:QW] == resp_data_prev[i*QW+:QW];
+            rfu_same[i]  = rfu_data[i*QW+:QW] == rfu_data_prev[i*QW+:QW];
+        end
+    end
+
     // TX requests hold until taken, a port reset withdraws them
     genvar p;
     generate
         for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
             assert property ((req_valid[p] && !req_ready[p] && !port_rst[p])
-                             |=> port_rst[p] || (req_valid[p] && $stable(req_data[p*QW +: QW])))
+                             |=> port_rst[p] || (req_valid[p] && req_same[p]))
                 else $error("atw_pdelay: Pdelay_Req request on port %0d changed before ready", p);
             assert property ((resp_valid[p] && !resp_ready[p] && !port_rst[p])
-                             |=> port_rst[p] || (resp_valid[p] && $stable(resp_data[p*QW +: QW])))
+                             |=> port_rst[p] || (resp_valid[p] && resp_same[p]))
                 else $error("atw_pdelay: Pdelay_Resp request on port %0d changed before ready", p);
             assert property ((rfu_valid[p] && !rfu_ready[p] && !port_rst[p])
-                             |=> port_rst[p] || (rfu_valid[p] && $stable(rfu_data[p*QW +: QW])))
+                             |=> port_rst[p] || (rfu_valid[p] && rfu_same[p]))
                 else $error("atw_pdelay: Pdelay_Resp_Follow_Up request on port %0d changed before ready", p);
         end
     endgenerate
@@ -117,9 +142,17 @@ module atw_pdelay_chk #(
         end
     end
 
-    assert property ((mul_req_valid && mul_req_ready) |-> !mul_open[mul_req_tag])
+    // Look up the requested tags outside the properties, which then sample
+    // two public flags and not both tag vectors
+    logic mul_tag_open /*verilator public_flat_rd*/;
+    logic div_tag_open /*verilator public_flat_rd*/;
+
+    assign mul_tag_open = mul_open[mul_req_tag];
+    assign div_tag_open = div_open[div_req_tag];
+
+    assert property ((mul_req_valid && mul_req_ready) |-> !mul_tag_open)
         else $error("atw_pdelay: second multiply issued on tag %h", mul_req_tag);
-    assert property ((div_req_valid && div_req_ready) |-> !div_open[div_req_tag])
+    assert property ((div_req_valid && div_req_ready) |-> !div_tag_open)
         else $error("atw_pdelay: second divide issued on tag %h", div_req_tag);
 
 endmodule
@@ -183,8 +216,14 @@ module atw_pdelay_init_chk #(
 
     default disable iff (!rst_n);
 
+    // Look up the taken port in a public net, so the property does not
+    // sample the encoder table that Verilator would fold in
+    logic done_waiting /*verilator public_flat_rd*/;
+
+    assign done_waiting = done_pend[done_take_port];
+
     // The calculator takes only a waiting exchange
-    assert property (done_take |-> done_pend[done_take_port])
+    assert property (done_take |-> done_waiting)
         else $error("atw_pdelay_init: exchange taken on port %0d while none waits", done_take_port);
 
     // A record belongs to one port at most
@@ -258,17 +297,31 @@ module atw_pdelay_resp_chk #(
             logic [QW-1:0] resp_request;
             logic [15:0]   resp_flags;
 
-            assign resp_request = m_resp_data[p*QW+:QW];
-            assign resp_flags   = resp_request[`ATW_Q_FLAGS];
+            // Take the two bits out of the request, which the property would
+            // otherwise copy whole at every sampling point
+            logic resp_one_step /*verilator public_flat_rd*/;
+            logic resp_two_step /*verilator public_flat_rd*/;
 
-            assert property (m_resp_valid[p] && resp_request[`ATW_Q_ONE_STEP]
-                             |-> !resp_flags[`ATW_FLAG_TWO_STEP])
+            assign resp_request  = m_resp_data[p*QW+:QW];
+            assign resp_flags    = resp_request[`ATW_Q_FLAGS];
+            assign resp_one_step = resp_request[`ATW_Q_ONE_STEP];
+            assign resp_two_step = resp_flags[`ATW_FLAG_TWO_STEP];
+
+            assert property (m_resp_valid[p] && resp_one_step |-> !resp_two_step)
                 else $error("atw_pdelay_resp: one-step Pdelay_Resp on port %0d has twoStepFlag set", p);
         end
     endgenerate
 
+    // Combine the body inputs in public nets, so the property does not sample
+    // the encoder table that Verilator would fold in
+    logic one_step_load /*verilator public_flat_rd*/;
+    logic corr_zero     /*verilator public_flat_rd*/;
+
+    assign one_step_load = body_load && body_one_step;
+    assign corr_zero     = body_corr == 64'd0;
+
     // A one-step Pdelay_Resp is written with no correction
-    assert property (body_load && body_one_step |-> body_corr == 64'd0)
+    assert property (one_step_load |-> corr_zero)
         else $error("atw_pdelay_resp: one-step Pdelay_Resp body with correctionField set");
 
 endmodule

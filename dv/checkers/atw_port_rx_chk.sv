@@ -52,13 +52,20 @@ module atw_port_rx_chk #(
     wire [20:0] phy_beat = {s_phy_rx_valid, s_phy_rx_sof, s_phy_rx_eof, s_phy_rx_odd, s_phy_rx_err,
                             s_phy_rx_data};
 
+    // Gather the MAC RX beat in a public net. MAC RX is a slice of the delay
+    // line, which a property would copy whole at every sampling point, and
+    // Verilator folds a plain net back into the line.
+    logic [20:0] mac_beat /*verilator public_flat_rd*/;
+
+    assign mac_beat = {m_mac_rx_valid, m_mac_rx_sof, m_mac_rx_eof, m_mac_rx_odd, m_mac_rx_err,
+                       m_mac_rx_data};
+
     // MAC RX repeats PHY RX six cycles later
     assert property (since_reset > DELAY |->
-                     m_mac_rx_valid == $past(s_phy_rx_valid, DELAY))
+                     mac_beat[20] == $past(s_phy_rx_valid, DELAY))
         else $error("atw_port_rx: m_mac_rx_valid differs from PHY RX six cycles earlier");
-    assert property (since_reset > DELAY && m_mac_rx_valid |->
-                     {m_mac_rx_valid, m_mac_rx_sof, m_mac_rx_eof, m_mac_rx_odd, m_mac_rx_err,
-                      m_mac_rx_data} == $past(phy_beat, DELAY))
+    assert property (since_reset > DELAY && mac_beat[20] |->
+                     mac_beat == $past(phy_beat, DELAY))
         else $error("atw_port_rx: MAC RX beat differs from PHY RX six cycles earlier");
 
     // Independent frame check: FCS, header bounds, version, length and domain

@@ -54,18 +54,34 @@ module atw_port_tx_chk (
         end
     end
 
+    // Compare the request lines outside the properties. A property that names
+    // txq_data copies all of it at every sampling point, and Verilator folds
+    // plain flags back into the bus unless they are public.
+    logic [`ATW_NUM_TXQ*QW-1:0] txq_data_prev;
+    logic [`ATW_NUM_TXQ-1:0]    txq_same /*verilator public_flat_rd*/;
+    logic [`ATW_NUM_TXQ-1:0]    has_body /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) txq_data_prev <= txq_data;
+
+    always_comb begin
+        for (int i = 0; i < `ATW_NUM_TXQ; i++) begin
+            txq_same[i] = txq_data[i*QW+:QW] == txq_data_prev[i*QW+:QW];
+            has_body[i] = txq_data[i*QW+`ATW_Q_HAS_BODY];
+        end
+    end
+
     // Request handshakes hold their payload
     genvar q;
     generate
         for (q = 0; q < `ATW_NUM_TXQ; q = q + 1) begin : g_line
             a_txq_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-                txq_valid[q] && !txq_ready[q] |=> txq_valid[q] && $stable(txq_data[q*QW +: QW]))
+                txq_valid[q] && !txq_ready[q] |=> txq_valid[q] && txq_same[q])
                 else $error("atw_port_tx: TX request line %0d changed before it was taken", q);
         end
     endgenerate
 
     // Pdelay_Req and a two-step Sync alone have no body
-    logic [`ATW_NUM_TXQ-1:0] body_expected;
+    logic [`ATW_NUM_TXQ-1:0] body_expected /*verilator public_flat_rd*/;
 
     always_comb begin
         logic [QW-1:0] word;
@@ -78,7 +94,7 @@ module atw_port_tx_chk (
     generate
         for (q = 0; q < `ATW_NUM_TXQ; q = q + 1) begin : g_body
             a_txq_body: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-                txq_valid[q] |-> txq_data[q*QW + `ATW_Q_HAS_BODY] == body_expected[q])
+                txq_valid[q] |-> has_body[q] == body_expected[q])
                 else $error("atw_port_tx: TX request on line %0d %s a body", q,
                             body_expected[q] ? "without" : "with");
         end

@@ -59,12 +59,18 @@ module atw_servo_chk #(
     assign freq_value = cmd_value[31:0];
     assign freq_mag   = freq_value[31] ? -freq_value : freq_value;
 
-    assert property ((cmd_valid && (cmd_op == OP_FREQ)) |->
-                     ((freq_mag <= clamp_now) || (freq_mag <= clamp_late)))
+    // Compare outside the properties in public nets, which the properties
+    // sample in place of the clamp history and the command value
+    logic freq_clamped  /*verilator public_flat_rd*/;
+    logic freq_extended /*verilator public_flat_rd*/;
+
+    assign freq_clamped  = (freq_mag <= clamp_now) || (freq_mag <= clamp_late);
+    assign freq_extended = cmd_value[109:32] == {78{cmd_value[31]}};
+
+    assert property ((cmd_valid && (cmd_op == OP_FREQ)) |-> freq_clamped)
         else $error("atw_servo: FREQ %0d beyond clamp %0d for domain %0d",
                     freq_value, clamp_now, cmd_dom);
-    assert property ((cmd_valid && (cmd_op == OP_FREQ)) |->
-                     (cmd_value[109:32] == {78{cmd_value[31]}}))
+    assert property ((cmd_valid && (cmd_op == OP_FREQ)) |-> freq_extended)
         else $error("atw_servo: FREQ value not sign extended");
     assert property (cmd_valid |-> ((cmd_op == OP_FREQ) || (cmd_op == OP_STEP)))
         else $error("atw_servo: unexpected clock op %0d", cmd_op);
@@ -159,8 +165,11 @@ module atw_servo_chk #(
             assert property ((freq_here && hold_armed && (hold_since != '0)) |-> hold_due)
                 else $error("atw_servo: FREQ for domain %0d %0d cycles after a PI sample, before P_HOLD",
                             d, hold_since);
-            assert property ((freq_here && hold_due) |->
-                             ((freq_value == expect_now) || (freq_value == expect_old)))
+            logic hold_value_ok /*verilator public_flat_rd*/;
+
+            assign hold_value_ok = (freq_value == expect_now) || (freq_value == expect_old);
+
+            assert property ((freq_here && hold_due) |-> hold_value_ok)
                 else $error("atw_servo: hold FREQ %0d for domain %0d, integral part %0d",
                             freq_value, d, expect_now);
         end

@@ -109,15 +109,36 @@ module atw_sync_chk #(
     assert property ($onehot0(rec_ready | desc_grant))
         else $error("atw_sync: more than one item popped in a cycle");
 
+    // Compare the TX requests with their last values outside the properties.
+    // A property that names a request bus copies all of it at every sampling
+    // point, and Verilator folds plain flags back into the bus unless they
+    // are public.
+    logic [NUM_PORTS*QW-1:0] sync_data_prev;
+    logic [NUM_PORTS*QW-1:0] fu_data_prev;
+    logic [NUM_PORTS-1:0]    sync_same /*verilator public_flat_rd*/;
+    logic [NUM_PORTS-1:0]    fu_same   /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) begin
+        sync_data_prev <= sync_data;
+        fu_data_prev   <= fu_data;
+    end
+
+    always_comb begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+            sync_same[i] = sync_data[i*QW+:QW] == sync_data_prev[i*QW+:QW];
+            fu_same[i]   = fu_data[i*QW+:QW] == fu_data_prev[i*QW+:QW];
+        end
+    end
+
     // TX requests hold until taken, a port reset withdraws them
     genvar p;
     generate
         for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
             assert property ((sync_valid[p] && !sync_ready[p] && !port_rst[p])
-                             |=> port_rst[p] || (sync_valid[p] && $stable(sync_data[p*QW +: QW])))
+                             |=> port_rst[p] || (sync_valid[p] && sync_same[p]))
                 else $error("atw_sync: Sync request on port %0d changed before ready", p);
             assert property ((fu_valid[p] && !fu_ready[p] && !port_rst[p])
-                             |=> port_rst[p] || (fu_valid[p] && $stable(fu_data[p*QW +: QW])))
+                             |=> port_rst[p] || (fu_valid[p] && fu_same[p]))
                 else $error("atw_sync: Follow_Up request on port %0d changed before ready", p);
         end
     endgenerate
@@ -125,23 +146,31 @@ module atw_sync_chk #(
     // One-step Sync requests carry twoStepFlag clear, two-step ones set and no edit
     logic [15:0] sync_flags [NUM_PORTS];
 
+    // Take the flag bits out of the requests for the properties below
+    logic [NUM_PORTS-1:0] sync_one_step   /*verilator public_flat_rd*/;
+    logic [NUM_PORTS-1:0] sync_two_step   /*verilator public_flat_rd*/;
+    logic [NUM_PORTS-1:0] sync_origin_now /*verilator public_flat_rd*/;
+    logic [NUM_PORTS-1:0] fu_one_step     /*verilator public_flat_rd*/;
+
     always_comb begin
         logic [QW-1:0] word;
         for (int i = 0; i < NUM_PORTS; i++) begin
             word = sync_data[i*QW+:QW];
             sync_flags[i] = word[`ATW_Q_FLAGS];
+            sync_one_step[i] = word[`ATW_Q_ONE_STEP];
+            sync_two_step[i] = sync_flags[i][`ATW_FLAG_TWO_STEP];
+            sync_origin_now[i] = word[`ATW_Q_ORIGIN_NOW];
+            fu_one_step[i] = fu_data[i*QW+`ATW_Q_ONE_STEP];
         end
     end
 
     generate
         for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_one_step
-            assert property (sync_valid[p] |-> (sync_data[p*QW + `ATW_Q_ONE_STEP]
-                                                != sync_flags[p][`ATW_FLAG_TWO_STEP]))
+            assert property (sync_valid[p] |-> (sync_one_step[p] != sync_two_step[p]))
                 else $error("atw_sync: Sync request on port %0d has one-step and twoStepFlag alike", p);
-            assert property (sync_valid[p] && sync_data[p*QW + `ATW_Q_ORIGIN_NOW]
-                             |-> sync_data[p*QW + `ATW_Q_ONE_STEP])
+            assert property (sync_valid[p] && sync_origin_now[p] |-> sync_one_step[p])
                 else $error("atw_sync: origin-now request on port %0d is not one-step", p);
-            assert property (fu_valid[p] |-> !fu_data[p*QW + `ATW_Q_ONE_STEP])
+            assert property (fu_valid[p] |-> !fu_one_step[p])
                 else $error("atw_sync: Follow_Up request on port %0d marked one-step", p);
         end
     endgenerate
@@ -162,28 +191,48 @@ module atw_sync_chk #(
         end
     end
 
-    assert property ((mul_req_valid && mul_req_ready) |-> !mul_open[mul_req_tag])
+    // Look up the requested tag outside the property, which then samples one
+    // public flag and not the tag vector
+    logic mul_tag_open /*verilator public_flat_rd*/;
+
+    assign mul_tag_open = mul_open[mul_req_tag];
+
+    assert property ((mul_req_valid && mul_req_ready) |-> !mul_tag_open)
         else $error("atw_sync: second multiply issued on tag %h", mul_req_tag);
 
     // A sample never leaves with a stale step or domain epoch
-    logic [`ATW_DOM_W-1:0] smp_dom;
+    logic [`ATW_DOM_W-1:0] smp_dom /*verilator public_flat_rd*/;
     logic [EW-1:0]         step_now;
     logic [EW-1:0]         epoch_now;
 
-    assign smp_dom   = smp_data[`ATW_S_DOM];
-    assign step_now  = dom_step_epoch[smp_dom*EW +: EW];
-    assign epoch_now = dom_epoch[smp_dom*EW +: EW];
+    // Check the sample fields outside the properties, which then sample
+    // public flags and not the whole sample
+    logic [`ATW_SMP_W-1:0] smp_data_prev;
+    logic                  smp_step_ok  /*verilator public_flat_rd*/;
+    logic                  smp_epoch_ok /*verilator public_flat_rd*/;
+    logic                  smp_ns_ok    /*verilator public_flat_rd*/;
+    logic                  smp_same     /*verilator public_flat_rd*/;
 
-    assert property ((smp_valid && smp_ready) |-> (smp_data[`ATW_S_STEP_EPOCH] == step_now))
+    always_ff @(posedge clk) smp_data_prev <= smp_data;
+
+    assign smp_dom      = smp_data[`ATW_S_DOM];
+    assign step_now     = dom_step_epoch[smp_dom*EW +: EW];
+    assign epoch_now    = dom_epoch[smp_dom*EW +: EW];
+    assign smp_step_ok  = smp_data[`ATW_S_STEP_EPOCH] == step_now;
+    assign smp_epoch_ok = smp_data[`ATW_S_DOM_EPOCH] == epoch_now;
+    assign smp_ns_ok    = smp_data[61:32] < 30'd1000000000;
+    assign smp_same     = smp_data == smp_data_prev;
+
+    assert property ((smp_valid && smp_ready) |-> smp_step_ok)
         else $error("atw_sync: sample sent with stale step epoch");
-    assert property ((smp_valid && smp_ready) |-> (smp_data[`ATW_S_DOM_EPOCH] == epoch_now) && !dom_rst[smp_dom])
+    assert property ((smp_valid && smp_ready) |-> smp_epoch_ok && !dom_rst[smp_dom])
         else $error("atw_sync: sample sent with stale domain epoch");
-    assert property ((smp_valid && smp_ready) |-> (smp_data[61:32] < 30'd1000000000))
+    assert property ((smp_valid && smp_ready) |-> smp_ns_ok)
         else $error("atw_sync: sample nanoseconds out of range");
 
     // A waiting sample holds unless its domain was stepped or reset
     assert property ((smp_valid && !smp_ready)
-                     |=> (smp_valid && $stable(smp_data)) || !$stable(dom_step_epoch)
+                     |=> (smp_valid && smp_same) || !$stable(dom_step_epoch)
                          || !$stable(dom_epoch) || (dom_rst != '0))
         else $error("atw_sync: sample changed before ready");
 

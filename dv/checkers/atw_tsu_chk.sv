@@ -34,13 +34,32 @@ module atw_tsu_chk (
 
     default disable iff (!rst_n);
 
+    // Check the record and the timestamps outside the properties. A property
+    // that names a record or timestamp bus copies all of it at every sampling
+    // point, and Verilator folds plain flags back into the bus unless they
+    // are public.
+    logic [`ATW_REC_W-1:0]        rec_data_prev;
+    logic                         rec_same     /*verilator public_flat_rd*/;
+    logic [`ATW_H_ENG]            rec_engine   /*verilator public_flat_rd*/;
+    logic                         rx_sof_ns_ok /*verilator public_flat_rd*/;
+    logic                         rx_ns_ok     /*verilator public_flat_rd*/;
+    logic                         tx_ns_ok     /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) rec_data_prev <= rec_data;
+
+    assign rec_same     = rec_data == rec_data_prev;
+    assign rec_engine   = rec_data[`ATW_H_ENG];
+    assign rx_sof_ns_ok = rx_sof_ts[`ATW_TS_NS] < NS_LIMIT;
+    assign rx_ns_ok     = rx_ts_local[`ATW_TS_NS] < NS_LIMIT && rx_ts_dom[`ATW_TS_NS] < NS_LIMIT;
+    assign tx_ns_ok     = tx_ts_local[`ATW_TS_NS] < NS_LIMIT && tx_ts_dom[`ATW_TS_NS] < NS_LIMIT;
+
     // Records go to exactly one engine and wait until taken
     assert property ($onehot0(rec_valid))
         else $error("atw_tsu: rec_valid %b is not one-hot", rec_valid);
     assert property (rec_valid != 0 && (rec_valid & rec_ready) == 0 && !port_rst |=>
-                     $stable(rec_valid) && $stable(rec_data))
+                     $stable(rec_valid) && rec_same)
         else $error("atw_tsu: waiting record changed before it was taken");
-    assert property (rec_valid != 0 |-> rec_valid[rec_data[`ATW_H_ENG]])
+    assert property (rec_valid != 0 |-> rec_valid[rec_engine])
         else $error("atw_tsu: record engine field does not match rec_valid");
 
     // Nothing enters a FIFO while the port is in reset
@@ -72,13 +91,11 @@ module atw_tsu_chk (
         else $error("atw_tsu: tx_sof again within seven cycles");
 
     // Every timestamp keeps nanoseconds below one second
-    assert property (rx_sof_ts[`ATW_TS_NS] < NS_LIMIT)
+    assert property (rx_sof_ns_ok)
         else $error("atw_tsu: rx_sof_ts nanoseconds out of range");
-    assert property (rx_ts_valid |-> rx_ts_local[`ATW_TS_NS] < NS_LIMIT &&
-                                     rx_ts_dom[`ATW_TS_NS] < NS_LIMIT)
+    assert property (rx_ts_valid |-> rx_ns_ok)
         else $error("atw_tsu: ingress timestamp nanoseconds out of range");
-    assert property (tx_ts_valid |-> tx_ts_local[`ATW_TS_NS] < NS_LIMIT &&
-                                     tx_ts_dom[`ATW_TS_NS] < NS_LIMIT)
+    assert property (tx_ts_valid |-> tx_ns_ok)
         else $error("atw_tsu: egress timestamp nanoseconds out of range");
 
 endmodule
@@ -157,8 +174,17 @@ module atw_tsu_store_chk #(
     assert property (pop |-> m_valid && level != 0)
         else $error("atw_tsu_store: pop of an empty store");
 
+    // Compare the head with its last value outside the property, which then
+    // samples a public flag and not the head
+    logic [WIDTH-1:0] m_data_prev;
+    logic             m_data_same /*verilator public_flat_rd*/;
+
+    always_ff @(posedge clk) m_data_prev <= m_data;
+
+    assign m_data_same = m_data == m_data_prev;
+
     // The head waits unchanged until it is taken
-    assert property (m_valid && !m_ready && !clear |=> m_valid && $stable(m_data))
+    assert property (m_valid && !m_ready && !clear |=> m_valid && m_data_same)
         else $error("atw_tsu_store: head changed before it was taken");
 
     // The head is filled within one cycle of a push into an empty store

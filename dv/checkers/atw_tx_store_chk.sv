@@ -37,7 +37,7 @@ module atw_tx_store_chk (
 
     logic [SW-1:0] wr_slot;
     logic [XW-1:0] wr_index;
-    logic [2:0]    wr_line;
+    logic [2:0]    wr_line /*verilator public_flat_rd*/;
     logic [SW-1:0] line_slot;
     logic [NQ-1:0] owner_hit;
 
@@ -59,8 +59,14 @@ module atw_tx_store_chk (
     a_no_write_other: assert property (write |-> owner_hit == '0)
         else $error("atw_tx_store: write to slot %0d owned by another line", wr_slot);
 
+    // Copy free_found to a public net, so the property does not sample the
+    // encoder table that Verilator would fold in
+    logic free_flag /*verilator public_flat_rd*/;
+
+    assign free_flag = free_found;
+
     // A body opens a free slot and then stays in it, in order, once per request
-    a_open_free: assert property (write && wr_index == '0 |-> free_found && !used_reg[wr_slot] && !open_reg[wr_line])
+    a_open_free: assert property (write && wr_index == '0 |-> free_flag && !used_reg[wr_slot] && !open_reg[wr_line])
         else $error("atw_tx_store: line %0d opened a slot that is not free", wr_line);
     a_same_slot: assert property (write && wr_index != '0 |-> open_reg[wr_line] && !full_reg[wr_line] && line_slot == wr_slot)
         else $error("atw_tx_store: line %0d wrote outside its slot", wr_line);
@@ -100,16 +106,22 @@ module atw_tx_store_chk (
     logic                       read_check;
     logic [SW+XW-1:0]           read_addr;
 
+    // Keep the word read from the shadow, with a write to the same address in
+    // that edge, so the property never names the shadow array, which would be
+    // copied whole at every sampling point
+    logic [`ATW_TXB_DATA_W-1:0] read_expected;
+
     always_ff @(posedge clk) begin
         if (write) shadow[wr_addr] <= word[`ATW_W_DATA];
         read_check <= rst_n && !port_rst && rd_en;
         read_addr  <= rd_addr;
+        read_expected <= (write && wr_addr == rd_addr) ? word[`ATW_W_DATA] : shadow[rd_addr];
     end
 
     a_read_held: assert property (rd_en |-> hold_reg && rd_addr[SW+XW-1:XW] == hold_slot_reg)
         else $error("atw_tx_store: builder read slot %0d that it does not hold", rd_addr[SW+XW-1:XW]);
-    a_read_data: assert property (read_check |-> rd_data == shadow[read_addr])
-        else $error("atw_tx_store: slot word %0d read back as %h, written %h", read_addr, rd_data, shadow[read_addr]);
+    a_read_data: assert property (read_check |-> rd_data == read_expected)
+        else $error("atw_tx_store: slot word %0d read back as %h, written %h", read_addr, rd_data, read_expected);
 
 endmodule
 
