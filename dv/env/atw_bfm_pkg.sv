@@ -25,6 +25,11 @@ package atw_bfm_pkg;
   // published peer delay results
   localparam atw_ivl_t TOLERANCE_LSB = 1;
 
+  // Trigger on every finished APB access. A blocking get() on a mailbox in
+  // a class is polled in every evaluation of the model, and a wait on this
+  // package event is scheduled as a static trigger.
+  event apb_done_put;
+
   // ------------------------------------------------------------------
   // APB master, advanced by tick() once per cycle
 
@@ -72,6 +77,7 @@ package atw_bfm_pkg;
       // Release the bus after the cycle in which pready was high
       if (active != null && phase == 3) begin
         void'(done.try_put(active));
+        ->apb_done_put;
         active = null;
         phase = 0;
         idle();
@@ -121,6 +127,7 @@ package atw_bfm_pkg;
     task automatic access(atw_apb_req req);
       atw_apb_req result;
       queue.push_back(req);
+      while (done.num() == 0) @(apb_done_put);
       done.get(result);
     endtask
 

@@ -23,6 +23,11 @@ package atw_model_pkg;
   localparam int NUM_FAULTS = 11;
   localparam real FINE_PER_NS = 4294967296.0;
 
+  // Trigger on every frame put in a model mailbox. A blocking get() on a
+  // mailbox in a class is polled in every evaluation of the model, and a
+  // wait on this package event is scheduled as a static trigger.
+  event wire_frame_put;
+
   function automatic real now_ns();
     return $realtime / 1000.0;
   endfunction
@@ -185,7 +190,10 @@ package atw_model_pkg;
       // would hold every later frame back and make its arrival late.
       free_ns = f.arrive_ns + real'(f.data.size() + 20)
           * ((f.start_byte_ns < byte_ns()) ? f.start_byte_ns : byte_ns());
-      if (up && to_model) void'(mbx.try_put(f));
+      if (up && to_model) begin
+        void'(mbx.try_put(f));
+        ->wire_frame_put;
+      end
     endfunction
   endclass
 
@@ -413,6 +421,7 @@ package atw_model_pkg;
     task automatic run_rx();
       atw_wire_frame f;
       forever begin
+        while (rx_wire.mbx.num() == 0) @(wire_frame_put);
         rx_wire.mbx.get(f);
         wait_until_ns(f.arrive_ns + real'(f.data.size()) * rx_wire.byte_ns());
         if (!f.err && atw_fcs_ok(f.data)) begin
