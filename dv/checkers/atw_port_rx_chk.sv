@@ -53,8 +53,8 @@ module atw_port_rx_chk #(
                             s_phy_rx_data};
 
     // Gather the MAC RX beat in a public net. MAC RX is a slice of the delay
-    // line, which a property would copy whole at every sampling point, and
-    // Verilator folds a plain net back into the line.
+    // line, which a property would copy whole at every sampling point, and a
+    // plain net would be folded back into the line by Verilator.
     logic [20:0] mac_beat /*verilator public_flat_rd*/;
 
     assign mac_beat = {m_mac_rx_valid, m_mac_rx_sof, m_mac_rx_eof, m_mac_rx_odd, m_mac_rx_err,
