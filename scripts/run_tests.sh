@@ -14,6 +14,9 @@ KNOWN=${KNOWN_LIST:-dv/known_issues.list}
 TIMEOUT=${TIMEOUT:-3600}
 OPT=${OPT:--O1}
 OPT_DESIGN=${OPT_DESIGN:-$OPT}
+# Compile the Verilator runtime at -O2, because its assertion control
+# functions are called on every assertion evaluation and -O2 inlines them
+OPT_GLOBAL=${OPT_GLOBAL:--O2}
 THREADS=${THREADS:-1}
 
 root=$(pwd)
@@ -166,7 +169,7 @@ build_config() {
         --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv -Idv/env \
         --top-module "$top" -f "$files" "${params[@]}" \
         -Mdir "$dir" -o sim -j "$jobs" --output-groups 0 \
-        -MAKEFLAGS "-f $root/scripts/tb_opt.mk OBJCACHE=$objcache OPT_FAST=$OPT OPT_DESIGN=$OPT_DESIGN OPT_SLOW=-O0 OPT_GLOBAL=$OPT"
+        -MAKEFLAGS "-f $root/scripts/tb_opt.mk OBJCACHE=$objcache OPT_FAST=$OPT OPT_DESIGN=$OPT_DESIGN OPT_SLOW=-O0 OPT_GLOBAL=$OPT_GLOBAL"
 }
 
 # Build every configuration, in parallel. Give each top-level build every job
