@@ -875,7 +875,10 @@ taking one item to taking the next, one turn of every class takes at most
 *R* = *C* x *J* + *F* cycles, and the service bound is:
 
 - a requesting class is loaded before any other class is loaded twice, so it
-  is taken within *R* cycles of its request,
+  is taken within *R* cycles of its request. A class whose request is still
+  set after it is taken, such as a work source with more due entries, is
+  taken again within *R* cycles of that take, so a request that stays set
+  through a flood can last far longer than *R*,
 - a waiting record or descriptor of one port is taken within NUM_PORTS x *R*
   cycles.
 
@@ -922,10 +925,12 @@ Pair (a Follow_Up, or a Sync with twoStepFlag clear)  3 x *w* + 24
 
 So *J* = 3 x NUM_PORTS + 30 cycles (42 with 4 ports). A descriptor read takes
 *F* = 2 + 10 + 12 = 24 cycles, and one turn of the five classes
-*R* = 5 x *J* + 24 cycles (234 with 4 ports). A work source is served within
-*R* cycles of its request, and a record or descriptor of one port is taken
-within NUM_PORTS x *R* cycles (936 with 4 ports). Inside the Sync generation and Follow_Up relay sources the entries of
-all domains and ports are served round robin, so a due entry is served within
+*R* = 5 x *J* + 24 cycles (234 with 4 ports, 294 with 8). A work source is
+served within *R* cycles of its request and, while its request stays set,
+within *R* cycles of its previous service. A record or descriptor of one port
+is taken within NUM_PORTS x *R* cycles (936 with 4 ports). Inside the Sync
+generation and Follow_Up relay sources the entries of all domains and ports
+are served round robin, so a due entry is served within
 NUM_DOMAINS x NUM_PORTS services of its source. Timers are served lowest domain
 first, one timer per service (receipt, then Follow_Up expiry, then
 grandmaster), and every timer fires once per deadline.

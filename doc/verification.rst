@@ -1696,8 +1696,11 @@ fifo_brim      72   pass   At 2 ports (``fifo_brim_small``) the floods
                            where the model allows 0 pdelay and up to 110
                            sync drops on a port. 63 relayed Follow_Ups
                            within one LSB, recovery checks pass
-fifo_brim      72   \-     At 8 ports (``fifo_brim_large``) not run since
-                           the floods were added
+fifo_brim      72   fail   At 8 ports (``fifo_brim_large``) the floods and
+                           the recovery pass, and every sync engine wait
+                           holds its bound. With ``ENABLE`` clear,
+                           RX_DROP_PDELAY rose by 5 or 6 on every port,
+                           where the test allows none (known issue)
 fifo_full      81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
                            EVENT_DROPS 5 after 11 and 13 entries into the
                            8-deep FIFOs, 9 software timestamps and 9 events
@@ -1711,9 +1714,11 @@ desc_fill      211  fail   At 4 ports: the monitor flags frames cut by a
                            port reset as frames the MAC did not send, and in
                            events 28, 37 and 40 one Announce descriptor is
                            neither taken nor counted (known issue)
-desc_fill      212  fail   At 8 ports (``desc_fill_large``): a sync engine
-                           work source waits more than the stated 294
-                           cycles, as in ``fifo_brim_large`` (known issue)
+desc_fill      212  fail   At 8 ports (``desc_fill_large``): the faults of
+                           seed 211, three cut frames flagged on ports 1, 2
+                           and 5, and in events 49 and 65 two Announce
+                           descriptors neither taken nor counted (known
+                           issue)
 tx_body_hold   213  fail   697 relayed Syncs and Follow_Ups equal the
                            model, but the better-grandmaster and domain-reset
                            Announce cases were never reached (known issue)

@@ -34,6 +34,7 @@ module atw_sync_chk #(
     input logic                                  smp_ready,
     input logic                                  item_valid,
     input logic                                  item_ready,
+    input logic [4:0]                            item_kind,
     input logic [2:0]                            work_req
 );
 
@@ -60,7 +61,10 @@ module atw_sync_chk #(
 
     logic [11:0] rec_wait [NUM_PORTS];
     logic [11:0] work_wait [3];
+    logic [2:0]  work_taken;
     logic [7:0]  job_length;
+
+    assign work_taken = (item_valid && item_ready) ? item_kind[4:2] : 3'b000;
 
     always_ff @(posedge clk) begin
         for (int i = 0; i < NUM_PORTS; i++) begin
@@ -71,7 +75,7 @@ module atw_sync_chk #(
             end
         end
         for (int k = 0; k < 3; k++) begin
-            if (!rst_n || !work_req[k]) begin
+            if (!rst_n || !work_req[k] || work_taken[k]) begin
                 work_wait[k] <= '0;
             end else if (work_wait[k] != 12'hFFF) begin
                 work_wait[k] <= work_wait[k] + 12'd1;
@@ -88,8 +92,9 @@ module atw_sync_chk #(
     assert property (job_length < JOB_MAX)
         else $error("atw_sync: job ran longer than %0d cycles", JOB_MAX);
 
-    // A work source is served within one turn of the classes with a descriptor
-    // read, C x J + 24 cycles; its request drops when it is served
+    // A work source is taken within one turn of the classes with a descriptor
+    // read, C x J + 24 cycles. The wait restarts when its item is taken,
+    // because a source with more due entries keeps its request set.
     genvar k;
     generate
         for (k = 0; k < 3; k = k + 1) begin : g_work_wait
@@ -221,5 +226,6 @@ bind atw_sync atw_sync_chk #(
     .smp_ready     (smp_ready),
     .item_valid    (item_valid),
     .item_ready    (item_ready),
+    .item_kind     (item_kind),
     .work_req      (work_req)
 );

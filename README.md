@@ -219,7 +219,10 @@ checkers moved the rate (see known issues).
   descriptor of a domain is neither taken by the BMCA nor counted in
   RX_DROP_ANNOUNCE or RX_DROP_EPOCH. Whether the descriptor store loses it
   or the test's allowance for that event is wrong has not been found.
-  `desc_fill_large` stops where `fifo_brim_large` does (next item).
+  `desc_fill_large` (seed 212) shows the same two faults at 8 ports: three
+  frames cut by a port reset are flagged, and in events 49 and 65 two
+  Announce descriptors of domain 0 are neither taken nor counted where the
+  test allows one to be lost to the reset.
 - `tx_body_hold` (seed 213) fails and is listed: every one of its 697 relayed
   Syncs and Follow_Ups equals the model, but ports 1 and 2 never relayed the
   second grandmaster's data set, and no better-grandmaster Announce or domain
@@ -228,12 +231,14 @@ checkers moved the rate (see known issues).
   is at fault has not been found. The test accepts an Announce that takes its
   whole data set when it is built and a two-step Follow_Up that consistently
   uses a later upstream pair, because the specification states neither.
-- `fifo_brim_large` (8 ports, seed 72) passed before the descriptor store
-  and now fails: under a flood of every class on every port, a work source
-  of the sync engine waited longer than the 294 cycles (5 x *J* + 24) that
-  the specification states with the descriptor read time. Whether the bound
-  or the engine's arbitration is wrong has not been found. It is listed in
-  dv/known_issues.list.
+- `fifo_brim_large` (8 ports, seed 72) fails and is listed in
+  dv/known_issues.list. Every flood and the recovery pass their checks. In
+  the last phase, 48 back-to-back Pdelay_Req on every port while the peer
+  delay `ENABLE` is clear give RX_DROP_PDELAY +5 or +6 on each port. The
+  test allows no drop there, although the pdelay service bound allows
+  overflow at 8 ports and the pdelay flood phase of the same run allows up to
+  33. Whether the allowance or the stopped engine is wrong has not been
+  found.
 - The descriptor store keeps a 640-bit staging register per port, which a
   write during the frame would remove. With the descriptor read time, a
   Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
