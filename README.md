@@ -237,8 +237,8 @@ checkers moved the rate (see known issues).
   delay `ENABLE` is clear give RX_DROP_PDELAY +5 or +6 on each port. The
   test allows no drop there, although the pdelay service bound allows
   overflow at 8 ports and the pdelay flood phase of the same run allows up to
-  33. Whether the allowance or the stopped engine is wrong has not been
-  found.
+  33 (`make test TEST=fifo_brim_large`). Whether the allowance or the stopped
+  engine is wrong has not been found.
 - The descriptor store keeps a 640-bit staging register per port, which a
   write during the frame would remove. With the descriptor read time, a
   Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
