@@ -163,9 +163,11 @@ without a test says so.
      - The correctionField and body are copied when the request is posted
        and written into a per-port TX body memory slot, which no write
        reaches until the builder has sent the frame.
-     - ``tx_body_hold``, and the assertions of the ``atw_tx_store`` checker
-       (no write to a held or foreign slot, every word read equals the word
-       written for that request) in every top-level test
+     - ``tx_body_hold``, which fails because a queued Announce's pathTrace
+       slot is not held until the builder takes the request (see Known
+       issues in the README), and the assertions of the ``atw_tx_store``
+       checker (no write to a held or foreign slot, every word read equals
+       the word written for that request) in every top-level test
    * - DR-20
      - A pdelay descriptor cut to its timestamp and requestingPortIdentity
        loses correctionField, flags, sequenceId and sourcePortIdentity. With a

@@ -628,24 +628,43 @@ tx_body_hold (DR-19)
 Port 0 of instance 0 is the slave port at 1 Gb/s. Port 1 is a two-step master
 port at 100 Mb/s facing the link partner, port 2 a one-step master port at
 100 Mb/s whose neighbour signals oneStepReceiveCapable, and port 3 a two-step
-master port at 1 Gb/s without MAC traffic. ``MAC_FAIR`` is 8, and the MAC
-model keeps a 1,518-byte frame waiting on ports 1 and 2, so a local frame
-waits up to 9,715 cycles. The testbench sends an upstream Sync every 3,000
+master port at 1 Gb/s without MAC traffic. The MAC model keeps a 1,518-byte
+frame waiting on ports 1 and 2, so a local frame posted during it waits up
+to 9,715 cycles. ``MAC_FAIR`` is 32, so the local frames that pile up behind
+one MAC frame all leave before the next. With ``MAC_FAIR`` 8 the lines above
+Announce fill every turn of port 1, and its Announce waits about one
+interval, as the fixed line priority allows. The testbench sends an upstream Sync every 3,000
 cycles, two-step with its Follow_Up in the first half of the test and
 one-step in the second, each with its own correctionField,
 cumulativeScaledRateOffset and Follow_Up information TLV values. One to three
 newer Syncs therefore arrive while a relayed Sync or Follow_Up waits. An
 upstream Announce goes every 4,800 cycles with data set A (priority1 100, a
 pathTrace of 30 entries) or data set B (priority1 50, synchronizationUncertain
-set, 13 entries).
+set, 13 entries). No pathTrace entry equals ``CLOCK_ID``, because such an
+Announce is discarded as a loop.
 
-``ANN_INTERVAL`` is 30,000 cycles. In each of 16 rounds the test waits for the
-Announce of port 3, which leaves about 30 cycles after the post of every port,
-and then switches the upstream data set (a better grandmaster) or pulses
-``DOM_RESET`` of domain 0. In half of the rounds the event is placed inside
-the MAC frame that the Announce of port 1 waits behind, in the other half 60
-to 900 cycles after that Announce has started on PHY TX. The test counts
-where each event landed.
+``ANN_INTERVAL`` is 30,000 cycles. The test reads ``TX_ANNOUNCE`` without a
+break from before the first upstream Announce to the end, so it knows the
+cycles (within 5) in which the Announces of each interval were queued. The
+three posts of an interval form one group, and every group must hold exactly
+one post per master port. The PHY TX model of each port gives the ``sof`` and
+``eof`` of every Announce and MAC frame.
+
+In each of 16 rounds the test switches the upstream data set (a BMCA update)
+or pulses ``DOM_RESET`` of domain 0, aimed at the Announce of the next group
+on port 1 (rounds 0 to 3 and 8 to 11) or port 2. In a waiting round the event
+falls at least 600 cycles after the last post and at least 400 cycles before
+the end of the MAC frame that the Announce waits behind. A waiting round with
+a data set change whose MAC frame leaves room is followed by eight more
+upstream Announces of the new set, 350 cycles apart, before the old Announce
+can leave. The pathTrace slot that its request names has then been released,
+and the round-robin allocation gives it to one of the new Announces unless
+another builder holds it. In a sending round the event
+falls 60 to 1,000 cycles after the Announce's ``sof``, and at least 600 cycles
+after the last post. When the Announce of that port has left, the event is
+counted for ports 1 and 2 as waiting (its post came before the event and its
+``sof`` after) or sending (between ``sof`` and ``eof``). A round whose target
+case was not reached is tried again in the next interval, at most four times.
 
 Every Sync, Follow_Up and Announce on ports 1 to 3 is rebuilt by
 ``atw_ref_pkg`` and compared byte for byte, FCS and padding included:
@@ -657,24 +676,37 @@ Every Sync, Follow_Up and Announce on ports 1 to 3 is rebuilt by
   Sync) within one LSB, with one of the last three peer delay results, and
   its cumulativeScaledRateOffset and other TLV fields must be that Sync's.
   A Follow_Up must follow a two-step Sync of its port, once.
-- An Announce must carry one data set whole: the body fields, stepsRemoved
-  plus one, flagField octet 1, and the pathTrace followed by ``CLOCK_ID``. The
-  data set must be one in force between the post (the Announce of port 3 of
-  the same interval) and the ``sof`` of the frame, and no Announce may leave
-  when none was in force. Its sequenceId must follow the last one of the
-  port, except across a domain reset.
-- SequenceIds of Syncs must advance, and logMessageInterval, domain,
+- An Announce belongs to the latest group queued before its ``sof``, at most
+  20,000 cycles earlier, and each port sends one Announce per group. It must
+  carry the data set that the BMCA held at its post whole: the body fields,
+  stepsRemoved plus one, flagField octet 1, and the pathTrace followed by
+  ``CLOCK_ID``. A set counts as held from 16 cycles before the arrival of its
+  upstream Announce ends to 400 cycles after, and a domain reset holds none,
+  so no Announce may leave when none was held. An Announce queued before a
+  data set change must therefore carry the old set, however long it waited.
+  Its sequenceId must follow the last one of the port, except across a
+  domain reset between the two posts.
+- A queued Announce may be sent or dropped when a domain reset meets it, and
+  the test counts the dropped ones. Any other post must lead to a frame on
+  every master port.
+- SequenceIds of Syncs must advance, except across a domain reset in the
+  20,000 cycles before the previous Sync. LogMessageInterval, domain,
   sourcePortIdentity and the fixed fields must be as generated. Where the
   specification fixes no value (flag bits other than twoStepFlag and octet 1
   of Announce, the correctionField of a two-step Sync), the frame's value is
   taken.
+- No frame on ports 1 to 3 may end with ``err``, and every upstream Announce
+  must be counted in ``RX_ANNOUNCE`` and discarded by none of the three
+  qualification checks.
 
 Pdelay frames are not compared here. The link partner holds the answers of
 port 1 to the true link delay. The test needs 20 Follow_Ups checked on port 1
 and 20 one-step Syncs on port 2, at least one relay on each of the two ports
 that left after a newer upstream Sync had arrived, both data sets relayed on
-both ports, and each of the four placements (better grandmaster or domain
-reset, while waiting or while sending) reached at least once.
+ports 1 to 3, each of the four placements (data set change or domain reset,
+while waiting or while sending) reached on port 1 and on port 2, and at least
+one Announce that left after a data set change and the eight upstream
+Announces that followed it.
 
 one_step_sync
 ~~~~~~~~~~~~~
@@ -1714,9 +1746,12 @@ desc_fill      211  fail   At 4 ports: the monitor flags frames cut by a
 desc_fill      212  fail   At 8 ports (``desc_fill_large``): a sync engine
                            work source waits more than the stated 294
                            cycles, as in ``fifo_brim_large`` (known issue)
-tx_body_hold   213  fail   697 relayed Syncs and Follow_Ups equal the
-                           model, but the better-grandmaster and domain-reset
-                           Announce cases were never reached (known issue)
+tx_body_hold   213  fail   Each of the 8 placements reached (2 to 6 times),
+                           21 intervals answered on every master port,
+                           455 relayed Follow_Ups and one-step Syncs and 61
+                           of 63 Announces equal the model, 92 s of CPU.
+                           Two Announces queued before a data set change
+                           carry the new pathTrace (known issue)
 ============== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step

@@ -6,7 +6,22 @@ localparam int HOLD_ANN_INTERVAL = 30000;
 localparam int HOLD_ROUNDS = 16;
 localparam int HOLD_EMPTY = -1;
 localparam int HOLD_MAC_CYCLES = 1518 * 64 / 10;
+localparam int HOLD_MAC_FAIR = 32;
 localparam int HOLD_NP = (NP > 4) ? NP : 4;
+localparam int HOLD_MASTERS = 3;
+localparam int HOLD_ATTEMPTS = 4;
+localparam int HOLD_POST_GROUP = 2000;
+localparam int HOLD_POST_SETTLE = 400;
+localparam int HOLD_RECORD_LATENCY = 400;
+localparam int HOLD_RECORD_EARLY = 16;
+localparam int HOLD_EVENT_MARGIN = 600;
+localparam int HOLD_WAIT_GUARD = 400;
+localparam int HOLD_WAIT_MAX = 20000;
+localparam int HOLD_BURST = 8;
+localparam int HOLD_BURST_GAP = 350;
+localparam int HOLD_WAITING = 0;
+localparam int HOLD_SENDING = 1;
+localparam int HOLD_DONE = 2;
 
 // One grandmaster data set as the slave port receives it
 typedef struct {
@@ -55,20 +70,30 @@ longint hold_sync_last_sof[HOLD_NP];
 bit hold_ann_seen[HOLD_NP];
 logic [15:0] hold_ann_last[HOLD_NP];
 longint hold_ann_last_sof[HOLD_NP];
-longint hold_d3_sof[$];
+longint hold_ann_last_post[HOLD_NP];
 longint hold_mac_sof[HOLD_NP];
 bit hold_in_mac[HOLD_NP];
-longint hold_ann_sof[HOLD_NP];
-longint hold_ann_eof[HOLD_NP];
+longint hold_ann_sofs[HOLD_NP][$];
+longint hold_ann_eofs[HOLD_NP][$];
 int hold_checked[HOLD_NP][4];
 int hold_overtaken[HOLD_NP];
 int hold_sets_sent[HOLD_NP][2];
+int hold_err_frames[HOLD_NP];
 
-// Coverage of the waits
-int hold_change_waiting;
-int hold_change_sending;
-int hold_reset_waiting;
-int hold_reset_sending;
+// Announce posts measured from TX_ANNOUNCE, one group per interval
+logic [31:0] hold_tx_announce;
+longint hold_poll_end;
+longint hold_post_lo[$];
+longint hold_post_hi[$];
+int hold_post_count[$];
+int hold_post_sent[$];
+int hold_upstream_announces;
+longint hold_burst_done;
+
+// Coverage of the waits, per port, kind (0 data set change, 1 domain reset) and placement
+int hold_landed[HOLD_NP][2][2];
+int hold_burst_waited[HOLD_NP];
+int hold_dropped;
 
 function automatic logic [47:0] hold_src_mac(int p);
   return {16'h0002, inst[0].clock_id[31:24], 8'h00, 8'h10, 8'(p)};
@@ -207,16 +232,35 @@ function automatic atw_msg_t hold_announce_of(int p, int set_index, atw_msg_t go
   return msg;
 endfunction
 
-// Check an Announce against the data sets the port may have captured
+// Latest post group that can hold the request of a frame starting at sof
+function automatic int hold_post_of(longint sof);
+  for (int g = hold_post_lo.size() - 1; g >= 0; g--) if (hold_post_lo[g] + 20 < sof) return g;
+  return -1;
+endfunction
+
+// Check an Announce against the data set in force when its request was posted
 function automatic void hold_check_announce(int p, atw_bytes_t frame, atw_msg_t got, longint sof);
   bit allowed[2];
-  longint post;
+  int g;
   int matched;
   string why;
-  post = sof - HOLD_ANN_INTERVAL;
-  foreach (hold_d3_sof[i]) if (hold_d3_sof[i] <= sof) post = hold_d3_sof[i] - 64;
-  hold_sets_between(post - 2 * NP - 2, sof, allowed);
+  string first_why;
+  g = hold_post_of(sof);
+  if (g < 0 || sof - hold_post_hi[g] > HOLD_WAIT_MAX) begin
+    inst[0].error($sformatf("port %0d Announce seq %0d at cycle %0d follows no Announce queued in the %0d cycles before it",
+                            p, got.seq, sof, HOLD_WAIT_MAX));
+    return;
+  end
+  if ((hold_post_sent[g] >> p) & 1) begin
+    inst[0].error($sformatf("port %0d Announce seq %0d is a second Announce for the post near cycle %0d", p, got.seq,
+                            hold_post_lo[g]));
+  end
+  hold_post_sent[g] = hold_post_sent[g] | (1 << p);
+
+  // Allow only the sets the BMCA can hold between the first and last post of the group
+  hold_sets_between(hold_post_lo[g] - HOLD_RECORD_LATENCY, hold_post_hi[g] + HOLD_RECORD_EARLY, allowed);
   matched = -1;
+  first_why = "";
   for (int s = 0; s < 2; s++) begin
     atw_msg_t expected;
     if (!allowed[s]) continue;
@@ -224,24 +268,28 @@ function automatic void hold_check_announce(int p, atw_bytes_t frame, atw_msg_t 
     if (atw_msg_equal(expected, got, why)) begin
       matched = s;
       hold_compare(p, "Announce", frame, expected, got);
+    end else if (first_why == "") begin
+      first_why = $sformatf(", differs from %s in %s", s ? "B" : "A", why);
     end
   end
   hold_checked[p][3]++;
   if (matched < 0) begin
-    inst[0].error($sformatf("port %0d Announce seq %0d (grandmaster %h, priority1 %0d, %0d pathTrace entries) is not a data set in force between its post near cycle %0d and cycle %0d (A %0d, B %0d)",
-                            p, got.seq, got.gm_id, got.prio1, got.trace_len, post, sof, allowed[0], allowed[1]));
+    inst[0].error($sformatf("port %0d Announce seq %0d (grandmaster %h, priority1 %0d, %0d pathTrace entries) is not the data set in force at its post between cycles %0d and %0d (A %0d, B %0d%s)",
+                            p, got.seq, got.gm_id, got.prio1, got.trace_len, hold_post_lo[g], hold_post_hi[g],
+                            allowed[0], allowed[1], first_why));
     return;
   end
   hold_sets_sent[p][matched]++;
   if (got.flags[`ATW_FLAG_TWO_STEP]) inst[0].error($sformatf("port %0d Announce with twoStepFlag set", p));
 
-  // Expect consecutive sequenceIds, except across a domain reset
-  if (hold_ann_seen[p] && got.seq != hold_ann_last[p] + 16'd1 && !hold_reset_between(hold_ann_last_sof[p], sof)) begin
+  // Expect consecutive sequenceIds, except across a domain reset between the two posts
+  if (hold_ann_seen[p] && got.seq != hold_ann_last[p] + 16'd1 &&
+      !hold_reset_between(hold_ann_last_post[p], hold_post_hi[g] + HOLD_RECORD_EARLY)) begin
     inst[0].error($sformatf("port %0d Announce seq %0d after %0d", p, got.seq, hold_ann_last[p]));
   end
   hold_ann_seen[p] = 1;
   hold_ann_last[p] = got.seq;
-  hold_ann_last_sof[p] = sof;
+  hold_ann_last_post[p] = hold_post_lo[g];
 endfunction
 
 // Check every frame of a master port against the model
@@ -259,7 +307,14 @@ task automatic hold_monitor(int p);
   bit err;
   forever begin
     review_next_tx(p, frame, cycle, phase, edge_ns, depart_ns, tod, err);
-    if (err || !inst[0].local_valid) continue;
+    if (!inst[0].local_valid) continue;
+
+    // Fail a frame cut with err, because no port is reset in this test
+    if (err) begin
+      hold_err_frames[p]++;
+      inst[0].error($sformatf("port %0d frame at cycle %0d ended with err", p, cycle));
+      continue;
+    end
     parsed = atw_parse(frame);
     if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) continue;
     got = parsed.msg;
@@ -272,7 +327,7 @@ task automatic hold_monitor(int p);
         expected.seq = got.seq;
         expected.log_int = 8'(LOG_SYNC);
         if (hold_sync_seen[p] && shortint'(got.seq - hold_sync_last[p]) <= 0 &&
-            !hold_reset_between(hold_sync_last_sof[p], cycle)) begin
+            !hold_reset_between(hold_sync_last_sof[p] - HOLD_WAIT_MAX, cycle)) begin
           inst[0].error($sformatf("port %0d Sync seq %0d after %0d", p, got.seq, hold_sync_last[p]));
         end
         hold_sync_seen[p] = 1;
@@ -309,10 +364,7 @@ task automatic hold_monitor(int p);
           hold_compare(p, "Follow_Up", frame, expected, got);
         end
       end
-      `ATW_MSG_ANNOUNCE: begin
-        if (p == 3) hold_d3_sof.push_back(cycle);
-        hold_check_announce(p, frame, got, cycle);
-      end
+      `ATW_MSG_ANNOUNCE: hold_check_announce(p, frame, got, cycle);
       default: ;
     endcase
   end
@@ -341,8 +393,8 @@ task automatic hold_wire_watch(int p);
     if (beats == 7) is_mac = inst[0].vif.phy_tx_data[16*p+:16] != 16'h88F7;
     if (beats == 8 && !is_mac && inst[0].vif.phy_tx_data[16*p+8+:4] == `ATW_MSG_ANNOUNCE) begin
       is_announce = 1;
-      hold_ann_sof[p] = sof;
-      hold_ann_eof[p] = -1;
+      hold_ann_sofs[p].push_back(sof);
+      hold_ann_eofs[p].push_back(-1);
     end
     if (beats == 8 && is_mac) begin
       hold_in_mac[p] = 1;
@@ -351,7 +403,7 @@ task automatic hold_wire_watch(int p);
     if (inst[0].vif.phy_tx_eof[p]) begin
       in_frame = 0;
       if (is_mac) hold_in_mac[p] = 0;
-      if (is_announce) hold_ann_eof[p] = inst[0].cycle;
+      if (is_announce) hold_ann_eofs[p][hold_ann_eofs[p].size()-1] = inst[0].cycle;
     end
   end
 endtask
@@ -433,6 +485,7 @@ task automatic hold_send_announce();
   msg.trace_len = set.trace.size();
   foreach (set.trace[k]) msg.trace[k] = set.trace[k];
   gm.send_raw(gm.frame_of(msg), 0, 0.0, depart);
+  hold_upstream_announces++;
 
   // Take the set as recorded when its frame has arrived
   wait_ns(real'(gm.frame_of(msg).size() + 8) * 8.0 + gm.tx_wire.delay_ns);
@@ -474,80 +527,183 @@ function automatic hold_set_t hold_make_set(logic [63:0] gm_id, int entries, log
   set.time_source = time_source;
   set.trace.delete();
   set.trace.push_back(gm_id);
-  for (int k = 1; k < entries; k++) set.trace.push_back({gm_id[63:16], 16'(k)});
+  // Keep every entry clear of CLOCK_ID, which would make the Announce a loop
+  for (int k = 1; k < entries; k++) set.trace.push_back({gm_id[63:24], gm_id[15:8], 16'(k)});
+  foreach (set.trace[k]) begin
+    if (set.trace[k] == inst[0].clock_id) inst[0].error($sformatf("pathTrace entry %0d of %h is CLOCK_ID", k, gm_id));
+  end
   return set;
 endfunction
 
-// One BMCA change or domain reset, placed while an Announce waits or is being sent
-task automatic hold_round(int round);
-  bit reset_kind;
-  bit sending;
-  longint posted;
-  longint at;
-  int remaining;
-  reset_kind = round % 4 >= 2;
-  sending = round % 2 == 1;
-  hold_one_step_up = round >= HOLD_ROUNDS / 2;
-
-  // Wait for the Announce of the idle port, which leaves right after its post
-  // Poll rather than wait on a local, which Verilator cannot watch inside a fork
-  begin
-    int seen;
-    longint limit;
-    seen = hold_d3_sof.size();
-    limit = inst[0].cycle + 3 * HOLD_ANN_INTERVAL;
-    while (hold_d3_sof.size() == seen && inst[0].cycle < limit) wait_cycles(0, 1);
-    if (hold_d3_sof.size() == seen) begin
-      $display("tx_body_hold: round %0d, no Announce on the idle port, the relay has no data set", round);
-      return;
-    end
-  end
-  posted = hold_d3_sof[$] - 30;
-
-  // Place the event inside the MAC frame ahead of the waiting Announce, or inside the Announce itself
-  if (!sending) begin
-    remaining = hold_in_mac[1] ? int'(HOLD_MAC_CYCLES - (inst[0].cycle - hold_mac_sof[1])) : 0;
-    if (remaining > 1600) wait_cycles(0, $urandom_range(remaining - 800, 300));
+// Read TX_ANNOUNCE once and group its increments into the posts of one interval
+task automatic hold_poll();
+  logic [31:0] value;
+  longint previous_end;
+  int added;
+  previous_end = hold_poll_end;
+  apb_read(0, BMCA_REG(0, 'h74), value);
+  hold_poll_end = inst[0].cycle;
+  if (value == hold_tx_announce) return;
+  added = int'(value - hold_tx_announce);
+  hold_tx_announce = value;
+  if (hold_post_lo.size() == 0 || previous_end - hold_post_hi[hold_post_hi.size()-1] > HOLD_POST_GROUP) begin
+    hold_post_lo.push_back(previous_end - 4);
+    hold_post_hi.push_back(hold_poll_end);
+    hold_post_count.push_back(added);
+    hold_post_sent.push_back(0);
   end else begin
-    longint earlier_sof;
-    longint limit;
-    earlier_sof = hold_ann_sof[1];
-    limit = inst[0].cycle + 2 * HOLD_ANN_INTERVAL;
-    while (hold_ann_sof[1] == earlier_sof && inst[0].cycle < limit) wait_cycles(0, 1);
-    if (hold_ann_sof[1] == earlier_sof) begin
-      $display("tx_body_hold: round %0d, port 1 sent no Announce to place the event in", round);
+    hold_post_hi[hold_post_hi.size()-1] = hold_poll_end;
+    hold_post_count[hold_post_count.size()-1] += added;
+  end
+endtask
+
+task automatic hold_poll_until(longint cycle);
+  while (inst[0].cycle < cycle) hold_poll();
+endtask
+
+// Where the Announce of the post at cycle lo on port p stood at cycle at
+function automatic int hold_state(int p, longint lo, longint at, output longint sof);
+  sof = -1;
+  for (int k = 0; k < hold_ann_sofs[p].size(); k++) begin
+    if (hold_ann_sofs[p][k] < lo) continue;
+    sof = hold_ann_sofs[p][k];
+    if (sof > at) return HOLD_WAITING;
+    if (hold_ann_eofs[p][k] < 0 || hold_ann_eofs[p][k] > at) return HOLD_SENDING;
+    return HOLD_DONE;
+  end
+  return HOLD_WAITING;
+endfunction
+
+// Switch the upstream data set, then send eight more Announces of it while the old one waits
+task automatic hold_change(bit burst);
+  hold_current = 1 - hold_current;
+  hold_burst_done = -1;
+  fork
+    begin
+      hold_send_announce();
+      if (burst) begin
+        for (int k = 0; k < HOLD_BURST; k++) begin
+          wait_cycles(0, HOLD_BURST_GAP);
+          hold_send_announce();
+        end
+        hold_burst_done = inst[0].cycle;
+      end
+    end
+  join_none
+endtask
+
+// Place one BMCA change or domain reset in the Announce of one post on the target port
+task automatic hold_try(int round, int target, bit reset_kind, bit sending, output bit reached);
+  int g;
+  int groups;
+  int state[HOLD_NP];
+  longint lo;
+  longint hi;
+  longint limit;
+  longint lower;
+  longint upper;
+  longint at;
+  longint sof;
+  bit burst;
+  reached = 0;
+
+  // Wait for the posts of the next interval
+  groups = hold_post_lo.size();
+  limit = inst[0].cycle + 2 * HOLD_ANN_INTERVAL + HOLD_WAIT_MAX;
+  while (hold_post_lo.size() == groups && inst[0].cycle < limit) hold_poll();
+  if (hold_post_lo.size() == groups) begin
+    $display("tx_body_hold: round %0d, no Announce queued in %0d cycles", round, limit - inst[0].cycle);
+    return;
+  end
+  g = hold_post_lo.size() - 1;
+  hold_poll_until(hold_post_lo[g] + HOLD_POST_SETTLE);
+  lo = hold_post_lo[g];
+  hi = hold_post_hi[g];
+  if (hold_post_count[g] != HOLD_MASTERS) begin
+    $display("tx_body_hold: round %0d, %0d Announces queued near cycle %0d, not one per master port", round,
+             hold_post_count[g], lo);
+    return;
+  end
+
+  // Pick a cycle inside the MAC frame ahead of the waiting Announce, or inside the Announce
+  burst = 0;
+  if (!sending) begin
+    if (hold_state(target, lo, inst[0].cycle, sof) != HOLD_WAITING || !hold_in_mac[target]) begin
+      $display("tx_body_hold: round %0d, port %0d sends its Announce without a wait", round, target);
       return;
     end
-    wait_cycles(0, $urandom_range(900, 60));
+    lower = hi + HOLD_EVENT_MARGIN;
+    if (lower < inst[0].cycle) lower = inst[0].cycle;
+    upper = hold_mac_sof[target] + HOLD_MAC_CYCLES - HOLD_WAIT_GUARD;
+    burst = !reset_kind && upper - HOLD_BURST * HOLD_BURST_GAP >= lower;
+    if (burst) upper -= HOLD_BURST * HOLD_BURST_GAP;
+  end else begin
+    limit = hi + HOLD_WAIT_MAX;
+    while (hold_state(target, lo, inst[0].cycle, sof) == HOLD_WAITING && inst[0].cycle < limit) hold_poll();
+    if (sof < 0) begin
+      $display("tx_body_hold: round %0d, port %0d sent no Announce after the post near cycle %0d", round, target, lo);
+      return;
+    end
+    lower = sof + 60;
+    if (lower < hi + HOLD_EVENT_MARGIN) lower = hi + HOLD_EVENT_MARGIN;
+    upper = sof + 1000;
   end
+  if (upper < lower) begin
+    $display("tx_body_hold: round %0d, the %s on port %0d leaves no room for the event", round,
+             sending ? "Announce" : "MAC frame", target);
+    return;
+  end
+  hold_poll_until(lower + longint'($urandom_range(int'(upper - lower))));
   at = inst[0].cycle;
   hold_events.push_back(at);
-
-  // Count where the event landed on port 1
-  if (sending && hold_ann_eof[1] < 0) begin
-    if (reset_kind) hold_reset_sending++;
-    else hold_change_sending++;
-  end
-  if (!sending && hold_in_mac[1] && hold_mac_sof[1] < posted) begin
-    if (reset_kind) hold_reset_waiting++;
-    else hold_change_waiting++;
-  end
-  $display("tx_body_hold: round %0d, %s %0d cycles after the post near cycle %0d, %s on port 1, upstream %s", round,
-           reset_kind ? "domain reset" : "better grandmaster", at - posted, posted,
-           sending ? "Announce in flight" : (hold_in_mac[1] ? "MAC frame in flight" : "port idle"),
-           hold_one_step_up ? "one-step" : "two-step");
   if (reset_kind) begin
     hold_record_t record;
-    hold_resets.push_back(inst[0].cycle);
-    record.cycle = inst[0].cycle;
+    hold_resets.push_back(at);
+    record.cycle = at;
     record.set_index = HOLD_EMPTY;
     hold_history.push_back(record);
     apb_write(0, DOM_RESET, 32'h1);
     apb_write(0, DOM_RESET, 32'h0);
   end else begin
-    hold_current = 1 - hold_current;
-    hold_send_announce();
+    hold_change(burst);
   end
+
+  // Classify the event on every 100 Mb/s port once its Announce has left or can no longer leave
+  limit = hi + HOLD_WAIT_MAX;
+  for (int p = 1; p < 3; p++) begin
+    while (hold_state(p, lo, inst[0].cycle, sof) != HOLD_DONE && inst[0].cycle < limit) hold_poll();
+    state[p] = hold_state(p, lo, at, sof);
+    if (state[p] != HOLD_DONE) hold_landed[p][reset_kind][state[p]]++;
+    if (burst && state[p] == HOLD_WAITING && sof >= 0) begin
+      while (hold_burst_done < 0 && inst[0].cycle < limit) hold_poll();
+      if (hold_burst_done >= 0 && hold_burst_done < sof) hold_burst_waited[p]++;
+    end
+  end
+  reached = state[target] == (sending ? HOLD_SENDING : HOLD_WAITING);
+  $display("tx_body_hold: round %0d, %s %0d cycles after the posts of cycles %0d to %0d, port 1 %s, port 2 %s, upstream %s%s",
+           round, reset_kind ? "domain reset" : "data set change", at - hi, lo, hi,
+           state[1] == HOLD_WAITING ? "waiting" : (state[1] == HOLD_SENDING ? "sending" : "done"),
+           state[2] == HOLD_WAITING ? "waiting" : (state[2] == HOLD_SENDING ? "sending" : "done"),
+           hold_one_step_up ? "one-step" : "two-step", burst ? ", eight more Announces follow" : "");
+endtask
+
+// One round: target port and placement fixed, tried over a few intervals
+task automatic hold_round(int round);
+  bit reset_kind;
+  bit sending;
+  bit reached;
+  int target;
+  reset_kind = (round / 2) % 2 == 1;
+  sending = round % 2 == 1;
+  target = 1 + (round / 4) % 2;
+  hold_one_step_up = round >= HOLD_ROUNDS / 2;
+  for (int attempt = 0; attempt < HOLD_ATTEMPTS; attempt++) begin
+    hold_try(round, target, reset_kind, sending, reached);
+    if (reached) return;
+  end
+  $display("tx_body_hold: round %0d, %s not placed %s on port %0d in %0d tries", round,
+           reset_kind ? "domain reset" : "data set change", sending ? "in a sending Announce" : "in a wait", target,
+           HOLD_ATTEMPTS);
 endtask
 
 task automatic test_tx_body_hold();
@@ -566,17 +722,19 @@ task automatic test_tx_body_hold();
   hold_one_step_up = 0;
   hold_stop = 0;
   hold_mac_on = 0;
-  hold_change_waiting = 0;
-  hold_change_sending = 0;
-  hold_reset_waiting = 0;
-  hold_reset_sending = 0;
+  hold_upstream_announces = 0;
+  hold_burst_done = -1;
+  hold_dropped = 0;
+  hold_poll_end = 0;
   for (int p = 0; p < HOLD_NP; p++) begin
     hold_sync_seen[p] = 0;
     hold_ann_seen[p] = 0;
+    hold_ann_last_post[p] = 0;
     hold_in_mac[p] = 0;
-    hold_ann_sof[p] = 0;
-    hold_ann_eof[p] = 0;
     hold_overtaken[p] = 0;
+    hold_err_frames[p] = 0;
+    hold_burst_waited[p] = 0;
+    for (int k = 0; k < 2; k++) for (int w = 0; w < 2; w++) hold_landed[p][k][w] = 0;
     for (int k = 0; k < 4; k++) hold_checked[p][k] = 0;
     hold_sets_sent[p][0] = 0;
     hold_sets_sent[p][1] = 0;
@@ -620,14 +778,13 @@ task automatic test_tx_body_hold();
   apb_write(0, SYNC_RECEIPT_TIMEOUT(0), 20 * HOLD_SYNC_GAP);
   apb_write(0, PD_TIMEOUT, 6000);
   apb_write(0, PD_INTERVAL, 12000);
-  for (int p = 1; p < 3; p++) apb_write(0, PORT_REG(p, 'h208), 8);
+  for (int p = 1; p < 3; p++) apb_write(0, PORT_REG(p, 'h208), HOLD_MAC_FAIR);
   onestep_configure(0, 2, 1, 0, 0);
   gm.run();
   partner.run();
   fork
     onestep_signal(nodes[2], 100_000.0, 1);
     hold_sync_driver();
-    hold_announce_driver();
   join_none
   for (int p = 1; p < 4 && p < NP; p++) begin
     automatic int port = p;
@@ -654,12 +811,48 @@ task automatic test_tx_body_hold();
   join_none
   wait_cycles(0, 12000);
 
-  // Place a better grandmaster and a domain reset in the waits, two-step upstream then one-step
+  // Start the upstream Announces only now, so every Announce post is seen in TX_ANNOUNCE
+  apb_read(0, BMCA_REG(0, 'h74), hold_tx_announce);
+  hold_poll_end = inst[0].cycle;
+  if (hold_tx_announce != 0) inst[0].error($sformatf("TX_ANNOUNCE reads %0d before any upstream Announce", hold_tx_announce));
+  fork
+    hold_announce_driver();
+  join_none
+
+  // Place a data set change and a domain reset in the waits, two-step upstream then one-step
   for (int round = 0; round < HOLD_ROUNDS; round++) hold_round(round);
-  wait_cycles(0, HOLD_ANN_INTERVAL);
+  hold_poll_until(inst[0].cycle + HOLD_ANN_INTERVAL);
   hold_stop = 1;
   hold_mac_on = 0;
-  wait_cycles(0, 30000);
+  hold_poll_until(inst[0].cycle + HOLD_ANN_INTERVAL);
+
+  // Require one Announce per master port for every post, unless a domain reset met it
+  for (int g = 0; g < hold_post_lo.size(); g++) begin
+    if (hold_post_hi[g] + HOLD_WAIT_MAX > inst[0].cycle) continue;
+    if (hold_post_count[g] != HOLD_MASTERS) begin
+      inst[0].error($sformatf("%0d Announces queued near cycle %0d, expected one per master port", hold_post_count[g],
+                              hold_post_lo[g]));
+    end
+    for (int p = 1; p < 4; p++) begin
+      if ((hold_post_sent[g] >> p) & 1) continue;
+      if (hold_reset_between(hold_post_lo[g] - HOLD_RECORD_EARLY, hold_post_hi[g] + HOLD_WAIT_MAX)) hold_dropped++;
+      else inst[0].error($sformatf("port %0d never sent the Announce queued near cycle %0d", p, hold_post_lo[g]));
+    end
+  end
+
+  // Require every upstream Announce to have qualified
+  begin
+    logic [31:0] received;
+    logic [31:0] discarded[3];
+    logic [31:0] trace_drop;
+    apb_read(0, BMCA_REG(0, 'h60), received);
+    for (int k = 0; k < 3; k++) apb_read(0, BMCA_REG(0, 'h64 + 4 * k), discarded[k]);
+    apb_read(0, PORT_REG(0, 'h38), trace_drop);
+    $display("tx_body_hold: %0d upstream Announces sent, RX_ANNOUNCE %0d, DISCARD_STEPS %0d, DISCARD_OWN %0d, DISCARD_LOOP %0d, RX_TRACE_DROP %0d, %0d posts",
+             hold_upstream_announces, received, discarded[0], discarded[1], discarded[2], trace_drop, hold_post_lo.size());
+    if (received != hold_upstream_announces) inst[0].error("RX_ANNOUNCE differs from the upstream Announces sent");
+    if (discarded[0] != 0 || discarded[1] != 0 || discarded[2] != 0) inst[0].error("an upstream Announce was discarded");
+  end
 
   // Report and require the cases to have been reached
   for (int p = 1; p < 4; p++) begin
@@ -667,17 +860,31 @@ task automatic test_tx_body_hold();
              p, hold_checked[p][0], hold_checked[p][1], hold_checked[p][2], hold_checked[p][3],
              hold_sets_sent[p][0], hold_sets_sent[p][1], hold_overtaken[p]);
   end
-  $display("tx_body_hold: better grandmaster while waiting %0d, while sending %0d; domain reset while waiting %0d, while sending %0d",
-           hold_change_waiting, hold_change_sending, hold_reset_waiting, hold_reset_sending);
+  for (int p = 1; p < 3; p++) begin
+    $display("tx_body_hold: port %0d data set change while waiting %0d (%0d with eight more Announces before it left), while sending %0d; domain reset while waiting %0d, while sending %0d",
+             p, hold_landed[p][0][HOLD_WAITING], hold_burst_waited[p], hold_landed[p][0][HOLD_SENDING],
+             hold_landed[p][1][HOLD_WAITING], hold_landed[p][1][HOLD_SENDING]);
+  end
+  $display("tx_body_hold: %0d queued Announces not sent after a domain reset", hold_dropped);
   if (hold_checked[1][2] < 20) inst[0].error("fewer than 20 relayed Follow_Ups checked on port 1");
   if (hold_checked[2][1] < 20) inst[0].error("fewer than 20 one-step Syncs checked on port 2");
   if (hold_overtaken[1] == 0) inst[0].error("no Follow_Up on port 1 left after a newer upstream Sync had arrived");
   if (hold_overtaken[2] == 0) inst[0].error("no one-step Sync on port 2 left after a newer upstream Sync had arrived");
-  for (int p = 1; p < 3; p++) begin
+  for (int p = 1; p < 4; p++) begin
     if (hold_sets_sent[p][0] == 0 || hold_sets_sent[p][1] == 0) inst[0].error($sformatf("port %0d did not relay both data sets", p));
   end
-  if (hold_change_waiting == 0 || hold_change_sending == 0 || hold_reset_waiting == 0 || hold_reset_sending == 0) begin
-    inst[0].error("a better grandmaster or a domain reset never landed while an Announce waited or was sent");
+  for (int p = 1; p < 3; p++) begin
+    for (int k = 0; k < 2; k++) begin
+      for (int w = 0; w < 2; w++) begin
+        if (hold_landed[p][k][w] == 0) begin
+          inst[0].error($sformatf("port %0d: no %s landed while an Announce %s", p, k ? "domain reset" : "data set change",
+                                  w == HOLD_SENDING ? "was sent" : "waited"));
+        end
+      end
+    end
+  end
+  if (hold_burst_waited[1] + hold_burst_waited[2] == 0) begin
+    inst[0].error("no Announce waited across a data set change and the eight upstream Announces after it");
   end
   finish(1);
 endtask

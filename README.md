@@ -220,14 +220,25 @@ checkers moved the rate (see known issues).
   RX_DROP_ANNOUNCE or RX_DROP_EPOCH. Whether the descriptor store loses it
   or the test's allowance for that event is wrong has not been found.
   `desc_fill_large` stops where `fifo_brim_large` does (next item).
-- `tx_body_hold` (seed 213) fails and is listed: every one of its 697 relayed
-  Syncs and Follow_Ups equals the model, but ports 1 and 2 never relayed the
-  second grandmaster's data set, and no better-grandmaster Announce or domain
-  reset landed while an Announce waited or was sent, so the Announce half of
-  DR-19 is not yet exercised. Whether the stimulus timing or the BMCA change
-  is at fault has not been found. The test accepts an Announce that takes its
-  whole data set when it is built and a two-step Follow_Up that consistently
-  uses a later upstream pair, because the specification states neither.
+- `tx_body_hold` (seed 213) fails and is listed. Its earlier runs never
+  reached the Announce half of DR-19 because every pathTrace entry list of the
+  stimulus held `CLOCK_ID`, so the BMCA discarded each upstream Announce as a
+  loop and no port sent an Announce. With that fixed, the test measures every
+  Announce post from `TX_ANNOUNCE` and reaches each of its eight placements
+  (data set change or domain reset, waiting or sending, on ports 1 and 2). It
+  then shows a fault. An Announce request names a pathTrace slot, and the
+  pathTrace store frees that slot as soon as a newer Announce is committed,
+  because only a builder's hold protects it and the builder sets that hold
+  only when it takes the request. The Announces of ports 1 and 2 queued with
+  data set A (30 entries) at cycles 60163 to 60207 waited behind a MAC frame
+  while the upstream switched to data set B and sent eight more Announces.
+  They left with A's grandmaster, priority1 and stepsRemoved but with B's 13
+  entries in front of A's trace. The interface specification promises the
+  grandmaster data of the moment of posting and gives no slot rule that keeps
+  it, so the specification and the RTL both need a hold from post to take.
+  The test accepts a two-step Follow_Up that consistently uses a later
+  upstream pair, because the specification does not state which pair it
+  must use.
 - `fifo_brim_large` (8 ports, seed 72) passed before the descriptor store
   and now fails: under a flood of every class on every port, a work source
   of the sync engine waited longer than the 294 cycles (5 x *J* + 24) that
