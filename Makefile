@@ -95,4 +95,7 @@ synth:
 	  yosys -q -l $(SYNTH_REPORTS)/size.log -c syn/size.tcl
 	syn/size.py $(SYNTH_REPORTS) > $(SYNTH_REPORTS)/size.txt
 	@cat $(SYNTH_REPORTS)/size.txt
+	@echo "synth: mapped cells, flip-flops and macros of each unit"
+	syn/units.py $(SYNTH_RESULTS)/1_2_yosys.v > $(SYNTH_REPORTS)/units.txt
+	@cat $(SYNTH_REPORTS)/units.txt
 	@grep "^sta: worst setup slack" $(SYNTH_REPORTS)/sta.log
