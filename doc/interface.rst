@@ -1252,9 +1252,11 @@ not for the passive and master decision:
 A demoted or uncertain port is still chosen when it holds the only qualified
 vector, so the domain keeps the source it has rather than none.
 
-The stored vectors are swept continuously, one port per cycle, and roles
-follow a new Announce within two sweeps of ``NUM_DOMAINS`` x ``NUM_PORTS``
-cycles. A new slave port records its grandmaster information, and relays,
+The stored vectors are kept in a single-port SRAM (``atw_ram_1p`` with
+``FORCE_MACRO`` set, so four 64 x 64 macros at every size), where a store
+takes the port ahead of the sweep. They are swept continuously, one port per
+cycle, and roles follow a new Announce within two sweeps of ``NUM_DOMAINS`` x
+``NUM_PORTS`` cycles. A new slave port records its grandmaster information, and relays,
 from its next Announce. The comparison does not treat priority1 255
 (not grandmaster-capable) or clockClass 255 specially, takes no part in
 external port configuration of single ports and does not use the received

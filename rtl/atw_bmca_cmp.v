@@ -124,9 +124,12 @@ module atw_bmca_cmp #(
 
     assign stored = stored_reg;
 
+    // Keep the vectors in SRAM at every size, because at the default size
+    // their 3,344 bits fall below the wrapper threshold and would be flops
     atw_ram_1p #(
-        .WIDTH(VW + 1),
-        .DEPTH(NE)
+        .WIDTH      (VW + 1),
+        .DEPTH      (NE),
+        .FORCE_MACRO(1)
     ) u_vectors (
         .clk  (clk),
         .en   (ram_en),
