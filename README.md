@@ -176,9 +176,57 @@ Each figure is from one seed.
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19, see known issues); rows 7 (`io_out`) and 16 (`mon`) were still running | `make mutants` |
-| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | before the SRAM stores: +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros (the run on this design has not finished, so the 650,000-cell and 90,000-flip-flop budget is not yet shown) | `make synth` |
+| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO) passed, all unbounded | all | 12 of 13 tasks, the 13th a known issue; 30 s of CPU (48 s with JOBS=3 on a loaded machine) | `make formal` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not met: `make lint elab test mutants` with 6 jobs took 55 min to the end of `make test` on a machine shared with a synthesis and a two-core run; `.ci/run` pinned to two cores (`taskset -c 0,1`, the other six cores busy) had finished 48 of 71 tests after 110 min, on a tree a few commits older (see known issues) | `.ci/run` |
+
+The size of each unit after synthesis is given below, with the four ports
+summed. Both pairs of columns come from syn/units.py on the mapped netlist of
+`make synth`, which prints this table near its end. The first pair is the
+design with the descriptor, record and TX body stores in SRAM, and the second
+pair the same design with the BMCA priority vectors in SRAM as well, which is
+the current RTL. The run before the SRAM stores was not broken down by unit.
+
+| Unit | Cells, SRAM stores | Flip-flops, SRAM stores | Cells, vectors in SRAM | Flip-flops, vectors in SRAM | SRAM macros, vectors in SRAM |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| editor, 4 ports (`atw_edit`) | 114,137 | 7,912 | 114,112 | 7,912 | 0 |
+| peer delay (`atw_pdelay`) | 110,170 | 11,904 | 110,015 | 11,904 | 0 |
+| BMCA (`atw_bmca`) | 123,247 | 11,172 | 102,308 | 7,619 | 4 |
+| sync engine (`atw_sync`) | 87,668 | 11,337 | 87,668 | 11,337 | 0 |
+| port RX, 4 ports (`atw_port_rx`) | 82,999 | 10,724 | 82,999 | 10,724 | 8 |
+| TSU, 4 ports (`atw_tsu`) | 80,588 | 10,700 | 80,588 | 10,700 | 24 |
+| timing I/O (`atw_io`) | 76,833 | 6,376 | 76,833 | 6,376 | 0 |
+| port TX, 4 ports (`atw_port_tx`) | 65,152 | 6,856 | 65,135 | 6,856 | 8 |
+| servo (`atw_servo`) | 57,002 | 6,688 | 56,836 | 6,688 | 0 |
+| clocks (`atw_clk`) | 50,854 | 4,686 | 50,854 | 4,686 | 0 |
+| arithmetic engine (`atw_arith`) | 22,022 | 946 | 22,022 | 946 | 0 |
+| monitor (`atw_mon`) | 13,548 | 1,271 | 13,548 | 1,271 | 0 |
+| pathTrace store (`atw_trace`) | 8,973 | 1,060 | 8,524 | 1,060 | 4 |
+| top level and register bus | 3,590 | 453 | 3,590 | 453 | 0 |
+| total | 896,783 | 92,085 | 875,032 | 88,532 | 48 |
+
+The largest stores still built of flip-flops, in the current RTL, are these.
+
+| Store | Flip-flops |
+| --- | ---: |
+| descriptor staging registers, 640 bits per port (`atw_desc_store`) | 2,560 |
+| servo sample windows, five 110-bit and five 64-bit values per domain (`atw_servo_dom`) | 2,200 and 1,280 |
+| port RX counters, 16 of 32 bits per port (`atw_port_rx`) | 2,048 |
+| timing event FIFO, 16 x 103 (`atw_io`, below the 4,096-bit RAM threshold) | 1,648 |
+| sync relay upstream timestamps, 16 x 94 (`atw_sync_relay`) | 1,504 |
+| TSU RX domain captures, four per port (`atw_tsu_rx`) | 1,504 |
+| peer delay selection entries (`atw_pdelay_select`) | 1,344 |
+| parser message bodies (`atw_rx_parse`) | 1,344 |
+| peer delay and sync counters, 40 of 32 bits each (`atw_pdelay_regs`, `atw_sync_regs`) | 1,280 and 1,280 |
+| editor line, 288 bits per port (`atw_edit`) | 1,152 |
+| BMCA counters (`atw_bmca_regs`) | 1,024 |
+| TX builder trace FIFOs, 4 x 64 per port (`atw_tx_build`) | 1,024 |
+
+Of the 88,532 flip-flops, 21,074 sit in arrays that Yosys infers as memories
+and maps to flip-flops: the per-port and per-domain records of the peer delay
+and sync engines (14,736), the FIFOs below the RAM threshold and the peer
+delay and sync counters. About 6,700 flip-flops are 32-bit statistics
+counters.
 
 The long tests (`storm`, `chain_4d`, `liar`, `onestep_chain`, `mixed_chain`)
 have not been run on the design with the SRAM stores. Their rows above come
@@ -244,6 +292,28 @@ checkers moved the rate (see known issues).
   record. At the default depth of 16 they are a quarter full, and the macros
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
+- The synthesis cell budget is missed. `make synth` gives 875,032 standard
+  cells against 650,000, which is 225,032 (35 %) over, with 88,532
+  flip-flops against 90,000 and +1.175 ns of setup slack. The four ports take
+  342,834 of the cells (editor 114,112, RX 82,999, TSU 80,588, TX 65,135), and
+  the BMCA, peer delay and sync engines another 299,991. About 86,000 cells
+  are buffers that the ABC area script inserts for fanout. The reductions
+  below have been worked out but not made. Their savings are estimates from
+  the flip-flop counts and from the BMCA vectors, whose 3,344 flip-flops took
+  about 20,900 cells.
+
+  | Change | Estimated saving |
+  | --- | --- |
+  | Records of the peer delay and sync engines (14,736 flip-flops in the per-port and per-domain arrays of `atw_pdelay_init`, `atw_pdelay_resp`, `atw_pdelay_store`, `atw_pdelay_select`, `atw_sync_relay`, `atw_sync_slave` and `atw_sync_tx`) in one SRAM per engine, read one field per cycle | 50,000 cells, 14,700 flip-flops |
+  | The 32-bit statistics counters in one two-port SRAM per register block, each with a 4-bit pending count that is written back in turn | 25,000 cells, 5,500 flip-flops |
+  | One timestamp adder per TSU shared by its five latency corrections (20 `atw_tsu_add` of about 1,900 cells each), because frames of a port are at least 31 cycles apart | 25,000 cells, 2,500 flip-flops |
+  | Descriptor words written as the parser produces them, without the 640-bit staging register | 5,000 cells, 2,560 flip-flops |
+  | The timing event FIFO (16 x 103) in SRAM, through a `FORCE_MACRO` parameter on `atw_fifo` | 6,000 cells, 1,650 flip-flops |
+
+  Together they come to about 110,000 cells and leave about 765,000. The
+  rest would have to come from the per-port datapaths, for example one editor
+  rate unit (14,000 cells per port) shared by the ports, and no such change
+  has been designed.
 - The long tests of dv/tests_long.list have not been run on the design with
   the SRAM stores, and their figures in the results come from earlier
   revisions. `storm` missed its time error target in two attempts before the
@@ -282,7 +352,9 @@ checkers moved the rate (see known issues).
   asserts that only Pdelay_Req and a two-step Sync come without a body.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load, using the ABC area script with one ABC run
-  per unit. The coverage and layout targets do not exist yet, and the
-  registered block boundaries of the layout (DR-22) are not built.
+  per unit. Its worst path runs through 89 cells from the register bus
+  address (`reg_addr` of `atw_regs`) to `stale_drop_reg` of a port TX. The
+  coverage and layout targets do not exist yet, and the registered block
+  boundaries of the layout (DR-22) are not built.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
