@@ -305,8 +305,8 @@ checkers moved the rate (see known issues).
   | Change | Estimated saving |
   | --- | --- |
   | Records of the peer delay and sync engines (14,736 flip-flops in the per-port and per-domain arrays of `atw_pdelay_init`, `atw_pdelay_resp`, `atw_pdelay_store`, `atw_pdelay_select`, `atw_sync_relay`, `atw_sync_slave` and `atw_sync_tx`) in one SRAM per engine, read one field per cycle | 50,000 cells, 14,700 flip-flops |
-  | The 32-bit statistics counters in one two-port SRAM per register block, each with a 4-bit pending count that is written back in turn | 25,000 cells, 5,500 flip-flops |
-  | One timestamp adder per TSU shared by its five latency corrections (20 `atw_tsu_add` of about 1,900 cells each), because frames of a port are at least 31 cycles apart | 25,000 cells, 2,500 flip-flops |
+  | The 32-bit statistics counters in one two-port SRAM per register block, each with a pending count of a few bits that is added into the SRAM in turn | 25,000 cells, 5,500 flip-flops |
+  | One timestamp adder per TSU shared by its five latency corrections (20 `atw_tsu_add` of about 1,900 cells each), because frames of a port are at least 31 cycles apart. The few cycles of added latency must still fit the one-step edit of the TX timestamp | 25,000 cells, 2,500 flip-flops |
   | Descriptor words written as the parser produces them, without the 640-bit staging register | 5,000 cells, 2,560 flip-flops |
   | The timing event FIFO (16 x 103) in SRAM, through a `FORCE_MACRO` parameter on `atw_fifo` | 6,000 cells, 1,650 flip-flops |
 
