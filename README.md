@@ -117,16 +117,16 @@ make lint elab formal test mutants
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
-Rumur, tshark and Python 3 with scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`)
-with OpenSTA for `make synth`. `.ci/run` installs the Debian packages, checks
-that the others are present and runs the four targets of the test command one
-after the other, so every target reports even after one fails. It takes
-`JOBS` from `nproc`, so `taskset -c 0,1 bash .ci/run` runs two jobs at a time,
-prints the wall and CPU time of each target, and closes with the count of
-passed and failed tests, in which lint, elab and mutants count as one each and
-the known issues as skipped. `make model`, `make formal`, `make test-long`,
-`make regress` and `make synth` are not part of CI. `make formal` needs `sby` with yices, bitwuzla
-and yosys-abc.
+SymbiYosys with yosys-abc, Yices and Bitwuzla, Rumur, tshark and Python 3 with
+scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`) with OpenSTA for `make synth`.
+`.ci/run` installs the Debian packages, checks that the others are present and
+runs the five targets of the test command one after the other, so every
+target reports even after one fails. It takes `JOBS` from `nproc`, so
+`taskset -c 0,1 bash .ci/run` runs two jobs at a time, prints the wall and CPU
+time of each target, and closes with the count of passed and failed tests, in
+which lint, elab, formal and mutants count as one each and the known issues as
+skipped. `make model`, `make test-long`, `make regress` and `make synth` are
+not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -134,19 +134,28 @@ builds the top-level testbench with that many Verilator threads into
 `$(BUILD)/obj/<build>_t<n>`, and `OPT_DESIGN=<level>`, the compiler level of
 the design and checker objects (default that of the models, -O1). The test
 sequences of tb_top are compiled at -O0, because they are half of its
-generated code and little of its run time. `make test` builds every
-testbench from a copy of rtl/ in `$(BUILD)/src/rtl` that holds every row of
-the mutant table, each off unless `+MUTANT=<id>` selects it, so `make
-mutants` runs on the same binaries. Lint, elab and synth read rtl/ itself.
-Each build it needs is compiled once into `$(BUILD)/obj/<build>`, all in
-parallel, and each test starts as soon as its build is done, `JOBS` at a
+generated code and little of its run time, and the Verilator runtime at -O2,
+because its assertion control is called on every assertion evaluation.
+
+`make test` builds every testbench from a copy of rtl/ in `$(BUILD)/src/rtl`
+that holds every row of the mutant table, each off unless `+MUTANT=<id>`
+selects it, so `make mutants` runs on the same binaries, and a mutant run
+stops at its first error (`+STOP_ON_ERROR`). Lint, elab and synth read rtl/
+itself. Each build it needs is compiled once into `$(BUILD)/obj/<build>`, all
+in parallel, and each test starts as soon as its build is done, `JOBS` at a
 time. Every build shares one ccache folder (`$(BUILD)/ccache`, or
-`CCACHE_DIR` when set). tb_top is built with `--no-sched-zero-delay`, because
-its oscillator clocks come from computed delays that are never zero, and it
-samples `s_mac_tx_ready` for the MAC TX model before each rising edge. tb_top
-starts each test from a process of its own, because Verilator
-inlines every task into the process that calls it and a single test process
-became one C++ function of 19.6 MB.
+`CCACHE_DIR` when set).
+
+The default build of tb_top holds four instances in a line and every test.
+The 2/1/8 and 8/4/64 builds hold one instance and only the tests that their
+lines of dv/tests.list run, and `top:line8` holds eight instances for the
+eight-hop chain of dv/tests_long.list (`make test TEST=chain_h8`), because
+Verilator compiles the design once per instance. tb_top is built with
+`--no-sched-zero-delay`, because its oscillator clocks come from computed
+delays that are never zero, and it samples `s_mac_tx_ready` for the MAC TX
+model before each rising edge. It starts each test from a process of its own,
+because Verilator inlines every task into the process that calls it and a
+single test process became one C++ function of 19.6 MB.
 
 ## Results
 
