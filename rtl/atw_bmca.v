@@ -49,11 +49,11 @@ module atw_bmca #(
     input  wire                              body_ready,
 
     // PathTrace commit and release
-    output wire                   tr_valid,
-    output wire [`ATW_PORT_W-1:0] tr_port,
-    output wire [            2:0] tr_slot,
-    output wire [ `ATW_DOM_W-1:0] tr_dom,
-    output wire                   tr_commit,
+    output wire                         tr_valid,
+    output wire [      `ATW_PORT_W-1:0] tr_port,
+    output wire [`ATW_TRACE_SLOT_W-1:0] tr_slot,
+    output wire [       `ATW_DOM_W-1:0] tr_dom,
+    output wire                         tr_commit,
 
     // Protocol state
     input  wire [                        NUM_PORTS-1:0] as_capable,
@@ -73,71 +73,71 @@ module atw_bmca #(
     localparam PW = `ATW_PORT_W;
     localparam RW = `ATW_ROLE_W;
 
-    integer               d;
-    integer               p;
+    integer                            d;
+    integer                            p;
 
     // Configuration from the register block
-    wire    [     ND-1:0] cfg_gm;
-    wire    [     ND-1:0] cfg_sig_enable;
-    wire    [     ND-1:0] cfg_auto;
-    wire    [     ND-1:0] cfg_sig_required;
-    wire    [   ND*8-1:0] cfg_priority1;
-    wire    [   ND*8-1:0] cfg_priority2;
-    wire    [  ND*32-1:0] cfg_quality;
-    wire    [ND*NP*2-1:0] cfg_port_role;
-    wire    [  ND*32-1:0] cfg_ann_interval;
-    wire    [   ND*8-1:0] cfg_ann_log_interval;
-    wire    [  ND*32-1:0] cfg_ann_timeout;
-    wire    [  ND*16-1:0] cfg_steps_limit;
-    wire    [  ND*32-1:0] cfg_time_source;
-    wire    [  ND*32-1:0] cfg_sig_interval;
-    wire    [   ND*8-1:0] cfg_sig_log_interval;
-    wire    [  ND*32-1:0] cfg_sig_timeout;
-    reg     [  ND*32-1:0] gm_info;
-    reg     [  ND*32-1:0] gm_time_info;
-    reg     [  ND*32-1:0] nbr_status;
-    wire    [   ND*8-1:0] rx_count_inc;
-    wire    [   ND*8-1:0] tx_count_inc;
+    wire    [                  ND-1:0] cfg_gm;
+    wire    [                  ND-1:0] cfg_sig_enable;
+    wire    [                  ND-1:0] cfg_auto;
+    wire    [                  ND-1:0] cfg_sig_required;
+    wire    [                ND*8-1:0] cfg_priority1;
+    wire    [                ND*8-1:0] cfg_priority2;
+    wire    [               ND*32-1:0] cfg_quality;
+    wire    [             ND*NP*2-1:0] cfg_port_role;
+    wire    [               ND*32-1:0] cfg_ann_interval;
+    wire    [                ND*8-1:0] cfg_ann_log_interval;
+    wire    [               ND*32-1:0] cfg_ann_timeout;
+    wire    [               ND*16-1:0] cfg_steps_limit;
+    wire    [               ND*32-1:0] cfg_time_source;
+    wire    [               ND*32-1:0] cfg_sig_interval;
+    wire    [                ND*8-1:0] cfg_sig_log_interval;
+    wire    [               ND*32-1:0] cfg_sig_timeout;
+    reg     [               ND*32-1:0] gm_info;
+    reg     [               ND*32-1:0] gm_time_info;
+    reg     [               ND*32-1:0] nbr_status;
+    wire    [                ND*8-1:0] rx_count_inc;
+    wire    [                ND*8-1:0] tx_count_inc;
 
     // Data-set comparison
-    reg     [ ND*112-1:0] own_system;
-    reg     [     NE-1:0] port_enable;
-    wire    [  NE*RW-1:0] auto_role;
-    wire    [     ND-1:0] auto_gm;
-    wire    [     NE-1:0] stored;
-    wire    [     NE-1:0] demote;
-    wire                  store_valid;
-    wire    [        7:0] store_entry;
-    wire    [      208:0] store_vector;
-    wire                  clear_valid;
-    wire    [        7:0] clear_entry;
+    reg     [              ND*112-1:0] own_system;
+    reg     [                  NE-1:0] port_enable;
+    wire    [               NE*RW-1:0] auto_role;
+    wire    [                  ND-1:0] auto_gm;
+    wire    [                  NE-1:0] stored;
+    wire    [                  NE-1:0] demote;
+    wire                               store_valid;
+    wire    [                     7:0] store_entry;
+    wire    [                   208:0] store_vector;
+    wire                               clear_valid;
+    wire    [                     7:0] clear_entry;
 
     // Recorded grandmaster information
-    wire    [     ND-1:0] gm_valid;
-    wire    [  ND*PW-1:0] gm_port;
-    wire    [   ND*8-1:0] gm_priority1;
-    wire    [   ND*8-1:0] gm_priority2;
-    wire    [  ND*32-1:0] gm_quality;
-    wire    [  ND*64-1:0] gm_id;
-    wire    [  ND*16-1:0] gm_steps;
-    wire    [   ND*8-1:0] gm_time_source;
-    wire    [  ND*16-1:0] gm_utc_offset;
-    wire    [   ND*8-1:0] gm_flags;
-    wire    [     ND-1:0] trace_held;
-    wire    [  ND*PW-1:0] trace_port;
-    wire    [   ND*3-1:0] trace_slot;
-    wire    [   ND*7-1:0] trace_len;
-    wire    [     ND-1:0] trace_none;
-    wire    [     NE-1:0] nbr_gptp;
-    wire                  ann_timeout_event;
+    wire    [                  ND-1:0] gm_valid;
+    wire    [               ND*PW-1:0] gm_port;
+    wire    [                ND*8-1:0] gm_priority1;
+    wire    [                ND*8-1:0] gm_priority2;
+    wire    [               ND*32-1:0] gm_quality;
+    wire    [               ND*64-1:0] gm_id;
+    wire    [               ND*16-1:0] gm_steps;
+    wire    [                ND*8-1:0] gm_time_source;
+    wire    [               ND*16-1:0] gm_utc_offset;
+    wire    [                ND*8-1:0] gm_flags;
+    wire    [                  ND-1:0] trace_held;
+    wire    [               ND*PW-1:0] trace_port;
+    wire    [ND*`ATW_TRACE_SLOT_W-1:0] trace_slot;
+    wire    [                ND*7-1:0] trace_len;
+    wire    [                  ND-1:0] trace_none;
+    wire    [                  NE-1:0] nbr_gptp;
+    wire                               ann_timeout_event;
 
     // Roles, time base and events
-    reg     [       31:0] now_reg;
-    reg     [  NE*RW-1:0] role_next;
-    reg     [     ND-1:0] is_gm_next;
-    reg     [     ND-1:0] sync_uncertain_next;
-    reg     [     ND-1:0] slave_seen;
-    reg                   role_irq_reg;
+    reg     [                    31:0] now_reg;
+    reg     [               NE*RW-1:0] role_next;
+    reg     [                  ND-1:0] is_gm_next;
+    reg     [                  ND-1:0] sync_uncertain_next;
+    reg     [                  ND-1:0] slave_seen;
+    reg                                role_irq_reg;
 
     atw_bmca_regs #(
         .NUM_PORTS  (NUM_PORTS),

@@ -37,23 +37,23 @@ module atw_bmca_qual #(
     output reg  [                                208:0] store_vector,
 
     // Descriptor under evaluation and its verdict
-    output reg                   eval_valid,
-    output reg [`ATW_PORT_W-1:0] eval_port,
-    output reg [ `ATW_DOM_W-1:0] eval_dom,
-    output reg [            7:0] eval_flags,
-    output reg [          167:0] eval_body,
-    output reg                   eval_port_stale,
-    output reg                   eval_dom_stale,
-    output reg                   eval_is_announce,
-    output reg                   eval_is_signaling,
-    output reg                   eval_own,
-    output reg                   eval_steps_bad,
-    output reg                   eval_loop,
-    output reg                   eval_record,
-    output reg                   eval_gptp_cap,
-    output reg                   eval_msg_int,
-    output reg [           31:0] eval_timeout,
-    output reg [           31:0] eval_sig_timeout
+    output reg                      eval_valid,
+    output reg [   `ATW_PORT_W-1:0] eval_port,
+    output reg [    `ATW_DOM_W-1:0] eval_dom,
+    output reg [               7:0] eval_flags,
+    output reg [`ATW_DA_BODY_W-1:0] eval_body,
+    output reg                      eval_port_stale,
+    output reg                      eval_dom_stale,
+    output reg                      eval_is_announce,
+    output reg                      eval_is_signaling,
+    output reg                      eval_own,
+    output reg                      eval_steps_bad,
+    output reg                      eval_loop,
+    output reg                      eval_record,
+    output reg                      eval_gptp_cap,
+    output reg                      eval_msg_int,
+    output reg [              31:0] eval_timeout,
+    output reg [              31:0] eval_sig_timeout
 );
 
     localparam NP = NUM_PORTS;

@@ -44,28 +44,28 @@ module atw_bmca_rx #(
     input wire [NUM_DOMAINS-1:0] sync_loss,
 
     // PathTrace commit and release
-    output reg                   tr_valid,
-    output reg [`ATW_PORT_W-1:0] tr_port,
-    output reg [            2:0] tr_slot,
-    output reg [ `ATW_DOM_W-1:0] tr_dom,
-    output reg                   tr_commit,
+    output reg                         tr_valid,
+    output reg [      `ATW_PORT_W-1:0] tr_port,
+    output reg [`ATW_TRACE_SLOT_W-1:0] tr_slot,
+    output reg [       `ATW_DOM_W-1:0] tr_dom,
+    output reg                         tr_commit,
 
     // Recorded grandmaster information per domain
-    output reg [            NUM_DOMAINS-1:0] gm_valid,
-    output reg [NUM_DOMAINS*`ATW_PORT_W-1:0] gm_port,
-    output reg [          NUM_DOMAINS*8-1:0] gm_priority1,
-    output reg [          NUM_DOMAINS*8-1:0] gm_priority2,
-    output reg [         NUM_DOMAINS*32-1:0] gm_quality,
-    output reg [         NUM_DOMAINS*64-1:0] gm_id,
-    output reg [         NUM_DOMAINS*16-1:0] gm_steps,
-    output reg [          NUM_DOMAINS*8-1:0] gm_time_source,
-    output reg [         NUM_DOMAINS*16-1:0] gm_utc_offset,
-    output reg [          NUM_DOMAINS*8-1:0] gm_flags,
-    output reg [            NUM_DOMAINS-1:0] trace_held,
-    output reg [NUM_DOMAINS*`ATW_PORT_W-1:0] trace_port,
-    output reg [          NUM_DOMAINS*3-1:0] trace_slot,
-    output reg [          NUM_DOMAINS*7-1:0] trace_len,
-    output reg [            NUM_DOMAINS-1:0] trace_none,
+    output reg [                  NUM_DOMAINS-1:0] gm_valid,
+    output reg [      NUM_DOMAINS*`ATW_PORT_W-1:0] gm_port,
+    output reg [                NUM_DOMAINS*8-1:0] gm_priority1,
+    output reg [                NUM_DOMAINS*8-1:0] gm_priority2,
+    output reg [               NUM_DOMAINS*32-1:0] gm_quality,
+    output reg [               NUM_DOMAINS*64-1:0] gm_id,
+    output reg [               NUM_DOMAINS*16-1:0] gm_steps,
+    output reg [                NUM_DOMAINS*8-1:0] gm_time_source,
+    output reg [               NUM_DOMAINS*16-1:0] gm_utc_offset,
+    output reg [                NUM_DOMAINS*8-1:0] gm_flags,
+    output reg [                  NUM_DOMAINS-1:0] trace_held,
+    output reg [      NUM_DOMAINS*`ATW_PORT_W-1:0] trace_port,
+    output reg [NUM_DOMAINS*`ATW_TRACE_SLOT_W-1:0] trace_slot,
+    output reg [                NUM_DOMAINS*7-1:0] trace_len,
+    output reg [                  NUM_DOMAINS-1:0] trace_none,
 
     // Neighbour capabilities from Signaling
     output reg [NUM_DOMAINS*NUM_PORTS-1:0] nbr_gptp,
@@ -81,7 +81,8 @@ module atw_bmca_rx #(
     localparam PW = `ATW_PORT_W;
     localparam DMW = `ATW_DOM_W;
     localparam RW = `ATW_ROLE_W;
-    localparam TRACE_BODY_W = 168;
+    localparam SW = `ATW_TRACE_SLOT_W;
+    localparam TRACE_BODY_W = `ATW_DA_BODY_W;
     localparam integer LAST_PORT_INDEX = NP - 1;
     localparam integer LAST_DOM_INDEX = ND - 1;
     localparam [PW-1:0] LAST_PORT = LAST_PORT_INDEX[PW-1:0];
@@ -156,7 +157,7 @@ module atw_bmca_rx #(
     reg     [        ND*8-1:0] gm_flags_next;
     reg     [          ND-1:0] trace_held_next;
     reg     [       ND*PW-1:0] trace_port_next;
-    reg     [        ND*3-1:0] trace_slot_next;
+    reg     [       ND*SW-1:0] trace_slot_next;
     reg     [        ND*7-1:0] trace_len_next;
     reg     [          ND-1:0] trace_none_next;
     reg     [          ND-1:0] age_reg;
@@ -166,7 +167,7 @@ module atw_bmca_rx #(
     // Outputs
     reg                        tr_valid_next;
     reg     [          PW-1:0] tr_port_next;
-    reg     [             2:0] tr_slot_next;
+    reg     [          SW-1:0] tr_slot_next;
     reg     [         DMW-1:0] tr_dom_next;
     reg                        tr_commit_next;
     reg     [        ND*8-1:0] count_inc_next;
@@ -313,7 +314,7 @@ module atw_bmca_rx #(
                     if (!eval_body[`ATW_B_TR_VALID] && trace_held[d]) begin
                         tr_valid_next  = 1'b1;
                         tr_port_next   = trace_port[d*PW+:PW];
-                        tr_slot_next   = trace_slot[d*3+:3];
+                        tr_slot_next   = trace_slot[d*SW+:SW];
                         tr_dom_next    = d[DMW-1:0];
                         tr_commit_next = 1'b0;
                     end
@@ -329,7 +330,7 @@ module atw_bmca_rx #(
                     gm_flags_next[d*8+:8] = eval_flags;
                     trace_held_next[d] = eval_body[`ATW_B_TR_VALID];
                     trace_port_next[d*PW+:PW] = eval_port;
-                    trace_slot_next[d*3+:3] = eval_body[`ATW_B_TR_SLOT];
+                    trace_slot_next[d*SW+:SW] = eval_body[`ATW_B_TR_SLOT];
                     trace_len_next[d*7+:7] = eval_body[`ATW_B_TR_LEN];
                     // A trace that was not stored cannot be relayed, so the relay sends none
                     trace_none_next[d] = eval_body[`ATW_B_TR_OVERFLOW] ||
@@ -407,7 +408,7 @@ module atw_bmca_rx #(
                         if (trace_held[d]) begin
                             tr_valid_next  = 1'b1;
                             tr_port_next   = trace_port[d*PW+:PW];
-                            tr_slot_next   = trace_slot[d*3+:3];
+                            tr_slot_next   = trace_slot[d*SW+:SW];
                             tr_dom_next    = d[DMW-1:0];
                             tr_commit_next = 1'b0;
                         end
@@ -470,14 +471,14 @@ module atw_bmca_rx #(
             gm_flags           <= {ND * 8{1'b0}};
             trace_held         <= {ND{1'b0}};
             trace_port         <= {ND * PW{1'b0}};
-            trace_slot         <= {ND * 3{1'b0}};
+            trace_slot         <= {ND * SW{1'b0}};
             trace_len          <= {ND * 7{1'b0}};
             trace_none         <= {ND{1'b0}};
             age_reg            <= {ND{1'b0}};
             sync_loss_prev_reg <= {ND{1'b0}};
             tr_valid           <= 1'b0;
             tr_port            <= {PW{1'b0}};
-            tr_slot            <= 3'd0;
+            tr_slot            <= {SW{1'b0}};
             tr_dom             <= {DMW{1'b0}};
             tr_commit          <= 1'b0;
             count_inc          <= {ND * 8{1'b0}};

@@ -44,7 +44,7 @@ module atw_bmca_tx #(
     input wire [                    NUM_DOMAINS*8-1:0] gm_flags,
     input wire [                      NUM_DOMAINS-1:0] trace_held,
     input wire [          NUM_DOMAINS*`ATW_PORT_W-1:0] trace_port,
-    input wire [                    NUM_DOMAINS*3-1:0] trace_slot,
+    input wire [    NUM_DOMAINS*`ATW_TRACE_SLOT_W-1:0] trace_slot,
     input wire [                    NUM_DOMAINS*7-1:0] trace_len,
     input wire [                      NUM_DOMAINS-1:0] trace_none,
 
@@ -96,69 +96,69 @@ module atw_bmca_tx #(
     // The interval request asks for no change of any interval
     localparam [7:0] INTERVAL_KEEP = 8'h80;
 
-    integer             d;
-    integer             p;
+    integer                         d;
+    integer                         p;
 
     // Scanner over domain and port
-    reg     [  DMW-1:0] scan_dom_reg;
-    reg     [  DMW-1:0] scan_dom_next;
-    reg     [   PW-1:0] scan_port_reg;
-    reg     [   PW-1:0] scan_port_next;
-    reg     [     31:0] scan_ann_left;
-    reg     [     31:0] scan_sig_left;
-    reg     [     15:0] scan_steps;
-    reg     [      7:0] scan_mir_flags;
-    reg     [   QW-1:0] request;
-    reg     [   QW-1:0] ann_request;
-    reg     [   QW-1:0] sig_request;
-    reg     [   BW-1:0] ann_body;
-    reg     [   BW-1:0] sig_body;
-    reg     [  DMW-1:0] scan_d;
-    reg     [   PW-1:0] scan_p;
-    reg     [     31:0] scan_e;
+    reg     [              DMW-1:0] scan_dom_reg;
+    reg     [              DMW-1:0] scan_dom_next;
+    reg     [               PW-1:0] scan_port_reg;
+    reg     [               PW-1:0] scan_port_next;
+    reg     [                 31:0] scan_ann_left;
+    reg     [                 31:0] scan_sig_left;
+    reg     [                 15:0] scan_steps;
+    reg     [                  7:0] scan_mir_flags;
+    reg     [               QW-1:0] request;
+    reg     [               QW-1:0] ann_request;
+    reg     [               QW-1:0] sig_request;
+    reg     [               BW-1:0] ann_body;
+    reg     [               BW-1:0] sig_body;
+    reg     [              DMW-1:0] scan_d;
+    reg     [               PW-1:0] scan_p;
+    reg     [                 31:0] scan_e;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg     [   NP-1:0] scan_bits;
-    reg     [   NP-1:0] ann_busy_bits;
-    reg     [   NP-1:0] sig_busy_bits;
-    reg     [   ND-1:0] scan_gm;
-    reg     [   ND-1:0] scan_gm_valid;
-    reg     [   ND-1:0] scan_none;
-    reg     [   ND-1:0] scan_held;
+    reg     [               NP-1:0] scan_bits;
+    reg     [               NP-1:0] ann_busy_bits;
+    reg     [               NP-1:0] sig_busy_bits;
+    reg     [               ND-1:0] scan_gm;
+    reg     [               ND-1:0] scan_gm_valid;
+    reg     [               ND-1:0] scan_none;
+    reg     [               ND-1:0] scan_held;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg                 ann_take;
-    reg                 ann_post;
-    reg                 sig_post;
-    reg                 trace_valid;
-    reg                 trace_overflow;
-    reg     [   PW-1:0] trace_at;
-    reg     [      2:0] trace_in;
-    reg     [      6:0] trace_count;
-    wire                stage_busy;
+    reg                             ann_take;
+    reg                             ann_post;
+    reg                             sig_post;
+    reg                             trace_valid;
+    reg                             trace_overflow;
+    reg     [               PW-1:0] trace_at;
+    reg     [`ATW_TRACE_SLOT_W-1:0] trace_in;
+    reg     [                  6:0] trace_count;
+    wire                            stage_busy;
 
     // Intervals per domain
-    reg     [ND*32-1:0] ann_deadline_reg;
-    reg     [ND*32-1:0] ann_deadline_next;
-    reg     [ND*32-1:0] sig_deadline_reg;
-    reg     [ND*32-1:0] sig_deadline_next;
+    reg     [            ND*32-1:0] ann_deadline_reg;
+    reg     [            ND*32-1:0] ann_deadline_next;
+    reg     [            ND*32-1:0] sig_deadline_reg;
+    reg     [            ND*32-1:0] sig_deadline_next;
 
     // Work per domain and port
-    reg     [NE*16-1:0] ann_seq_reg;
-    reg     [NE*16-1:0] ann_seq_next;
-    reg     [NE*16-1:0] sig_seq_reg;
-    reg     [NE*16-1:0] sig_seq_next;
-    reg     [   NE-1:0] ann_pending_reg;
-    reg     [   NE-1:0] ann_pending_next;
-    reg     [   NE-1:0] sig_pending_reg;
-    reg     [   NE-1:0] sig_pending_next;
-    reg     [   NE-1:0] mir_pending_reg;
-    reg     [   NE-1:0] mir_pending_next;
-    reg     [   NP-1:0] one_step_prev_reg;
+    reg     [            NE*16-1:0] ann_seq_reg;
+    reg     [            NE*16-1:0] ann_seq_next;
+    reg     [            NE*16-1:0] sig_seq_reg;
+    reg     [            NE*16-1:0] sig_seq_next;
+    reg     [               NE-1:0] ann_pending_reg;
+    reg     [               NE-1:0] ann_pending_next;
+    reg     [               NE-1:0] sig_pending_reg;
+    reg     [               NE-1:0] sig_pending_next;
+    reg     [               NE-1:0] mir_pending_reg;
+    reg     [               NE-1:0] mir_pending_next;
+    reg     [               NP-1:0] one_step_prev_reg;
 
-    reg     [   NP-1:0] ann_valid_next;
-    reg     [NP*QW-1:0] ann_data_next;
-    reg     [   NP-1:0] sig_valid_next;
-    reg     [NP*QW-1:0] sig_data_next;
-    reg     [ ND*8-1:0] count_inc_next;
+    reg     [               NP-1:0] ann_valid_next;
+    reg     [            NP*QW-1:0] ann_data_next;
+    reg     [               NP-1:0] sig_valid_next;
+    reg     [            NP*QW-1:0] sig_data_next;
+    reg     [             ND*8-1:0] count_inc_next;
 
     // Scanned domain and port
     always @(*) begin
@@ -189,7 +189,7 @@ module atw_bmca_tx #(
         trace_valid = 1'b1;
         trace_overflow = 1'b0;
         trace_at = {PW{1'b0}};
-        trace_in = 3'd0;
+        trace_in = {`ATW_TRACE_SLOT_W{1'b0}};
         trace_count = 7'd0;
         if (scan_gm[0]) begin
             ann_body[`ATW_B_UTC_OFFSET]  = cfg_time_source[scan_d*32+:16];
@@ -210,7 +210,7 @@ module atw_bmca_tx #(
             trace_valid                  = !scan_none[0];
             trace_overflow               = scan_none[0];
             trace_at                     = trace_port[scan_d*PW+:PW];
-            trace_in                     = trace_slot[scan_d*3+:3];
+            trace_in                     = trace_slot[scan_d*`ATW_TRACE_SLOT_W+:`ATW_TRACE_SLOT_W];
             trace_count                  = scan_held[0] ? trace_len[scan_d*7+:7] : 7'd0;
         end
         ann_body[`ATW_B_TR_LEN]    = trace_count;

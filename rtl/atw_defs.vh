@@ -9,6 +9,7 @@
 `define ATW_EPOCH_W         4
 `define ATW_MAX_PORTS       8
 `define ATW_MAX_DOMAINS     4
+`define ATW_TRACE_SLOT_W    5
 
 // Clock value {seconds, nanoseconds, fraction}
 `define ATW_SEC_W           48
@@ -157,17 +158,17 @@
 `define ATW_DS_GM_PHASE     605:510
 `define ATW_DS_GM_FREQ      637:606
 
-// Announce class descriptor, Announce and Signaling, BODY is ATW_B_* [167:0]
+// Announce class descriptor, Announce and Signaling, BODY is ATW_B_* [169:0]
 `define ATW_DA_W            320
 `define ATW_DA_WORDS        5
-`define ATW_DA_BODY_W       168
+`define ATW_DA_BODY_W       170
 `define ATW_DA_TYPE         3:0
 `define ATW_DA_DOM          5:4
 `define ATW_DA_PORT_EPOCH   9:6
 `define ATW_DA_DOM_EPOCH    13:10
 `define ATW_DA_FLAGS        21:14
 `define ATW_DA_SRC_ID       101:22
-`define ATW_DA_BODY         269:102
+`define ATW_DA_BODY         271:102
 
 // Engines named in a handle
 `define ATW_ENG_W           2
@@ -202,12 +203,12 @@
 `define ATW_B_GM_ID         127:64
 `define ATW_B_STEPS         143:128
 `define ATW_B_TIME_SOURCE   151:144
-`define ATW_B_TR_SLOT       154:152
-`define ATW_B_TR_LEN        161:155
-`define ATW_B_TR_OVERFLOW   162
-`define ATW_B_TR_OWN_ID     163
-`define ATW_B_TR_PORT       166:164
-`define ATW_B_TR_VALID      167
+`define ATW_B_TR_SLOT       156:152
+`define ATW_B_TR_LEN        163:157
+`define ATW_B_TR_OVERFLOW   164
+`define ATW_B_TR_OWN_ID     165
+`define ATW_B_TR_PORT       168:166
+`define ATW_B_TR_VALID      169
 // Signaling
 `define ATW_B_TARGET_ID     79:0
 `define ATW_B_SIG_SUBTYPE   87:80
@@ -217,7 +218,7 @@
 `define ATW_B_SIG_FLAGS     119:112
 
 // TX request from an engine to a port, the body waits in the port's TX body memory
-`define ATW_TXREQ_W         234
+`define ATW_TXREQ_W         236
 `define ATW_Q_HANDLE        11:0
 `define ATW_Q_TYPE          15:12
 `define ATW_Q_DOM           17:16
@@ -237,13 +238,13 @@
 `define ATW_Q_HAS_BODY      92
 // Announce pathTrace to relay, as ATW_B_TR_*
 `define ATW_Q_TR_LEN        99:93
-`define ATW_Q_TR_SLOT       102:100
-`define ATW_Q_TR_PORT       105:103
-`define ATW_Q_TR_VALID      106
-`define ATW_Q_TR_OVERFLOW   107
+`define ATW_Q_TR_SLOT       104:100
+`define ATW_Q_TR_PORT       107:105
+`define ATW_Q_TR_VALID      108
+`define ATW_Q_TR_OVERFLOW   109
 // One-step edit: correctionField += (departure - REF) x (1 + RATE x 2^-41)
-`define ATW_Q_REF           201:108
-`define ATW_Q_RATE          233:202
+`define ATW_Q_REF           203:110
+`define ATW_Q_RATE          235:204
 
 // TX body memory of a port: 8 slots of 8 words, a slot holds the message image
 // from correctionField on, 16-bit message words in wire order, 4 to a word

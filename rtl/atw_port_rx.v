@@ -60,16 +60,16 @@ module atw_port_rx #(
     output wire                        desc_word_last,
     output wire                        desc_word_drop,
 
-    output wire        tr_alloc_req,
-    input  wire        tr_alloc_grant,
-    input  wire [ 2:0] tr_alloc_slot,
-    output wire        tr_wr_valid,
-    output wire [ 2:0] tr_wr_slot,
-    output wire [ 5:0] tr_wr_index,
-    output wire [63:0] tr_wr_data,
-    output wire        tr_done_valid,
-    output wire [ 2:0] tr_done_slot,
-    output wire        tr_done_keep,
+    output wire                         tr_alloc_req,
+    input  wire                         tr_alloc_grant,
+    input  wire [`ATW_TRACE_SLOT_W-1:0] tr_alloc_slot,
+    output wire                         tr_wr_valid,
+    output wire [`ATW_TRACE_SLOT_W-1:0] tr_wr_slot,
+    output wire [                  5:0] tr_wr_index,
+    output wire [                 63:0] tr_wr_data,
+    output wire                         tr_done_valid,
+    output wire [`ATW_TRACE_SLOT_W-1:0] tr_done_slot,
+    output wire                         tr_done_keep,
 
     output wire [`ATW_IRQ_W-1:0] irq_event
 );
@@ -147,13 +147,13 @@ module atw_port_rx #(
     wire [335:0] msg_body;
     wire [`ATW_DOM_W-1:0] msg_dom;
     wire trace_valid;
-    wire [2:0] trace_slot;
+    wire [`ATW_TRACE_SLOT_W-1:0] trace_slot;
     wire [6:0] trace_length;
     wire trace_overflow;
     wire trace_own_id;
     wire trace_drop;
     wire trace_release;
-    wire [2:0] trace_release_slot;
+    wire [`ATW_TRACE_SLOT_W-1:0] trace_release_slot;
 
     // Frame end and verdict
     reg done_reg;
@@ -192,7 +192,7 @@ module atw_port_rx #(
     reg [`ATW_REG_DATA_W-1:0] rdata_reg;
     reg hit_reg;
     reg done_valid_reg;
-    reg [2:0] done_slot_reg;
+    reg [`ATW_TRACE_SLOT_W-1:0] done_slot_reg;
     reg done_keep_reg;
     reg drop_irq_reg;
     integer i;
@@ -463,7 +463,7 @@ module atw_port_rx #(
     always @(posedge clk) begin
         if (!rst_n) begin
             done_valid_reg <= 1'b0;
-            done_slot_reg  <= 3'd0;
+            done_slot_reg  <= {`ATW_TRACE_SLOT_W{1'b0}};
             done_keep_reg  <= 1'b0;
         end else begin
             done_valid_reg <= (fire && trace_valid) || trace_release;

@@ -93,6 +93,7 @@ module atw_ptp #(
     localparam NC = `ATW_NUM_CLASSES;
     localparam WW = `ATW_DESC_WORD_W;
     localparam QW = `ATW_TXREQ_W;
+    localparam TSW = `ATW_TRACE_SLOT_W;
     localparam RW = `ATW_REC_W;
     localparam TAGW = `ATW_ARITH_TAG_W;
     localparam NUM_UNITS = 8 + NUM_PORTS;
@@ -221,28 +222,31 @@ module atw_ptp #(
     // PathTrace store
     wire [                          NP-1:0] tr_alloc_req;
     wire [                          NP-1:0] tr_alloc_grant;
-    wire [                        NP*3-1:0] tr_alloc_slot;
+    wire [                      NP*TSW-1:0] tr_alloc_slot;
     wire [                          NP-1:0] tr_wr_valid;
-    wire [                        NP*3-1:0] tr_wr_slot;
+    wire [                      NP*TSW-1:0] tr_wr_slot;
     wire [                        NP*6-1:0] tr_wr_index;
     wire [                       NP*64-1:0] tr_wr_data;
     wire [                          NP-1:0] tr_done_valid;
-    wire [                        NP*3-1:0] tr_done_slot;
+    wire [                      NP*TSW-1:0] tr_done_slot;
     wire [                          NP-1:0] tr_done_keep;
     wire [                          NP-1:0] tr_rd_valid;
     wire [                          NP-1:0] tr_rd_ready;
     wire [                       NP*PW-1:0] tr_rd_port;
-    wire [                        NP*3-1:0] tr_rd_slot;
+    wire [                      NP*TSW-1:0] tr_rd_slot;
     wire [                        NP*6-1:0] tr_rd_index;
     wire [                          NP-1:0] tr_rsp_valid;
     wire [                       NP*64-1:0] tr_rsp_data;
     wire [                          NP-1:0] tr_hold_valid;
     wire [                       NP*PW-1:0] tr_hold_port;
-    wire [                        NP*3-1:0] tr_hold_slot;
+    wire [                      NP*TSW-1:0] tr_hold_slot;
     wire [                          NP-1:0] tr_hold_set;
+    wire [                          NP-1:0] tr_post_valid;
+    wire [                       NP*PW-1:0] tr_post_port;
+    wire [                      NP*TSW-1:0] tr_post_slot;
     wire                                    bm_tr_valid;
     wire [                          PW-1:0] bm_tr_port;
-    wire [                             2:0] bm_tr_slot;
+    wire [                         TSW-1:0] bm_tr_slot;
     wire [                  `ATW_DOM_W-1:0] bm_tr_dom;
     wire                                    bm_tr_commit;
 
@@ -600,7 +604,8 @@ module atw_ptp #(
     );
 
     atw_trace #(
-        .NUM_PORTS(NUM_PORTS)
+        .NUM_PORTS  (NUM_PORTS),
+        .NUM_DOMAINS(NUM_DOMAINS)
     ) u_trace (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -626,6 +631,9 @@ module atw_ptp #(
         .hold_port  (tr_hold_port),
         .hold_slot  (tr_hold_slot),
         .hold_set   (tr_hold_set),
+        .post_valid (tr_post_valid),
+        .post_port  (tr_post_port),
+        .post_slot  (tr_post_slot),
         .bm_valid   (bm_tr_valid),
         .bm_port    (bm_tr_port),
         .bm_slot    (bm_tr_slot),
@@ -726,6 +734,15 @@ module atw_ptp #(
             assign bm_ann_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_ANNOUNCE];
             assign bm_sig_ready[p] = txq_ready[p*`ATW_NUM_TXQ+`ATW_TXQ_SIGNALING];
 
+            // Hold the pathTrace slot that a posted Announce request will read
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [QW-1:0] ann_request = bm_ann_data[p*QW+:QW];
+            /* verilator lint_on UNUSEDSIGNAL */
+            assign tr_post_valid[p] = bm_ann_valid[p] && ann_request[`ATW_Q_TR_VALID] &&
+                !ann_request[`ATW_Q_TR_OVERFLOW] && (ann_request[`ATW_Q_TR_LEN] != 7'd0);
+            assign tr_post_port[p*PW+:PW] = ann_request[`ATW_Q_TR_PORT];
+            assign tr_post_slot[p*TSW+:TSW] = ann_request[`ATW_Q_TR_SLOT];
+
             for (e = 0; e < `ATW_NUM_ENGINES; e = e + 1) begin : g_body
                 assign body_valid[p*`ATW_NUM_ENGINES+e] =
                     eng_body_valid[e] && (eng_body_port[e*`ATW_PORT_W+:`ATW_PORT_W] == p);
@@ -817,24 +834,24 @@ module atw_ptp #(
                 .rec_ready           (rec_ready[p*`ATW_NUM_ENGINES+:`ATW_NUM_ENGINES]),
                 .tr_alloc_req        (tr_alloc_req[p]),
                 .tr_alloc_grant      (tr_alloc_grant[p]),
-                .tr_alloc_slot       (tr_alloc_slot[p*3+:3]),
+                .tr_alloc_slot       (tr_alloc_slot[p*TSW+:TSW]),
                 .tr_wr_valid         (tr_wr_valid[p]),
-                .tr_wr_slot          (tr_wr_slot[p*3+:3]),
+                .tr_wr_slot          (tr_wr_slot[p*TSW+:TSW]),
                 .tr_wr_index         (tr_wr_index[p*6+:6]),
                 .tr_wr_data          (tr_wr_data[p*64+:64]),
                 .tr_done_valid       (tr_done_valid[p]),
-                .tr_done_slot        (tr_done_slot[p*3+:3]),
+                .tr_done_slot        (tr_done_slot[p*TSW+:TSW]),
                 .tr_done_keep        (tr_done_keep[p]),
                 .tr_rd_valid         (tr_rd_valid[p]),
                 .tr_rd_ready         (tr_rd_ready[p]),
                 .tr_rd_port          (tr_rd_port[p*PW+:PW]),
-                .tr_rd_slot          (tr_rd_slot[p*3+:3]),
+                .tr_rd_slot          (tr_rd_slot[p*TSW+:TSW]),
                 .tr_rd_index         (tr_rd_index[p*6+:6]),
                 .tr_rsp_valid        (tr_rsp_valid[p]),
                 .tr_rsp_data         (tr_rsp_data[p*64+:64]),
                 .tr_hold_valid       (tr_hold_valid[p]),
                 .tr_hold_port        (tr_hold_port[p*PW+:PW]),
-                .tr_hold_slot        (tr_hold_slot[p*3+:3]),
+                .tr_hold_slot        (tr_hold_slot[p*TSW+:TSW]),
                 .tr_hold_set         (tr_hold_set[p]),
                 .link_delay          (pd_link_delay),
                 .dom_rate_ratio      (dom_rate_ratio),

@@ -52,21 +52,21 @@ module atw_rx_parse #(
     output wire [`ATW_DOM_W-1:0] meta_dom,
 
     // PathTrace
-    output wire        tr_alloc_req,
-    input  wire        tr_alloc_grant,
-    input  wire [ 2:0] tr_alloc_slot,
-    output wire        tr_wr_valid,
-    output wire [ 2:0] tr_wr_slot,
-    output wire [ 5:0] tr_wr_index,
-    output wire [63:0] tr_wr_data,
-    output wire        trace_valid,
-    output wire [ 2:0] trace_slot,
-    output wire [ 6:0] trace_length,
-    output wire        trace_overflow,
-    output wire        trace_own_id,
-    output wire        trace_drop,
-    output wire        trace_release,
-    output wire [ 2:0] trace_release_slot
+    output wire                         tr_alloc_req,
+    input  wire                         tr_alloc_grant,
+    input  wire [`ATW_TRACE_SLOT_W-1:0] tr_alloc_slot,
+    output wire                         tr_wr_valid,
+    output wire [`ATW_TRACE_SLOT_W-1:0] tr_wr_slot,
+    output wire [                  5:0] tr_wr_index,
+    output wire [                 63:0] tr_wr_data,
+    output wire                         trace_valid,
+    output wire [`ATW_TRACE_SLOT_W-1:0] trace_slot,
+    output wire [                  6:0] trace_length,
+    output wire                         trace_overflow,
+    output wire                         trace_own_id,
+    output wire                         trace_drop,
+    output wire                         trace_release,
+    output wire [`ATW_TRACE_SLOT_W-1:0] trace_release_slot
 );
 
     localparam BW = 15;
@@ -83,118 +83,118 @@ module atw_rx_parse #(
     localparam [2:0] LAYER_OTHER = 3'd5;
 
     // Frame state
-    reg                      open_reg;
-    reg                      open_next;
-    reg     [           2:0] layer_reg;
-    reg     [           2:0] layer_next;
-    reg     [        BW-1:0] beat_reg;
-    reg     [        BW-1:0] beat_next;
-    reg     [           1:0] tags_reg;
-    reg     [           1:0] tags_next;
-    reg     [           4:0] ip_beats_reg;
-    reg     [           4:0] ip_beats_next;
-    reg                      ptp_reg;
-    reg                      ptp_next;
-    reg                      udp_reg;
-    reg                      udp_next;
-    reg                      in_reset_reg;
-    reg                      in_reset_next;
-    reg                      err_reg;
-    reg                      err_next;
-    reg     [          31:0] crc_reg;
-    reg     [          31:0] crc_next;
-    reg     [          15:0] ptp_bytes_reg;
-    reg     [          15:0] ptp_bytes_next;
+    reg                             open_reg;
+    reg                             open_next;
+    reg     [                  2:0] layer_reg;
+    reg     [                  2:0] layer_next;
+    reg     [               BW-1:0] beat_reg;
+    reg     [               BW-1:0] beat_next;
+    reg     [                  1:0] tags_reg;
+    reg     [                  1:0] tags_next;
+    reg     [                  4:0] ip_beats_reg;
+    reg     [                  4:0] ip_beats_next;
+    reg                             ptp_reg;
+    reg                             ptp_next;
+    reg                             udp_reg;
+    reg                             udp_next;
+    reg                             in_reset_reg;
+    reg                             in_reset_next;
+    reg                             err_reg;
+    reg                             err_next;
+    reg     [                 31:0] crc_reg;
+    reg     [                 31:0] crc_next;
+    reg     [                 15:0] ptp_bytes_reg;
+    reg     [                 15:0] ptp_bytes_next;
 
     // Checks
-    reg                      bad_version_reg;
-    reg                      bad_version_next;
-    reg                      bad_type_reg;
-    reg                      bad_type_next;
-    reg                      bad_domain_reg;
-    reg                      bad_domain_next;
-    reg                      bad_sdo_reg;
-    reg                      bad_sdo_next;
-    reg                      bad_reserved_reg;
-    reg                      bad_reserved_next;
-    reg     [          15:0] min_length_reg;
-    reg     [          15:0] min_length_next;
+    reg                             bad_version_reg;
+    reg                             bad_version_next;
+    reg                             bad_type_reg;
+    reg                             bad_type_next;
+    reg                             bad_domain_reg;
+    reg                             bad_domain_next;
+    reg                             bad_sdo_reg;
+    reg                             bad_sdo_next;
+    reg                             bad_reserved_reg;
+    reg                             bad_reserved_next;
+    reg     [                 15:0] min_length_reg;
+    reg     [                 15:0] min_length_next;
 
     // Message fields
-    reg     [           3:0] type_reg;
-    reg     [           3:0] type_next;
-    reg     [           3:0] major_reg;
-    reg     [           3:0] major_next;
-    reg     [          15:0] length_reg;
-    reg     [          15:0] length_next;
-    reg     [           7:0] domain_reg;
-    reg     [           7:0] domain_next;
-    reg     [           7:0] minor_reg;
-    reg     [           7:0] minor_next;
-    reg     [          15:0] flags_reg;
-    reg     [          15:0] flags_next;
-    reg     [          63:0] corr_reg;
-    reg     [          63:0] corr_next;
-    reg     [          79:0] src_reg;
-    reg     [          79:0] src_next;
-    reg     [          15:0] seq_reg;
-    reg     [          15:0] seq_next;
-    reg     [         335:0] body_reg;
-    reg     [         335:0] body_next;
-    reg     [`ATW_DOM_W-1:0] dom_reg;
-    reg     [`ATW_DOM_W-1:0] dom_next;
+    reg     [                  3:0] type_reg;
+    reg     [                  3:0] type_next;
+    reg     [                  3:0] major_reg;
+    reg     [                  3:0] major_next;
+    reg     [                 15:0] length_reg;
+    reg     [                 15:0] length_next;
+    reg     [                  7:0] domain_reg;
+    reg     [                  7:0] domain_next;
+    reg     [                  7:0] minor_reg;
+    reg     [                  7:0] minor_next;
+    reg     [                 15:0] flags_reg;
+    reg     [                 15:0] flags_next;
+    reg     [                 63:0] corr_reg;
+    reg     [                 63:0] corr_next;
+    reg     [                 79:0] src_reg;
+    reg     [                 79:0] src_next;
+    reg     [                 15:0] seq_reg;
+    reg     [                 15:0] seq_next;
+    reg     [                335:0] body_reg;
+    reg     [                335:0] body_next;
+    reg     [       `ATW_DOM_W-1:0] dom_reg;
+    reg     [       `ATW_DOM_W-1:0] dom_next;
 
-    reg                      meta_valid_reg;
-    reg                      meta_valid_next;
+    reg                             meta_valid_reg;
+    reg                             meta_valid_next;
 
     // Trace state
-    reg                      alloc_req_reg;
-    reg                      alloc_req_next;
-    reg                      alloc_wait_reg;
-    reg                      orphan_reg;
-    reg                      orphan_next;
-    reg                      answered_reg;
-    reg                      answered_next;
-    reg                      release_next;
-    reg                      trace_valid_reg;
-    reg                      trace_valid_next;
-    reg     [           2:0] trace_slot_reg;
-    reg     [           2:0] trace_slot_next;
-    reg     [           6:0] trace_length_reg;
-    reg     [           6:0] trace_length_next;
-    reg                      trace_overflow_reg;
-    reg                      trace_overflow_next;
-    reg                      trace_own_reg;
-    reg                      trace_own_next;
-    reg                      tlv_ok_reg;
-    reg                      tlv_ok_next;
-    reg     [          15:0] tlv_length_reg;
-    reg     [          15:0] tlv_length_next;
-    reg     [          47:0] entry_reg;
-    reg     [          47:0] entry_next;
-    reg                      wr_valid_reg;
-    reg                      wr_valid_next;
-    reg     [           5:0] wr_index_reg;
-    reg     [           5:0] wr_index_next;
-    reg     [          63:0] wr_data_reg;
-    reg     [          63:0] wr_data_next;
-    reg                      trace_drop_reg;
-    reg                      trace_drop_next;
+    reg                             alloc_req_reg;
+    reg                             alloc_req_next;
+    reg                             alloc_wait_reg;
+    reg                             orphan_reg;
+    reg                             orphan_next;
+    reg                             answered_reg;
+    reg                             answered_next;
+    reg                             release_next;
+    reg                             trace_valid_reg;
+    reg                             trace_valid_next;
+    reg     [`ATW_TRACE_SLOT_W-1:0] trace_slot_reg;
+    reg     [`ATW_TRACE_SLOT_W-1:0] trace_slot_next;
+    reg     [                  6:0] trace_length_reg;
+    reg     [                  6:0] trace_length_next;
+    reg                             trace_overflow_reg;
+    reg                             trace_overflow_next;
+    reg                             trace_own_reg;
+    reg                             trace_own_next;
+    reg                             tlv_ok_reg;
+    reg                             tlv_ok_next;
+    reg     [                 15:0] tlv_length_reg;
+    reg     [                 15:0] tlv_length_next;
+    reg     [                 47:0] entry_reg;
+    reg     [                 47:0] entry_next;
+    reg                             wr_valid_reg;
+    reg                             wr_valid_next;
+    reg     [                  5:0] wr_index_reg;
+    reg     [                  5:0] wr_index_next;
+    reg     [                 63:0] wr_data_reg;
+    reg     [                 63:0] wr_data_next;
+    reg                             trace_drop_reg;
+    reg                             trace_drop_next;
 
-    wire                     in_frame = s_valid && (s_sof || open_reg);
-    wire    [          31:0] crc_step;
-    wire    [        BW-1:0] j = s_sof ? {BW{1'b0}} : beat_reg;
-    wire    [          16:0] beat_end = {1'b0, j, 1'b0} + 17'd2;
-    wire    [          63:0] entry_word = {entry_reg, s_data};
-    wire    [        BW-1:0] entry_index = (j - 15'd34) >> 2;
+    wire                            in_frame = s_valid && (s_sof || open_reg);
+    wire    [                 31:0] crc_step;
+    wire    [               BW-1:0] j = s_sof ? {BW{1'b0}} : beat_reg;
+    wire    [                 16:0] beat_end = {1'b0, j, 1'b0} + 17'd2;
+    wire    [                 63:0] entry_word = {entry_reg, s_data};
+    wire    [               BW-1:0] entry_index = (j - 15'd34) >> 2;
 
-    reg                      type_known;
-    reg     [          15:0] type_min_length;
-    reg                      dom_found;
-    reg     [`ATW_DOM_W-1:0] dom_found_index;
-    reg                      is_pdelay;
-    integer                  d;
-    integer                  k;
+    reg                             type_known;
+    reg     [                 15:0] type_min_length;
+    reg                             dom_found;
+    reg     [       `ATW_DOM_W-1:0] dom_found_index;
+    reg                             is_pdelay;
+    integer                         d;
+    integer                         k;
 
     atw_crc32_16 u_crc (
         .crc_in  (s_sof ? 32'hFFFF_FFFF : crc_reg),
@@ -335,7 +335,7 @@ module atw_rx_parse #(
             body_next           = 336'd0;
             dom_next            = {`ATW_DOM_W{1'b0}};
             trace_valid_next    = 1'b0;
-            trace_slot_next     = 3'd0;
+            trace_slot_next     = {`ATW_TRACE_SLOT_W{1'b0}};
             trace_length_next   = 7'd0;
             trace_overflow_next = 1'b0;
             trace_own_next      = 1'b0;
@@ -559,7 +559,7 @@ module atw_rx_parse #(
             orphan_reg         <= 1'b0;
             answered_reg       <= 1'b0;
             trace_valid_reg    <= 1'b0;
-            trace_slot_reg     <= 3'd0;
+            trace_slot_reg     <= {`ATW_TRACE_SLOT_W{1'b0}};
             trace_length_reg   <= 7'd0;
             trace_overflow_reg <= 1'b0;
             trace_own_reg      <= 1'b0;

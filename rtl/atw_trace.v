@@ -3,57 +3,72 @@
 `include "atw_defs.vh"
 
 module atw_trace #(
-    parameter NUM_PORTS = 4
+    parameter NUM_PORTS   = 4,
+    parameter NUM_DOMAINS = 4
 ) (
     input wire                 clk,
     input wire                 rst_n,
     input wire [NUM_PORTS-1:0] port_rst,
 
     // Parser side, per port
-    input  wire [   NUM_PORTS-1:0] alloc_req,
-    output reg  [   NUM_PORTS-1:0] alloc_grant,
-    output reg  [ NUM_PORTS*3-1:0] alloc_slot,
-    input  wire [   NUM_PORTS-1:0] wr_valid,
-    input  wire [ NUM_PORTS*3-1:0] wr_slot,
-    input  wire [ NUM_PORTS*6-1:0] wr_index,
-    input  wire [NUM_PORTS*64-1:0] wr_data,
-    input  wire [   NUM_PORTS-1:0] done_valid,
-    input  wire [ NUM_PORTS*3-1:0] done_slot,
-    input  wire [   NUM_PORTS-1:0] done_keep,
+    input  wire [                  NUM_PORTS-1:0] alloc_req,
+    output reg  [                  NUM_PORTS-1:0] alloc_grant,
+    output reg  [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] alloc_slot,
+    input  wire [                  NUM_PORTS-1:0] wr_valid,
+    input  wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] wr_slot,
+    input  wire [                NUM_PORTS*6-1:0] wr_index,
+    input  wire [               NUM_PORTS*64-1:0] wr_data,
+    input  wire [                  NUM_PORTS-1:0] done_valid,
+    input  wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] done_slot,
+    input  wire [                  NUM_PORTS-1:0] done_keep,
 
     // Builder side, per port
-    input  wire [            NUM_PORTS-1:0] rd_valid,
-    output reg  [            NUM_PORTS-1:0] rd_ready,
-    input  wire [NUM_PORTS*`ATW_PORT_W-1:0] rd_port,
-    input  wire [          NUM_PORTS*3-1:0] rd_slot,
-    input  wire [          NUM_PORTS*6-1:0] rd_index,
-    output reg  [            NUM_PORTS-1:0] rsp_valid,
-    output reg  [         NUM_PORTS*64-1:0] rsp_data,
-    input  wire [            NUM_PORTS-1:0] hold_valid,
-    input  wire [NUM_PORTS*`ATW_PORT_W-1:0] hold_port,
-    input  wire [          NUM_PORTS*3-1:0] hold_slot,
-    input  wire [            NUM_PORTS-1:0] hold_set,
+    input  wire [                  NUM_PORTS-1:0] rd_valid,
+    output reg  [                  NUM_PORTS-1:0] rd_ready,
+    input  wire [      NUM_PORTS*`ATW_PORT_W-1:0] rd_port,
+    input  wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] rd_slot,
+    input  wire [                NUM_PORTS*6-1:0] rd_index,
+    output reg  [                  NUM_PORTS-1:0] rsp_valid,
+    output reg  [               NUM_PORTS*64-1:0] rsp_data,
+    input  wire [                  NUM_PORTS-1:0] hold_valid,
+    input  wire [      NUM_PORTS*`ATW_PORT_W-1:0] hold_port,
+    input  wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] hold_slot,
+    input  wire [                  NUM_PORTS-1:0] hold_set,
+
+    // Posted Announce requests, per port
+    input wire [                  NUM_PORTS-1:0] post_valid,
+    input wire [      NUM_PORTS*`ATW_PORT_W-1:0] post_port,
+    input wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] post_slot,
 
     // BMCA side
-    input wire                   bm_valid,
-    input wire [`ATW_PORT_W-1:0] bm_port,
-    input wire [            2:0] bm_slot,
-    input wire [ `ATW_DOM_W-1:0] bm_dom,
-    input wire                   bm_commit
+    input wire                         bm_valid,
+    input wire [      `ATW_PORT_W-1:0] bm_port,
+    input wire [`ATW_TRACE_SLOT_W-1:0] bm_slot,
+    input wire [       `ATW_DOM_W-1:0] bm_dom,
+    input wire                         bm_commit
 );
 
     localparam NP = NUM_PORTS;
     localparam ND = `ATW_MAX_DOMAINS;
     localparam PW = `ATW_PORT_W;
-    localparam SLOTS = 8;
-    localparam SLOT_W = 3;
+    localparam SLOT_W = `ATW_TRACE_SLOT_W;
+    localparam SPAN = 1 << SLOT_W;
+
+    // Slots per store, one for every holder that can name a slot of one store at once
+    localparam PARSE_HOLDS = 1;
+    localparam QUEUE_HOLDS = `ATW_CLASS_FIFO_DEPTH;
+    localparam BMCA_HOLDS = 2;
+    localparam SLOTS = PARSE_HOLDS + QUEUE_HOLDS + BMCA_HOLDS + NUM_DOMAINS + 2 * NUM_PORTS;
+    localparam [SLOT_W:0] SLOT_LIMIT = SLOTS[SLOT_W:0];
     localparam INDEX_W = 6;
     localparam ENTRY_W = 64;
     localparam ADDR_W = SLOT_W + INDEX_W;
+    localparam RAM_DEPTH = SLOTS * 64;
+    localparam RAM_ADDR_W = $clog2(RAM_DEPTH);
     localparam WBUF_W = ADDR_W + ENTRY_W;
     localparam ARB_W = (NP > 1) ? $clog2(NP) : 1;
     localparam [PW:0] NP_LIMIT = NP[PW:0];
-    localparam NM = `ATW_MAX_PORTS * SLOTS;
+    localparam NM = `ATW_MAX_PORTS * SPAN;
 
     genvar g;
     integer                 p;
@@ -99,6 +114,8 @@ module atw_trace #(
     wire    [       NM-1:0] free_mask;
     reg     [   SLOT_W-1:0] candidate;
     reg     [   SLOT_W-1:0] probe;
+    reg     [     SLOT_W:0] probe_wide;
+    reg     [       NM-1:0] post_mask;
     reg                     found;
 
     // Per-store access
@@ -119,7 +136,10 @@ module atw_trace #(
     reg     [       NP-1:0] store_take;
     reg     [       NP-1:0] ram_en;
     reg     [       NP-1:0] ram_we;
+    // Slot and index are concatenated, so the top bits are unused when the store needs fewer
+    /* verilator lint_off UNUSEDSIGNAL */
     reg     [NP*ADDR_W-1:0] ram_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire    [    NP*64-1:0] ram_rdata;
 
     // Mark committed and builder-held slots
@@ -127,6 +147,7 @@ module atw_trace #(
         commit_mask  = {NM{1'b0}};
         hold_mask    = {NM{1'b0}};
         hold_in_mask = {NM{1'b0}};
+        post_mask    = {NM{1'b0}};
         for (d = 0; d < ND; d = d + 1) begin
             if (commit_valid_reg[d] && ({1'b0, commit_port_reg[d*PW+:PW]} < NP_LIMIT)) begin
                 commit_mask[{commit_port_reg[d*PW+:PW], commit_slot_reg[d*SLOT_W+:SLOT_W]}] = 1'b1;
@@ -139,11 +160,15 @@ module atw_trace #(
             if (hold_valid[b] && hold_set[b] && ({1'b0, hold_port[b*PW+:PW]} < NP_LIMIT)) begin
                 hold_in_mask[{hold_port[b*PW+:PW], hold_slot[b*SLOT_W+:SLOT_W]}] = 1'b1;
             end
+            if (post_valid[b] && ({1'b0, post_port[b*PW+:PW]} < NP_LIMIT)) begin
+                post_mask[{post_port[b*PW+:PW], post_slot[b*SLOT_W+:SLOT_W]}] = 1'b1;
+            end
         end
     end
 
-    // A hold arriving this cycle also blocks the slot, so a late builder never shares it with a new frame
-    assign free_mask = ~(parse_reg | desc_reg | commit_mask | hold_mask | hold_in_mask);
+    // A hold arriving this cycle also blocks the slot, so a late builder never shares it with a new frame.
+    // A posted request holds its slot until the builder's own hold takes over in the cycle after the take.
+    assign free_mask = ~(parse_reg | desc_reg | commit_mask | hold_mask | hold_in_mask | post_mask);
 
     // Update slot state
     always @(*) begin
@@ -164,16 +189,21 @@ module atw_trace #(
             found     = 1'b0;
             candidate = {SLOT_W{1'b0}};
             for (step = 0; step < SLOTS; step = step + 1) begin
-                probe = alloc_ptr_reg[p*SLOT_W+:SLOT_W] + step[SLOT_W-1:0];
+                probe_wide = {1'b0, alloc_ptr_reg[p*SLOT_W+:SLOT_W]} + step[SLOT_W:0];
+                if (probe_wide >= SLOT_LIMIT) begin
+                    probe_wide = probe_wide - SLOT_LIMIT;
+                end
+                probe = probe_wide[SLOT_W-1:0];
                 if (!found && free_mask[{p[PW-1:0], probe}]) begin
                     found     = 1'b1;
                     candidate = probe;
                 end
             end
             if (alloc_req[p] && !port_rst[p] && found) begin
-                alloc_grant[p]                     = 1'b1;
-                alloc_slot[p*SLOT_W+:SLOT_W]       = candidate;
-                alloc_ptr_next[p*SLOT_W+:SLOT_W]   = candidate + 1'b1;
+                alloc_grant[p] = 1'b1;
+                alloc_slot[p*SLOT_W+:SLOT_W] = candidate;
+                alloc_ptr_next[p*SLOT_W+:SLOT_W]   = ({1'b0, candidate} == SLOT_LIMIT - 1'b1) ?
+                                                     {SLOT_W{1'b0}} : candidate + 1'b1;
                 parse_next[{p[PW-1:0], candidate}] = 1'b1;
             end
         end
@@ -212,12 +242,12 @@ module atw_trace #(
             end
         end
 
-        // Port reset frees every slot not held by a builder
+        // Port reset frees every slot not held by a builder or a posted request
         for (p = 0; p < NP; p = p + 1) begin
             if (port_rst[p]) begin
-                parse_next[p*SLOTS+:SLOTS] = {SLOTS{1'b0}};
-                desc_next[p*SLOTS+:SLOTS]  = {SLOTS{1'b0}};
-                hold_valid_next[p]         = 1'b0;
+                parse_next[p*SPAN+:SPAN] = {SPAN{1'b0}};
+                desc_next[p*SPAN+:SPAN]  = {SPAN{1'b0}};
+                hold_valid_next[p]       = 1'b0;
                 for (d = 0; d < ND; d = d + 1) begin
                     if (commit_port_next[d*PW+:PW] == p[PW-1:0]) begin
                         commit_valid_next[d] = 1'b0;
@@ -274,12 +304,12 @@ module atw_trace #(
 
             atw_ram_1p #(
                 .WIDTH(ENTRY_W),
-                .DEPTH(SLOTS * 64)
+                .DEPTH(RAM_DEPTH)
             ) u_ram (
                 .clk  (clk),
                 .en   (ram_en[g]),
                 .we   (ram_we[g]),
-                .addr (ram_addr[g*ADDR_W+:ADDR_W]),
+                .addr (ram_addr[g*ADDR_W+:RAM_ADDR_W]),
                 .wdata(wbuf_data[g*WBUF_W+:ENTRY_W]),
                 .rdata(ram_rdata[g*ENTRY_W+:ENTRY_W])
             );

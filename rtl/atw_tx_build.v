@@ -23,17 +23,17 @@ module atw_tx_build #(
     input  wire [                 `ATW_TXB_DATA_W-1:0] body_rd_data,
     output wire                                        done,
 
-    output wire                   tr_rd_valid,
-    input  wire                   tr_rd_ready,
-    output wire [`ATW_PORT_W-1:0] tr_rd_port,
-    output wire [            2:0] tr_rd_slot,
-    output wire [            5:0] tr_rd_index,
-    input  wire                   tr_rsp_valid,
-    input  wire [           63:0] tr_rsp_data,
-    output wire                   tr_hold_valid,
-    output wire [`ATW_PORT_W-1:0] tr_hold_port,
-    output wire [            2:0] tr_hold_slot,
-    output wire                   tr_hold_set,
+    output wire                         tr_rd_valid,
+    input  wire                         tr_rd_ready,
+    output wire [      `ATW_PORT_W-1:0] tr_rd_port,
+    output wire [`ATW_TRACE_SLOT_W-1:0] tr_rd_slot,
+    output wire [                  5:0] tr_rd_index,
+    input  wire                         tr_rsp_valid,
+    input  wire [                 63:0] tr_rsp_data,
+    output wire                         tr_hold_valid,
+    output wire [      `ATW_PORT_W-1:0] tr_hold_port,
+    output wire [`ATW_TRACE_SLOT_W-1:0] tr_hold_slot,
+    output wire                         tr_hold_set,
 
     output wire                    m_valid,
     output wire [ `ATW_BEAT_W-1:0] m_data,
@@ -76,8 +76,8 @@ module atw_tx_build #(
     reg tlv_next;
     reg [`ATW_PORT_W-1:0] tr_port_reg;
     reg [`ATW_PORT_W-1:0] tr_port_next;
-    reg [2:0] tr_slot_reg;
-    reg [2:0] tr_slot_next;
+    reg [`ATW_TRACE_SLOT_W-1:0] tr_slot_reg;
+    reg [`ATW_TRACE_SLOT_W-1:0] tr_slot_next;
     reg [6:0] tr_len_reg;
     reg [6:0] tr_len_next;
     reg [6:0] rd_count_reg;
@@ -439,7 +439,7 @@ module atw_tx_build #(
             req_reg           <= {`ATW_TXREQ_W{1'b0}};
             tlv_reg           <= 1'b0;
             tr_port_reg       <= {`ATW_PORT_W{1'b0}};
-            tr_slot_reg       <= 3'd0;
+            tr_slot_reg       <= {`ATW_TRACE_SLOT_W{1'b0}};
             tr_len_reg        <= 7'd0;
             rd_count_reg      <= 7'd0;
             inflight_reg      <= {LEVEL_W{1'b0}};

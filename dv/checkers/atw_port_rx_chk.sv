@@ -27,11 +27,11 @@ module atw_port_rx_chk #(
     input logic                                    pushed,
     input logic                                    tr_alloc_req,
     input logic                                    tr_alloc_grant,
-    input logic [2:0]                              tr_alloc_slot,
+    input logic [`ATW_TRACE_SLOT_W-1:0]            tr_alloc_slot,
     input logic                                    tr_wr_valid,
-    input logic [2:0]                              tr_wr_slot,
+    input logic [`ATW_TRACE_SLOT_W-1:0]            tr_wr_slot,
     input logic                                    tr_done_valid,
-    input logic [2:0]                              tr_done_slot
+    input logic [`ATW_TRACE_SLOT_W-1:0]            tr_done_slot
 );
 
     localparam int DELAY = 6;
@@ -204,15 +204,15 @@ module atw_port_rx_chk #(
                                      !$past(tr_wr_valid, 3))
         else $error("atw_port_rx: pathTrace writes closer than four cycles");
 
-    bit [7:0] granted;
-    bit [7:0] forgiven;
+    bit [(1 << `ATW_TRACE_SLOT_W)-1:0] granted;
+    bit [(1 << `ATW_TRACE_SLOT_W)-1:0] forgiven;
     always @(posedge clk) begin
         if (!rst_n) begin
             granted <= 0;
             forgiven <= 0;
         end else begin
-            bit [7:0] next_granted;
-            bit [7:0] next_forgiven;
+            bit [(1 << `ATW_TRACE_SLOT_W)-1:0] next_granted;
+            bit [(1 << `ATW_TRACE_SLOT_W)-1:0] next_forgiven;
             next_granted = granted;
             next_forgiven = forgiven;
             if (tr_done_valid) begin

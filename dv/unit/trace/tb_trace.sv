@@ -9,7 +9,10 @@ module tb_trace #(
 
     localparam ND = `ATW_MAX_DOMAINS;
     localparam PW = `ATW_PORT_W;
-    localparam SLOTS = 8;
+    localparam SW = `ATW_TRACE_SLOT_W;
+    // One slot per holder: parser, four queued descriptors, two in the BMCA, a commit per
+    // domain, and a posted request and a build per port
+    localparam SLOTS = 1 + 4 + 2 + ND + 2 * NP;
     localparam ENTRIES = 64;
     localparam WATCHDOG = 2_000_000;
 
@@ -18,33 +21,37 @@ module tb_trace #(
     logic [NP-1:0]        port_rst = '0;
     logic [NP-1:0]        alloc_req = '0;
     logic [NP-1:0]        alloc_grant;
-    logic [NP*3-1:0]      alloc_slot;
+    logic [NP*SW-1:0]      alloc_slot;
     logic [NP-1:0]        wr_valid = '0;
-    logic [NP*3-1:0]      wr_slot = '0;
+    logic [NP*SW-1:0]      wr_slot = '0;
     logic [NP*6-1:0]      wr_index = '0;
     logic [NP*64-1:0]     wr_data = '0;
     logic [NP-1:0]        done_valid = '0;
-    logic [NP*3-1:0]      done_slot = '0;
+    logic [NP*SW-1:0]      done_slot = '0;
     logic [NP-1:0]        done_keep = '0;
     logic [NP-1:0]        rd_valid = '0;
     logic [NP-1:0]        rd_ready;
     logic [NP*PW-1:0]     rd_port = '0;
-    logic [NP*3-1:0]      rd_slot = '0;
+    logic [NP*SW-1:0]      rd_slot = '0;
     logic [NP*6-1:0]      rd_index = '0;
     logic [NP-1:0]        rsp_valid;
     logic [NP*64-1:0]     rsp_data;
     logic [NP-1:0]        hold_valid = '0;
     logic [NP*PW-1:0]     hold_port = '0;
-    logic [NP*3-1:0]      hold_slot = '0;
+    logic [NP*SW-1:0]      hold_slot = '0;
     logic [NP-1:0]        hold_set = '0;
+    logic [NP-1:0]        post_valid = '0;
+    logic [NP*PW-1:0]     post_port = '0;
+    logic [NP*SW-1:0]     post_slot = '0;
     logic                 bm_valid = 1'b0;
     logic [PW-1:0]        bm_port = '0;
-    logic [2:0]           bm_slot = '0;
+    logic [SW-1:0]        bm_slot = '0;
     logic [1:0]           bm_dom = '0;
     logic                 bm_commit = 1'b0;
 
     atw_trace #(
-        .NUM_PORTS(NP)
+        .NUM_PORTS  (NP),
+        .NUM_DOMAINS(ND)
     ) dut (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -70,6 +77,9 @@ module tb_trace #(
         .hold_port  (hold_port),
         .hold_slot  (hold_slot),
         .hold_set   (hold_set),
+        .post_valid (post_valid),
+        .post_port  (post_port),
+        .post_slot  (post_slot),
         .bm_valid   (bm_valid),
         .bm_port    (bm_port),
         .bm_slot    (bm_slot),
@@ -115,6 +125,9 @@ module tb_trace #(
     int reads_checked = 0;
     int resets = 0;
     int waits_for_owner = 0;
+    int posts = 0;
+    int post_drops = 0;
+    int posted_uncommitted = 0;
     int stale_commands = 0;
     int errors = 0;
 
@@ -135,7 +148,8 @@ module tb_trace #(
         for (int b = 0; b < NP; b++) begin
             if (m_hold_valid[b] && m_hold_port[b] == q && m_hold_slot[b] == s) return 1;
             if (hold_valid[b] && hold_set[b] && int'(hold_port[b*PW +: PW]) == q &&
-                int'(hold_slot[b*3 +: 3]) == s) return 1;
+                int'(hold_slot[b*SW +: SW]) == s) return 1;
+            if (post_valid[b] && int'(post_port[b*PW +: PW]) == q && int'(post_slot[b*SW +: SW]) == s) return 1;
         end
         return 0;
     endfunction
@@ -177,17 +191,17 @@ module tb_trace #(
 
             // Check allocation answers
             for (int p = 0; p < NP; p++) begin
-                if ((alloc_grant[p] !== m_exp_grant[p]) || (m_exp_grant[p] && int'(alloc_slot[p*3 +: 3]) != m_exp_slot[p])) begin
+                if ((alloc_grant[p] !== m_exp_grant[p]) || (m_exp_grant[p] && int'(alloc_slot[p*SW +: SW]) != m_exp_slot[p])) begin
                     $display("dut parse %h desc %h commit %h hold %h", dut.parse_reg, dut.desc_reg, dut.commit_mask, dut.hold_mask);
                     $display("dut commit valid %b port %h slot %h", dut.commit_valid_reg, dut.commit_port_reg, dut.commit_slot_reg);
                     for (int d = 0; d < ND; d++) $display("model dom %0d valid %b port %0d slot %0d", d, m_commit_valid[d], m_commit_port[d], m_commit_slot[d]);
                     for (int s = 0; s < SLOTS; s++) $display("model slot %0d parse %b desc %b commit %b held %b", s, m_parse[p][s], m_desc[p][s], slot_committed(p, s), slot_held(p, s));
                 end
                 if (alloc_grant[p] !== m_exp_grant[p]) fail($sformatf("port %0d grant %b, model %b", p, alloc_grant[p], m_exp_grant[p]));
-                if (m_exp_grant[p] && int'(alloc_slot[p*3 +: 3]) != m_exp_slot[p])
-                    fail($sformatf("port %0d slot %0d, model %0d", p, alloc_slot[p*3 +: 3], m_exp_slot[p]));
+                if (m_exp_grant[p] && int'(alloc_slot[p*SW +: SW]) != m_exp_slot[p])
+                    fail($sformatf("port %0d slot %0d, model %0d", p, alloc_slot[p*SW +: SW], m_exp_slot[p]));
                 grant_seen[p] = alloc_grant[p];
-                grant_slot[p] = alloc_slot[p*3 +: 3];
+                grant_slot[p] = alloc_slot[p*SW +: SW];
                 if (m_exp_grant[p]) m_parse[p][m_exp_slot[p]] = 1;
             end
 
@@ -222,7 +236,7 @@ module tb_trace #(
                 end
                 if (reader[q] >= 0) begin
                     accept[q] = 1;
-                    accept_data[q] = shadow[q][rd_slot[reader[q]*3 +: 3]][rd_index[reader[q]*6 +: 6]];
+                    accept_data[q] = shadow[q][rd_slot[reader[q]*SW +: SW]][rd_index[reader[q]*6 +: 6]];
                 end
             end
             for (int b = 0; b < NP; b++) begin
@@ -262,7 +276,7 @@ module tb_trace #(
             for (int p = 0; p < NP; p++) begin
                 m_write_pending[p] = wr_valid[p] && !port_rst[p];
                 if (wr_valid[p] && !port_rst[p]) begin
-                    shadow[p][wr_slot[p*3 +: 3]][wr_index[p*6 +: 6]] = wr_data[p*64 +: 64];
+                    shadow[p][wr_slot[p*SW +: SW]][wr_index[p*6 +: 6]] = wr_data[p*64 +: 64];
                 end
             end
 
@@ -271,10 +285,10 @@ module tb_trace #(
 
             // End of frame
             for (int p = 0; p < NP; p++) begin
-                if (done_valid[p] && $test$plusargs("DEBUG")) $display("%0d done port %0d slot %0d keep %b rst %b dut desc %h parse %h", cycle, p, done_slot[p*3 +: 3], done_keep[p], port_rst[p], dut.desc_reg, dut.parse_reg);
+                if (done_valid[p] && $test$plusargs("DEBUG")) $display("%0d done port %0d slot %0d keep %b rst %b dut desc %h parse %h", cycle, p, done_slot[p*SW +: SW], done_keep[p], port_rst[p], dut.desc_reg, dut.parse_reg);
                 if (done_valid[p]) begin
-                    m_parse[p][done_slot[p*3 +: 3]] = 0;
-                    if (done_keep[p]) m_desc[p][done_slot[p*3 +: 3]] = 1;
+                    m_parse[p][done_slot[p*SW +: SW]] = 0;
+                    if (done_keep[p]) m_desc[p][done_slot[p*SW +: SW]] = 1;
                 end
             end
 
@@ -302,7 +316,7 @@ module tb_trace #(
                 if (hold_valid[b]) begin
                     m_hold_valid[b] = hold_set[b];
                     m_hold_port[b] = hold_port[b*PW +: PW];
-                    m_hold_slot[b] = hold_slot[b*3 +: 3];
+                    m_hold_slot[b] = hold_slot[b*SW +: SW];
                 end
             end
 
@@ -359,6 +373,7 @@ module tb_trace #(
     localparam B_IDLE = 0;
     localparam B_READ = 1;
     localparam B_DRAIN = 2;
+    localparam B_POST = 3;
 
     // Drive every input on the falling edge
     always @(negedge clk) begin
@@ -408,7 +423,7 @@ module tb_trace #(
                         P_WRITE: begin
                             if (write_gap[p] >= 4 && $urandom_range(1) == 0) begin
                                 wr_valid[p] = 1'b1;
-                                wr_slot[p*3 +: 3] = parse_slot[p];
+                                wr_slot[p*SW +: SW] = parse_slot[p];
                                 wr_index[p*6 +: 6] = parse_written[p];
                                 wr_data[p*64 +: 64] = {$urandom, $urandom};
                                 write_gap[p] = 0;
@@ -418,7 +433,7 @@ module tb_trace #(
                         end
                         P_DONE: begin
                             done_valid[p] = 1'b1;
-                            done_slot[p*3 +: 3] = parse_slot[p];
+                            done_slot[p*SW +: SW] = parse_slot[p];
                             done_keep[p] = ($urandom_range(3) != 0);
                             shadow_len[p][parse_slot[p]] = parse_count[p];
                             if (done_keep[p]) begin
@@ -460,6 +475,7 @@ module tb_trace #(
                 if (port_rst[b]) begin
                     build_state[b] = B_IDLE;
                     rd_valid[b] = 1'b0;
+                    post_valid[b] = 1'b0;
                 end else begin
                     if (handshake[b]) begin
                         handshake[b] = 0;
@@ -470,15 +486,36 @@ module tb_trace #(
                         B_IDLE: begin
                             automatic int d = $urandom_range(ND - 1);
                             if ($urandom_range(60) == 0 && m_commit_valid[d]) begin
-                                hold_valid[b] = 1'b1;
-                                hold_set[b] = 1'b1;
-                                hold_port[b*PW +: PW] = m_commit_port[d];
-                                hold_slot[b*3 +: 3] = m_commit_slot[d];
+                                // Post the request first, a newer commit can free the slot before the take
+                                post_valid[b] = 1'b1;
+                                post_port[b*PW +: PW] = m_commit_port[d];
+                                post_slot[b*SW +: SW] = m_commit_slot[d];
                                 build_port[b] = m_commit_port[d];
                                 build_slot[b] = m_commit_slot[d];
                                 build_len[b] = shadow_len[m_commit_port[d]][m_commit_slot[d]];
+                                build_wait[b] = ($urandom_range(3) == 0) ? $urandom_range(400, 40) : $urandom_range(6);
+                                build_state[b] = B_POST;
+                                posts++;
+                            end
+                        end
+                        B_POST: begin
+                            if (build_wait[b] > 0) begin
+                                build_wait[b]--;
+                            end else if ($urandom_range(15) == 0) begin
+                                // Drop the request, as a stale port epoch does
+                                post_valid[b] = 1'b0;
+                                build_state[b] = B_IDLE;
+                                post_drops++;
+                            end else begin
+                                // Take it, the builder's hold follows in the same cycle
+                                post_valid[b] = 1'b0;
+                                hold_valid[b] = 1'b1;
+                                hold_set[b] = 1'b1;
+                                hold_port[b*PW +: PW] = build_port[b];
+                                hold_slot[b*SW +: SW] = build_slot[b];
                                 build_index[b] = 0;
                                 build_state[b] = B_READ;
+                                if (!slot_committed(build_port[b], build_slot[b])) posted_uncommitted++;
                             end
                         end
                         B_READ: begin
@@ -488,7 +525,7 @@ module tb_trace #(
                             end else if (!rd_valid[b] && $urandom_range(3) != 0) begin
                                 rd_valid[b] = 1'b1;
                                 rd_port[b*PW +: PW] = build_port[b];
-                                rd_slot[b*3 +: 3] = build_slot[b];
+                                rd_slot[b*SW +: SW] = build_slot[b];
                                 rd_index[b*6 +: 6] = build_index[b];
                             end
                         end
@@ -569,7 +606,12 @@ module tb_trace #(
         if (resets == 0) fail("no port reset");
         if (waits_for_owner == 0) fail("no builder waited for a store");
         if (stale_commands == 0) fail("no stale BMCA command");
+        if (posts < 50) fail("too few posted requests");
+        if (post_drops == 0) fail("no posted request was dropped");
+        if (posted_uncommitted == 0) fail("no posted request outlived its commit");
         $display("tb_trace: %0d dropped commits, %0d stale commands, %0d builder wait cycles", drops, stale_commands, waits_for_owner);
+        $display("tb_trace: %0d slots per store, %0d posts, %0d dropped, %0d taken after their commit was replaced",
+                 SLOTS, posts, post_drops, posted_uncommitted);
         $display("TEST PASSED");
         $finish;
     end
