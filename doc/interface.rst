@@ -320,15 +320,42 @@ one cycle                       input holds one event while it waits.
 PathTrace store
 ---------------
 
-Every port has one pathTrace store of 8 slots, each holding up to 64 entries of
-64 bits, in one 512 x 64 single-port RAM. A received Announce writes its trace
-into a slot of its own port's store, and the descriptor carries the slot index.
-The BMCA then either makes the slot the committed trace of the Announce's domain
-or releases it. Builders of any port read any store to relay a committed trace.
+Every port has one pathTrace store of *S* slots, each holding up to 64 entries
+of 64 bits, in one *S* x 64 x 64 single-port RAM. A received Announce writes its
+trace into a slot of its own port's store, and the descriptor carries the slot
+index. The BMCA then either makes the slot the committed trace of the
+Announce's domain or releases it. Builders of any port read any store to relay
+a committed trace.
 
-A slot is free when it is not committed by any domain, not held by a queued
-descriptor, not held by a builder and not being written by the parser. Only a
-free slot is allocated.
+A slot is free when it is not being written by the parser, not held by a
+queued descriptor, not committed by any domain, not named by a posted Announce
+TX request and not held by a builder. Only a free slot is allocated. A slot
+index is 5 bits wide (``ATW_TRACE_SLOT_W``) in the descriptor, the TX request and
+the store ports.
+
+The store has one slot for every holder that can name a slot of one store at
+the same time, so a parser always finds a free slot:
+
+=========================================== ==================
+Holder of a slot of store *p*               Slots
+=========================================== ==================
+Parser of port *p*, frame in progress       1
+Descriptors in port *p*'s announce class    4
+Descriptors in the BMCA (one evaluated and  2
+its release or commit in flight, the next
+one being read)
+Committed traces, one per domain            ``NUM_DOMAINS``
+Posted Announce requests, one per port      ``NUM_PORTS``
+Builder holds, one per port                 ``NUM_PORTS``
+=========================================== ==================
+
+*S* = 7 + ``NUM_DOMAINS`` + 2 x ``NUM_PORTS``, which is 19 slots (1,216 x 64)
+at 4 ports and 4 domains, 27 slots (1,728 x 64) at 8 ports and 4 domains and 12
+slots (768 x 64) at 2 ports and 1 domain. Every port can name a slot of any
+store, its own included in the sweep after a role change, and a posted request
+and a build of one port name different slots once the domain has committed a
+newer trace between the two posts. With this count a parser is refused a slot
+only during a port reset.
 
 ============== ================================================================
 Event          Effect on the slot
@@ -348,13 +375,24 @@ bm, commit=1   The slot becomes the committed trace of domain ``bm_dom`` and
 bm, commit=0   The descriptor hold is released. If the slot is the committed
                trace of ``bm_dom``, the commit is dropped as well, which is how
                the BMCA releases an aged trace.
+post           While ``post_valid`` of port *b* is high, the slot
+               ``post_slot`` of store ``post_port`` is held. It is driven by
+               the BMCA's Announce request register of port *b* (valid, with
+               TR_VALID set, TR_OVERFLOW clear and TR_LEN above 0), so the
+               hold starts in the cycle after the post and ends when the
+               request is taken, dropped as stale or withdrawn by a reset of
+               port *b*.
 hold, set=1    The builder of the requesting port holds the slot. A builder has
-               one hold, and a new one replaces the old.
+               one hold, and a new one replaces the old. The hold is set in the
+               cycle after the take, which is the first cycle without the post
+               hold, and also blocks the slot in that cycle.
 hold, set=0    The builder's hold is released.
-port reset p   Every slot of store *p* that is not held by a builder is freed,
-               including commits on store *p*, and the write buffer is emptied.
-               No unit is told, the BMCA ages that port's information itself.
-               The builder hold of port *p* is released.
+port reset p   Every slot of store *p* that is not held by a builder or named
+               by a posted request is freed, including commits on store *p*,
+               and the write buffer is emptied. No unit is told, the BMCA ages
+               that port's information itself. The builder hold of port *p*
+               is released, and the BMCA withdraws the Announce request of
+               port *p*.
 ============== ================================================================
 
 The parser writes at most one entry every 4 cycles per port. Writes go through
@@ -383,11 +421,12 @@ Body fields                   Announce sent
 ``TR_VALID`` = 0              no pathTrace TLV (``TR_OVERFLOW`` is then set)
 ============================= ==================================================
 
-Note that a request waits in the port's TX arbiter before the builder takes its
-hold. If the domain commits a new trace in that time, the old slot is free and
-can be reused by a new frame on that port, and the relayed pathTrace is then
-wrong. The round-robin allocation makes this unlikely, because a freed slot is
-taken again only after the other free slots of the store.
+The slot named by a request is held without a gap from the post until the
+builder releases it after the ``eof`` beat, however long the request waits in
+the port's TX arbiter and whatever the domain commits in that time. The relayed
+pathTrace is therefore the trace of the moment of posting, like the rest of
+the body. A domain reset does not withdraw a posted Announce, which is sent
+with the data it was posted with.
 
 Register access
 ---------------
@@ -2151,7 +2190,7 @@ Request field       Bits   Meaning
 ``ORIGIN_NOW``      1      See the edit fields below
 ``HAS_BODY``        1      A body was written for the request. When clear,
                            correctionField and the body are sent as zeros
-``TR_*``            15     Announce only: pathTrace slot, port, length, valid
+``TR_*``            17     Announce only: pathTrace slot, port, length, valid
                            and overflow, as in the body of the same name
 ``REF``, ``RATE``   126    See the edit fields below
 =================== ====== ====================================================
@@ -2273,7 +2312,8 @@ RATE            Rate offset applied to the residence (0 for Pdelay_Resp).
 =============== ==================================================================
 
 When TR_LEN is above 0 the builder sets its hold on the slot in the cycle after
-it takes the request, reads the entries in order with up to four in its buffer,
+it takes the request, where it takes over from the hold of the posted request,
+reads the entries in order with up to four in its buffer,
 and starts the frame once two entries (or all of them, if fewer) are buffered.
 It releases the hold in the cycle after the ``eof`` beat has gone. With TR_LEN 0
 the store is neither held nor read. A read must be answered
