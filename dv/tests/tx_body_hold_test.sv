@@ -17,8 +17,10 @@ localparam int HOLD_RECORD_EARLY = 16;
 localparam int HOLD_EVENT_MARGIN = 600;
 localparam int HOLD_WAIT_GUARD = 400;
 localparam int HOLD_WAIT_MAX = 20000;
-localparam int HOLD_BURST = 8;
-localparam int HOLD_BURST_GAP = 350;
+// One upstream Announce per slot of a pathTrace store (parser, four queued and two BMCA descriptors,
+// a commit per domain, a posted request and a build per port), so the allocation passes every slot
+localparam int HOLD_BURST = 1 + 4 + 2 + 4 + 2 * NP;
+localparam int HOLD_BURST_GAP = 200;
 localparam int HOLD_WAITING = 0;
 localparam int HOLD_SENDING = 1;
 localparam int HOLD_DONE = 2;
@@ -574,7 +576,7 @@ function automatic int hold_state(int p, longint lo, longint at, output longint 
   return HOLD_WAITING;
 endfunction
 
-// Switch the upstream data set, then send eight more Announces of it while the old one waits
+// Switch the upstream data set, then send a store's worth of Announces of it while the old one waits
 task automatic hold_change(bit burst);
   hold_current = 1 - hold_current;
   hold_burst_done = -1;
@@ -684,7 +686,7 @@ task automatic hold_try(int round, int target, bit reset_kind, bit sending, outp
            round, reset_kind ? "domain reset" : "data set change", at - hi, lo, hi,
            state[1] == HOLD_WAITING ? "waiting" : (state[1] == HOLD_SENDING ? "sending" : "done"),
            state[2] == HOLD_WAITING ? "waiting" : (state[2] == HOLD_SENDING ? "sending" : "done"),
-           hold_one_step_up ? "one-step" : "two-step", burst ? ", eight more Announces follow" : "");
+           hold_one_step_up ? "one-step" : "two-step", burst ? $sformatf(", %0d more Announces follow", HOLD_BURST) : "");
 endtask
 
 // One round: target port and placement fixed, tried over a few intervals
@@ -861,8 +863,8 @@ task automatic test_tx_body_hold();
              hold_sets_sent[p][0], hold_sets_sent[p][1], hold_overtaken[p]);
   end
   for (int p = 1; p < 3; p++) begin
-    $display("tx_body_hold: port %0d data set change while waiting %0d (%0d with eight more Announces before it left), while sending %0d; domain reset while waiting %0d, while sending %0d",
-             p, hold_landed[p][0][HOLD_WAITING], hold_burst_waited[p], hold_landed[p][0][HOLD_SENDING],
+    $display("tx_body_hold: port %0d data set change while waiting %0d (%0d with %0d more Announces before it left), while sending %0d; domain reset while waiting %0d, while sending %0d",
+             p, hold_landed[p][0][HOLD_WAITING], hold_burst_waited[p], HOLD_BURST, hold_landed[p][0][HOLD_SENDING],
              hold_landed[p][1][HOLD_WAITING], hold_landed[p][1][HOLD_SENDING]);
   end
   $display("tx_body_hold: %0d queued Announces not sent after a domain reset", hold_dropped);
@@ -884,7 +886,7 @@ task automatic test_tx_body_hold();
     end
   end
   if (hold_burst_waited[1] + hold_burst_waited[2] == 0) begin
-    inst[0].error("no Announce waited across a data set change and the eight upstream Announces after it");
+    inst[0].error("no Announce waited across a data set change and the upstream Announces after it");
   end
   finish(1);
 endtask
