@@ -76,8 +76,9 @@ without a test says so.
      - A bad Announce right after a good one overwrites the trace that the
        good one's descriptor will commit.
      - high
-     - Eight trace slots per port. The descriptor carries its slot, and a held
-       slot is never reused.
+     - Trace slots per port for every holder (7 + ``NUM_DOMAINS`` + 2 x
+       ``NUM_PORTS``, 19 at 4 ports). The descriptor carries its slot, and a
+       held slot is never reused.
      - ``announce_trace``, ``trace`` (unit)
    * - DR-9
      - A one-step responder sends only the turnaround, so the initiator has no
@@ -162,12 +163,15 @@ without a test says so.
      - high
      - The correctionField and body are copied when the request is posted
        and written into a per-port TX body memory slot, which no write
-       reaches until the builder has sent the frame.
-     - ``tx_body_hold``, which fails because a queued Announce's pathTrace
-       slot is not held until the builder takes the request (see Known
-       issues in the README), and the assertions of the ``atw_tx_store``
-       checker (no write to a held or foreign slot, every word read equals
-       the word written for that request) in every top-level test
+       reaches until the builder has sent the frame. The pathTrace slot
+       that an Announce request names is held from the post until the
+       builder releases it, and the pathTrace store has a slot for every
+       such holder (7 + ``NUM_DOMAINS`` + 2 x ``NUM_PORTS``).
+     - ``tx_body_hold``, the assertions of the ``atw_tx_store`` checker (no
+       write to a held or foreign slot, every word read equals the word
+       written for that request) and of the ``atw_trace`` checker (no slot
+       named by a queued or in-build Announce is granted or written, no
+       parser is refused outside port reset) in every top-level test
    * - DR-20
      - A pdelay descriptor cut to its timestamp and requestingPortIdentity
        loses correctionField, flags, sequenceId and sourcePortIdentity. With a

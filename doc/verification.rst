@@ -232,6 +232,14 @@ TX body memory           Bound checker ``atw_tx_store_chk``: no write reaches
                          never both, and the body flag of a waiting
                          request to be clear exactly for Pdelay_Req and a
                          two-step Sync
+PathTrace store          Bound checker ``atw_trace_chk``: a slot named by a
+                         posted Announce request, or by a builder from the
+                         take to its release, is never granted to a parser
+                         and never written, every grant names a slot below
+                         the slot count and a free one, and a parser outside
+                         port reset is never refused (the unit test
+                         overfills the store on purpose and turns this last
+                         property off with ``+TRACE_OVERFILL``)
 ======================== =====================================================
 
 Tests
@@ -667,11 +675,12 @@ or pulses ``DOM_RESET`` of domain 0, aimed at the Announce of the next group
 on port 1 (rounds 0 to 3 and 8 to 11) or port 2. In a waiting round the event
 falls at least 600 cycles after the last post and at least 400 cycles before
 the end of the MAC frame that the Announce waits behind. A waiting round with
-a data set change whose MAC frame leaves room is followed by eight more
-upstream Announces of the new set, 350 cycles apart, before the old Announce
-can leave. The pathTrace slot that its request names has then been released,
-and the round-robin allocation gives it to one of the new Announces unless
-another builder holds it. In a sending round the event
+a data set change whose MAC frame leaves room is followed by 1 + 4 + 2 + 4 +
+2 x ``NUM_PORTS`` more upstream Announces of the new set (19 at 4 ports, one
+per slot of a pathTrace store), 200 cycles apart, before the old Announce can
+leave. The round-robin allocation of port 0's store then passes every slot, so
+the slot that the old request names is given to one of the new Announces
+unless the hold of the posted request keeps it. In a sending round the event
 falls 60 to 1,000 cycles after the Announce's ``sof``, and at least 600 cycles
 after the last post. When the Announce of that port has left, the event is
 counted for ports 1 and 2 as waiting (its post came before the event and its
@@ -1878,12 +1887,11 @@ desc_fill      212  fail   At 8 ports (``desc_fill_large``): the faults of
                            and 5, and in events 49 and 65 two Announce
                            descriptors neither taken nor counted (known
                            issue)
-tx_body_hold   213  fail   Each of the 8 placements reached (2 to 6 times),
-                           21 intervals answered on every master port,
-                           455 relayed Follow_Ups and one-step Syncs and 61
-                           of 63 Announces equal the model, 92 s of CPU.
-                           Two Announces queued before a data set change
-                           carry the new pathTrace (known issue)
+tx_body_hold   213  pass   Each of the 8 placements reached (2 to 6 times),
+                           one burst of 19 upstream Announces while an
+                           Announce waited (port 2), 22 posts answered on
+                           every master port, 66 of 66 Announces equal the
+                           model, 89 s of CPU
 ============== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step

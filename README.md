@@ -76,9 +76,9 @@ Each feature below is exercised by a test that passes in `make test`.
   posted and held until the builder has sent the frame (`relay`,
   `tx_backpressure`), and the two-step record and software timestamp stores
   (`tsu`). `atw_port` takes its port index as a pin, so one module serves
-  every port. The directed test of DR-21 passes at 4 ports (`desc_fill`),
-  and those of DR-21 at 8 ports and of DR-19 (`desc_fill_large`,
-  `tx_body_hold`) are known issues.
+  every port. The directed tests of DR-21 at 4 ports (`desc_fill`) and of
+  DR-19 (`tx_body_hold`) pass, and that of DR-21 at 8 ports
+  (`desc_fill_large`) is a known issue.
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
@@ -218,25 +218,19 @@ checkers moved the rate (see known issues).
   ports (seed 212): three frames cut by a port reset were flagged, and in
   events 49 and 65 two Announce descriptors of domain 0 were neither taken
   nor counted where the test allows one to be lost to the reset.
-- `tx_body_hold` (seed 213) fails and is listed. Its earlier runs never
-  reached the Announce half of DR-19 because every pathTrace entry list of the
-  stimulus held `CLOCK_ID`, so the BMCA discarded each upstream Announce as a
-  loop and no port sent an Announce. With that fixed, the test measures every
-  Announce post from `TX_ANNOUNCE` and reaches each of its eight placements
-  (data set change or domain reset, waiting or sending, on ports 1 and 2). It
-  then shows a fault. An Announce request names a pathTrace slot, and the
-  pathTrace store frees that slot as soon as a newer Announce is committed,
-  because only a builder's hold protects it and the builder sets that hold
-  only when it takes the request. The Announces of ports 1 and 2 queued with
-  data set A (30 entries) at cycles 60163 to 60207 waited behind a MAC frame
-  while the upstream switched to data set B and sent eight more Announces.
-  They left with A's grandmaster, priority1 and stepsRemoved but with B's 13
-  entries in front of A's trace. The interface specification promises the
-  grandmaster data of the moment of posting and gives no slot rule that keeps
-  it, so the specification and the RTL both need a hold from post to take.
-  The test accepts a two-step Follow_Up that consistently uses a later
-  upstream pair, because the specification does not state which pair it
-  must use.
+- The pathTrace store of each port now has 7 + `NUM_DOMAINS` + 2 x
+  `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
+  because the slot of a posted Announce request is held until the builder
+  releases it. The RAM wrapper maps that depth to one 2048 x 64 macro per port
+  where a 512 x 64 macro served the old 8 slots, and `make synth` has not been
+  run on it, so the synthesis figures above do not include it.
+- `tx_body_hold` (seed 213) passes with the posted-request hold. Its bursts
+  now send one upstream Announce per slot of the store (19 at 4 ports, 200
+  cycles apart), so a missing hold would again hand the waiting request's slot
+  to a new Announce. In the recorded run one burst round was reached (port 2),
+  and all 66 Announces equal the model. The test accepts a two-step
+  Follow_Up that consistently uses a later upstream pair, because the
+  specification does not state which pair it must use.
 - `fifo_brim_large` (8 ports, seed 72) fails and is listed in
   dv/known_issues.list. Every flood and the recovery pass their checks. In
   the last phase, 48 back-to-back Pdelay_Req on every port while the peer
