@@ -948,7 +948,8 @@ gate (DR-4)
 Domain 0 is loaded near 1.7e9 s and every gate uses base time 0. The gate
 cycles are the ends of both ranges of the bridge's scheduler: 31.25 us and
 1 ms on ports 0 and 1 at 1 Gb/s, 250 us and 10 ms on ports 2 and 3 at
-100 Mb/s. The domain is placed 80 us to 100 us before a multiple of 10 ms,
+100 Mb/s. The test runs as ``gate`` at 4 ports and ``gate_large`` at 8 ports,
+where ports 4 to 7 repeat the settings of ports 0 to 3. The domain is placed 80 us to 100 us before a multiple of 10 ms,
 so every gate starts soon after its alignment. Each ``gate_start`` must be
 high in exactly the cycle of a start time base + *n* x cycle, with
 ``gate_phase`` as the start rule gives it, and the first start after an
@@ -1542,7 +1543,7 @@ Row  Unit          Test                    Result
 16   mon           mon                     killed (cycle watchdog)
 17   servo_dom     servo                   killed
 18   rx_parse      corpus                  killed
-19   io            gate                    waived
+19   io            gate_large              killed
 20   pdelay_regs   pdelay_select           killed
 21   regs          passthrough             equivalent
 23   port_tx       pdelay_flood            killed
@@ -1582,6 +1583,12 @@ and ``make mutants ROWS="47 48 49 50"`` killed all four. Row 48 (a fetch
 allowed in a push cycle) survived the first version of the tsu test, which
 never took a record in the push cycle of another, so the test gained that
 step.
+
+Row 19 changes the gate index of a register access only at 8 ports, where
+the index is 4 bits wide, and the copy equals the design at 2 and 4 ports. It
+was waived while no gate test ran at 8 ports. ``make mutants ROWS=19`` then
+killed it with ``gate_large``, whose first gate had no first start after its
+alignment.
 
 Formal proofs
 -------------
@@ -1933,6 +1940,10 @@ io_event         24   pass       53 events exact, 21 glitches rejected, lag
 gate             25   pass       138 starts on the grid of base 0 at 1.7e9 s
                                  (114, 6, 15 and 3 on ports 0 to 3) across two
                                  steps, ``GATE_STARTS`` equal on every port
+gate_large       25   pass       At 8 ports: 276 starts (114, 6, 15 and 3 on
+                                 ports 0 to 3 and again on ports 4 to 7),
+                                 ``GATE_STARTS`` equal on every port, 0 errors
+                                 (116 s of CPU)
 service_flood    91   pass       32,622 flood frames in 74 intervals, 55
                                  upstream pairs relayed on all three master
                                  ports with the Sync at most 36 cycles and the
@@ -1968,8 +1979,7 @@ Not covered yet
   relaying between instances. The storm
   spoils frames only on the links of the grandmaster and the partner, not
   between two instances.
-- The monitor and timing I/O at another domain count, and the gate outputs
-  of ports 4 to 7.
+- The monitor and timing I/O at another domain count.
 - The servo is not compared with the double-precision loop model
   (``atw_servo_model``) at the top level. The sample monitor places each
   sample within 50 us of the time error, which is enough to tell a spoiled

@@ -793,6 +793,7 @@ module tb_top;
   `ATW_RUN_TEST("fifo_brim", test_fifo_brim)
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
   `ATW_RUN_TEST("desc_fill", test_desc_fill)
+  `ATW_RUN_TEST("gate", test_gate)
 
   // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
   // so that their code is not compiled
@@ -815,7 +816,6 @@ module tb_top;
   `ATW_RUN_TEST("mon", test_mon)
   `ATW_RUN_TEST("io_out", test_io_out)
   `ATW_RUN_TEST("io_event", test_io_event)
-  `ATW_RUN_TEST("gate", test_gate)
   `ATW_RUN_TEST("onestep_chain", test_onestep_chain)
   `ATW_RUN_TEST("one_step_sync", test_one_step_sync)
   `ATW_RUN_TEST("mixed_chain", test_mixed_chain)

@@ -8,7 +8,7 @@ function automatic longint gate_lead_offset(atw_fine_t now, longint lead_ns);
 endfunction
 
 task automatic test_gate();
-  localparam int GATES = (NP < 4) ? NP : 4;
+  localparam int SETTINGS = 4;
   localparam longint CYCLE_NS[4] = '{31_250, 1_000_000, 250_000, 10_000_000};
   localparam bit SPEED_1G[4] = '{1, 1, 0, 0};
   localparam int NEED_STARTS[4] = '{90, 3, 10, 3};
@@ -18,8 +18,10 @@ task automatic test_gate();
   longint offset;
   start_watchdog(1_500_000);
   io_power_up();
-  for (int p = 0; p < GATES; p++) begin
-    inst[0].speed_1g[p] = SPEED_1G[p];
+
+  // Run a gate on every port, cycling through the four settings
+  for (int p = 0; p < NP; p++) begin
+    inst[0].speed_1g[p] = SPEED_1G[p%SETTINGS];
     inst[0].link_up[p] = 1;
   end
 
@@ -32,9 +34,10 @@ task automatic test_gate();
   io_checking = 1;
   $display("gate: domain 0 at %0d.%09d s, base time 0", fine_to_whole_ns(domain_now(0)) / 1_000_000_000,
            fine_to_whole_ns(domain_now(0)) % 1_000_000_000);
-  for (int p = 0; p < GATES; p++) begin
-    $display("gate: port %0d cycle %0d ns at %s", p, CYCLE_NS[p], SPEED_1G[p] ? "1 Gb/s" : "100 Mb/s");
-    io_gate_setup(p, 0, 0, CYCLE_NS[p]);
+  for (int p = 0; p < NP; p++) begin
+    $display("gate: port %0d cycle %0d ns at %s", p, CYCLE_NS[p%SETTINGS],
+             SPEED_1G[p%SETTINGS] ? "1 Gb/s" : "100 Mb/s");
+    io_gate_setup(p, 0, 0, CYCLE_NS[p%SETTINGS]);
   end
   wait_ns(1_200_000.0);
 
@@ -54,7 +57,7 @@ task automatic test_gate();
 
   io_checking = 0;
   io_report("gate");
-  for (int p = 0; p < GATES; p++) begin
+  for (int p = 0; p < NP; p++) begin
     apb_read(0, R_GATE(p, 'h14), starts);
     $display("gate: port %0d GATE_STARTS %0d, checked %0d", p, starts, io_gen[4+p].starts);
     if (starts != 32'(io_gen[4+p].starts)) inst[0].error($sformatf("port %0d GATE_STARTS %0d, %0d starts seen", p, starts,
@@ -62,6 +65,6 @@ task automatic test_gate();
   end
   apb_read(0, R_REALIGNS, realigns);
   $display("gate: REALIGNS %0d", realigns);
-  for (int p = 0; p < GATES; p++) io_need_starts(4 + p, NEED_STARTS[p]);
+  for (int p = 0; p < NP; p++) io_need_starts(4 + p, NEED_STARTS[p%SETTINGS]);
   finish(1);
 endtask

@@ -173,10 +173,11 @@ Each figure is from one seed.
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
+| gate starts off the model at 8 ports, all eight gates | 0 | 0 of 276 | `make test TEST=gate_large` |
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
-| mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19, see known issues); rows 7 (`io_out`) and 16 (`mon`) were still running | `make mutants` |
+| mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19); rows 7 (`io_out`) and 16 (`mon`) were still running. Row 19 has since been killed by `gate_large` (`make mutants ROWS=19`) | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | before the SRAM stores: +2.686 ns (0 of 157,224 endpoints failing) / 1,179,942 standard cells and 4 SRAM macros / 16.41 mm2 standard cells and 0.60 mm2 macros (the run on this design has not finished, so the 650,000-cell and 90,000-flip-flop budget is not yet shown) | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not met: `make lint elab test mutants` with 6 jobs took 55 min to the end of `make test` on a machine shared with a synthesis and a two-core run; `.ci/run` pinned to two cores (`taskset -c 0,1`, the other six cores busy) had finished 48 of 71 tests after 110 min, on a tree a few commits older (see known issues) | `.ci/run` |
@@ -271,8 +272,6 @@ checkers moved the rate (see known issues).
   bits 0 and 1,024 only, and that the TSU pushes each two-step record with its own
   frame's handle is not proved (the timestamp store has no FCS or handle
   port). `make formal` is not in CI.
-- Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
-  test runs at that size.
 - The editor rate unit no longer takes a 12.5 ns step back when the
   multiplier request is issued in the same cycle as its frame's `sof`, and no
   test reaches that case at a supported size (`edit_rate_sof`, listed; the
