@@ -612,6 +612,7 @@ task automatic test_fifo_brim();
   brim_counts_t earlier;
   longint frames_before[NP * BRIM_CLASSES];
   int dropped_after;
+  longint phase_drops;
   int resp_total;
   logic [31:0] irq;
   logic [31:0] role;
@@ -747,19 +748,44 @@ task automatic test_fifo_brim();
   end
   $display("fifo_brim: ENABLE clear, IRQ bit 9 %0d", irq[9]);
 
-  // Check that the stopped engine still drains its FIFOs and counts nothing
+  // Check that the stopped engine drains its FIFOs and counts nothing. The
+  // peer delay engine section gives two figures for RX_DROP_PDELAY here,
+  // which differ at 8 ports: a Pdelay message received while ENABLE is clear
+  // never counts in it, yet the stopped engine takes descriptors at the
+  // normal rate, 96 cycles per round at 8 ports against frames 54 cycles
+  // apart, and the ingress checks count a drop from a full class in it. The
+  // test holds the first figure, 0, and reports the second, which is
+  // atw_class_drop_bound of the flood's push cycles with the NUM_PORTS x 27
+  // bound, as in the pdelay flood.
+  phase_drops = 0;
   for (int p = 0; p < NP; p++) begin
+    longint flood_push[$];
+    int allowed;
     int index;
     index = p * BRIM_CLASSES + `ATW_CLASS_PDELAY;
+    flood_push = brim_push[index][int'(frames_before[index]):$];
+    allowed = atw_class_drop_bound(flood_push, `ATW_CLASS_FIFO_DEPTH, atw_class_pop_bound(`ATW_CLASS_PDELAY, NP));
+    phase_drops += counts.drop[index] - earlier.drop[index];
+    $display("fifo_brim: ENABLE clear, port %0d, RX_DROP_PDELAY +%0d, stated 0, service bound allows %0d", p,
+             counts.drop[index] - earlier.drop[index], allowed);
     if (counts.pd_taken[p] != earlier.pd_taken[p]) begin
       inst[0].error($sformatf("ENABLE clear: port %0d counted %0d pdelay descriptors in RX_REQ, RX_RESP or RX_RESP_FU",
                               p, counts.pd_taken[p] - earlier.pd_taken[p]));
     end
-    if (counts.drop[index] != earlier.drop[index]) begin
-      inst[0].error($sformatf("ENABLE clear: port %0d RX_DROP_PDELAY +%0d", p, counts.drop[index] - earlier.drop[index]));
+    if (counts.drop[index] - earlier.drop[index] > allowed) begin
+      inst[0].error($sformatf("ENABLE clear: port %0d RX_DROP_PDELAY +%0d, the %0d-cycle bound allows %0d", p,
+                              counts.drop[index] - earlier.drop[index], atw_class_pop_bound(`ATW_CLASS_PDELAY, NP),
+                              allowed));
+    end else if (counts.drop[index] != earlier.drop[index]) begin
+      inst[0].error($sformatf("ENABLE clear: port %0d RX_DROP_PDELAY +%0d, where a stopped engine counts none", p,
+                              counts.drop[index] - earlier.drop[index]));
     end
   end
-  if (irq[9]) inst[0].error("ENABLE clear: IRQ bit 9 raised");
+
+  // Check that IRQ bit 9 follows the drops, as for any full class
+  if (irq[9] != (phase_drops != 0)) begin
+    inst[0].error($sformatf("ENABLE clear: IRQ bit 9 is %0d with %0d drops", irq[9], phase_drops));
+  end
   for (int p = 0; p < NP; p++) resp_total -= brim_resp_checked[p];
   if (resp_total != 0) inst[0].error($sformatf("%0d Pdelay_Resp sent while ENABLE was clear", -resp_total));
 
