@@ -199,7 +199,10 @@ Peer delay               Each completed exchange of a DUT initiator port is
 Correction (relay)       Every relayed Follow_Up correctionField equals
                          ``atw_relay_corr_spec`` within one LSB (2^-16 ns),
                          with the slave port's peer delay results from
-                         ``atw_pd_port`` (any of the last three);
+                         ``atw_pd_port``: any of the last three when the
+                         Follow_Up arrives, or one completed up to the
+                         sync ``atw_class_inflight_window`` after it, while
+                         its descriptor can still wait for the pair job;
                          cumulativeScaledRateOffset equal to
                          ``atw_rate_ratio``
 Domain time              Every cycle, each domain's ``tod_*`` grows unless
@@ -1859,11 +1862,12 @@ desc_fill      211  pass   At 4 ports: 84 events balanced, 9 reads cut by
                            a port reset counted in RX_DROP_EPOCH, 7 local
                            frames cut too short to parse, each ended at
                            once with ``err``
-desc_fill      212  fail   At 8 ports (``desc_fill_large``): the faults of
-                           seed 211, three cut frames flagged on ports 1, 2
-                           and 5, and in events 49 and 65 two Announce
-                           descriptors neither taken nor counted (known
-                           issue)
+desc_fill      212  pass   At 8 ports (``desc_fill_large``): 84 events
+                           balanced, 8 reads cut by a port reset counted
+                           in RX_DROP_EPOCH, 4 local frames cut too short
+                           to parse, at least 164 checked answers per port
+                           and 2,114 relayed Follow_Ups equal to the relay
+                           model (467 s of CPU)
 tx_body_hold   213  fail   697 relayed Syncs and Follow_Ups equal the
                            model, but the better-grandmaster and domain-reset
                            Announce cases were never reached (known issue)

@@ -192,6 +192,8 @@ package atw_bfm_pkg;
   typedef struct {
     int nrr_eps;
     atw_ivl_t mld;
+    longint index;
+    longint cycle;
   } atw_pd_state_t;
 
   typedef struct {
@@ -206,6 +208,8 @@ package atw_bfm_pkg;
     atw_ivl_t corr;
     int csro;
     atw_pd_state_t pd[$];
+    longint pd_next;
+    longint cycle;
     int relayed;
   } atw_accepted_t;
 
@@ -333,6 +337,8 @@ package atw_bfm_pkg;
     bit pd_one_step[NP][logic [15:0]];
     logic [159:0] pd_resp_ids[NP][logic [15:0]];
     atw_pd_state_t pd_hist[NP][$];
+    atw_pd_state_t pd_later[NP][$];
+    longint pd_states[NP];
 
     // Relay model, kept per domainNumber because every domain numbers its
     // Syncs from one and relays through the same ports
@@ -409,6 +415,7 @@ package atw_bfm_pkg;
         link_up[p] = 0;
         port_reset[p] = 0;
         master_port[p] = 0;
+        pd_states[p] = 0;
         rx_wire[p] = null;
         tx_wire[p] = null;
         rx_frame[p] = null;
@@ -1095,6 +1102,7 @@ package atw_bfm_pkg;
     function void clear_port_pdelay(int p);
       if (pd_model[p].delay_valid || pd_model[p].have_reference) pd_model[p].reset();
       pd_hist[p].delete();
+      pd_later[p].delete();
       pd_t1_cycle[p].delete();
       pd_t1_phase[p].delete();
       pd_t2[p].delete();
@@ -1116,10 +1124,16 @@ package atw_bfm_pkg;
           // The delay is published at once and the new ratio one divide later
           state.nrr_eps = previous_eps;
           state.mld = pd_model[p].delay;
+          state.cycle = cycle;
+          state.index = pd_states[p]++;
           pd_hist[p].push_back(state);
+          pd_later[p].push_back(state);
           state.nrr_eps = pd_model[p].ratio_valid ? pd_model[p].eps : 0;
+          state.index = pd_states[p]++;
           pd_hist[p].push_back(state);
+          pd_later[p].push_back(state);
           while (pd_hist[p].size() > 6) void'(pd_hist[p].pop_front());
+          while (pd_later[p].size() > 64) void'(pd_later[p].pop_front());
         end
         if (verbose) begin
           $display("%s: port %0d pdelay seq %0d t1 %0d t2 %0d t3 %0d t4 %0d (2^-16 ns) meanLinkDelay %0d nrr %0d k %0d",
@@ -1144,6 +1158,8 @@ package atw_bfm_pkg;
       entry.corr = corr;
       entry.csro = csro;
       entry.pd = pd_hist[slave_port];
+      entry.pd_next = pd_states[slave_port];
+      entry.cycle = cycle;
       entry.relayed = 0;
       accepted[dom][origin] = entry;
       if (accepted[dom].num() > 256) begin
@@ -1276,10 +1292,19 @@ package atw_bfm_pkg;
       accepted[msg.domain_num][origin] = entry;
       if (!local_valid) return;
 
-      // Any peer delay state of the last few exchanges may be in force
+      // Any peer delay state of the last few exchanges may be in force, or
+      // one published while the Follow_Up descriptor could still wait for its
+      // pair job, which at 8 ports can outlast a Pdelay interval
       got = atw_ivl_t'(msg.corr);
       matched = 0;
       detail = "";
+      foreach (pd_later[slave_port][i]) begin
+        if (pd_later[slave_port][i].index >= entry.pd_next &&
+            pd_later[slave_port][i].cycle <= entry.cycle +
+            atw_class_inflight_window(`ATW_CLASS_SYNC, NP, `ATW_CLASS_FIFO_DEPTH)) begin
+          entry.pd.push_back(pd_later[slave_port][i]);
+        end
+      end
       for (int i = entry.pd.size() - 1; i >= 0 && !matched; i--) begin
         int rr;
         atw_ivl_t model;

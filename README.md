@@ -76,9 +76,9 @@ Each feature below is exercised by a test that passes in `make test`.
   posted and held until the builder has sent the frame (`relay`,
   `tx_backpressure`), and the two-step record and software timestamp stores
   (`tsu`). `atw_port` takes its port index as a pin, so one module serves
-  every port. The directed test of DR-21 passes at 4 ports (`desc_fill`),
-  and those of DR-21 at 8 ports and of DR-19 (`desc_fill_large`,
-  `tx_body_hold`) are known issues.
+  every port. The directed test of DR-21 passes at 4 and 8 ports
+  (`desc_fill`, `desc_fill_large`), and that of DR-19 (`tx_body_hold`) is a
+  known issue.
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
@@ -214,11 +214,6 @@ checkers moved the rate (see known issues).
   the effect of the -O0 test sequences on run time has not been measured
   either. The simulation rates of the results section come from a loaded
   machine and are not comparable with the earlier ones.
-- `desc_fill_large` fails and is listed in dv/known_issues.list. Before the
-  monitor and balance fixes of `desc_fill` it showed their two faults at 8
-  ports (seed 212): three frames cut by a port reset were flagged, and in
-  events 49 and 65 two Announce descriptors of domain 0 were neither taken
-  nor counted where the test allows one to be lost to the reset.
 - `tx_body_hold` (seed 213) fails and is listed: every one of its 697 relayed
   Syncs and Follow_Ups equals the model, but ports 1 and 2 never relayed the
   second grandmaster's data set, and no better-grandmaster Announce or domain
