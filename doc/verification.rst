@@ -199,7 +199,10 @@ Peer delay               Each completed exchange of a DUT initiator port is
 Correction (relay)       Every relayed Follow_Up correctionField equals
                          ``atw_relay_corr_spec`` within one LSB (2^-16 ns),
                          with the slave port's peer delay results from
-                         ``atw_pd_port`` (any of the last three);
+                         ``atw_pd_port``: any of the last three when the
+                         Follow_Up arrives, or one completed up to the
+                         sync ``atw_class_inflight_window`` after it, while
+                         its descriptor can still wait for the pair job;
                          cumulativeScaledRateOffset equal to
                          ``atw_rate_ratio``
 Domain time              Every cycle, each domain's ``tod_*`` grows unless
@@ -523,9 +526,9 @@ over all ports the sync frames equal ``RX_SYNC`` and ``RX_FU`` plus every
 plus every ``RX_DROP_ANNOUNCE``. ``atw_class_drop_bound`` of the reference
 model serves a FIFO of the same depth at the slowest rate the bound allows,
 with the recorded push cycles, and each port's ``RX_DROP_PDELAY`` and
-``RX_DROP_SYNC`` must not exceed it. The pdelay figure is 0 at both sizes, so
-that counter must stay exactly 0. IRQ bit 9 must be set exactly when the flood
-dropped a descriptor.
+``RX_DROP_SYNC`` must not exceed it. The pdelay figure is 0 at 2 ports, so
+that counter must stay exactly 0 there. IRQ bit 9 must be set exactly when the
+flood dropped a descriptor.
 
 Every Pdelay_Resp on any port must name a Pdelay_Req seen on that port, with
 its requestingPortIdentity and a t2 within one LSB of the testbench's ingress
@@ -540,8 +543,17 @@ asCapable.
 Last, ``ENABLE`` of ``PD_CFG`` is cleared and every port gets a flood of
 Pdelay_Req. No Pdelay_Resp may leave while ``ENABLE`` is clear, and none may
 answer a request of that flood after it is set again. The stopped engine
-must take and discard the flood, so ``RX_REQ``, ``RX_RESP``, ``RX_RESP_FU`` and
-``RX_DROP_PDELAY`` of every port must not move and IRQ bit 9 must stay clear.
+must take and discard the flood, so ``RX_REQ``, ``RX_RESP`` and ``RX_RESP_FU``
+of every port must not move. ``RX_DROP_PDELAY`` must not move either, because
+the interface specification states that a Pdelay message received while
+``ENABLE`` is clear never counts in it. The test also reports
+``atw_class_drop_bound`` for the flood's own push cycles with the NUM_PORTS x
+27 bound, fails a count above that, and requires IRQ bit 9 exactly when a drop
+was counted. At 2 ports that allowance is 0. At 8 ports it is not, because the
+stopped engine takes descriptors at the normal rate, which the specification
+says can overflow the class under a line-rate flood on every port, and a drop
+from a full class is counted in ``RX_DROP_PDELAY``. The two statements of the
+specification then disagree, which is a known issue.
 
 fifo_full
 ~~~~~~~~~
@@ -989,7 +1001,8 @@ gate (DR-4)
 Domain 0 is loaded near 1.7e9 s and every gate uses base time 0. The gate
 cycles are the ends of both ranges of the bridge's scheduler: 31.25 us and
 1 ms on ports 0 and 1 at 1 Gb/s, 250 us and 10 ms on ports 2 and 3 at
-100 Mb/s. The domain is placed 80 us to 100 us before a multiple of 10 ms,
+100 Mb/s. The test runs as ``gate`` at 4 ports and ``gate_large`` at 8 ports,
+where ports 4 to 7 repeat the settings of ports 0 to 3. The domain is placed 80 us to 100 us before a multiple of 10 ms,
 so every gate starts soon after its alignment. Each ``gate_start`` must be
 high in exactly the cycle of a start time base + *n* x cycle, with
 ``gate_phase`` as the start rule gives it, and the first start after an
@@ -1583,7 +1596,7 @@ Row  Unit          Test                    Result
 16   mon           mon                     killed (cycle watchdog)
 17   servo_dom     servo                   killed
 18   rx_parse      corpus                  killed
-19   io            gate                    waived
+19   io            gate_large              killed
 20   pdelay_regs   pdelay_select           killed
 21   regs          passthrough             equivalent
 23   port_tx       pdelay_flood            killed
@@ -1623,6 +1636,12 @@ and ``make mutants ROWS="47 48 49 50"`` killed all four. Row 48 (a fetch
 allowed in a push cycle) survived the first version of the tsu test, which
 never took a record in the push cycle of another, so the test gained that
 step.
+
+Row 19 changes the gate index of a register access only at 8 ports, where
+the index is 4 bits wide, and the copy equals the design at 2 and 4 ports. It
+was waived while no gate test ran at 8 ports. ``make mutants ROWS=19`` then
+killed it with ``gate_large``, whose first gate had no first start after its
+alignment.
 
 Formal proofs
 -------------
@@ -1868,7 +1887,9 @@ fifo_brim      72   fail   At 8 ports (``fifo_brim_large``) the floods and
                            the recovery pass, and every sync engine wait
                            holds its bound. With ``ENABLE`` clear,
                            RX_DROP_PDELAY rose by 5 or 6 on every port,
-                           where the test allows none (known issue)
+                           where the specification states 0 for a stopped
+                           engine and its service bound allows 32 (known
+                           issue)
 fifo_full      81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
                            EVENT_DROPS 5 after 11 and 13 entries into the
                            8-deep FIFOs, 9 software timestamps and 9 events
@@ -1882,11 +1903,12 @@ desc_fill      211  pass   At 4 ports: 84 events balanced, 9 reads cut by
                            a port reset counted in RX_DROP_EPOCH, 7 local
                            frames cut too short to parse, each ended at
                            once with ``err``
-desc_fill      212  fail   At 8 ports (``desc_fill_large``): the faults of
-                           seed 211, three cut frames flagged on ports 1, 2
-                           and 5, and in events 49 and 65 two Announce
-                           descriptors neither taken nor counted (known
-                           issue)
+desc_fill      212  pass   At 8 ports (``desc_fill_large``): 84 events
+                           balanced, 8 reads cut by a port reset counted
+                           in RX_DROP_EPOCH, 4 local frames cut too short
+                           to parse, at least 164 checked answers per port
+                           and 2,114 relayed Follow_Ups equal to the relay
+                           model (467 s of CPU)
 tx_body_hold   213  pass   Each of the 8 placements reached (2 to 6 times),
                            one burst of 19 upstream Announces while an
                            Announce waited (port 2), 22 posts answered on
@@ -1976,6 +1998,10 @@ io_event         24   pass       53 events exact, 21 glitches rejected, lag
 gate             25   pass       138 starts on the grid of base 0 at 1.7e9 s
                                  (114, 6, 15 and 3 on ports 0 to 3) across two
                                  steps, ``GATE_STARTS`` equal on every port
+gate_large       25   pass       At 8 ports: 276 starts (114, 6, 15 and 3 on
+                                 ports 0 to 3 and again on ports 4 to 7),
+                                 ``GATE_STARTS`` equal on every port, 0 errors
+                                 (116 s of CPU)
 service_flood    91   pass       32,622 flood frames in 74 intervals, 55
                                  upstream pairs relayed on all three master
                                  ports with the Sync at most 36 cycles and the
@@ -2011,8 +2037,7 @@ Not covered yet
   relaying between instances. The storm
   spoils frames only on the links of the grandmaster and the partner, not
   between two instances.
-- The monitor and timing I/O at another domain count, and the gate outputs
-  of ports 4 to 7.
+- The monitor and timing I/O at another domain count.
 - The servo is not compared with the double-precision loop model
   (``atw_servo_model``) at the top level. The sample monitor places each
   sample within 50 us of the time error, which is enough to tell a spoiled

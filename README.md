@@ -76,9 +76,8 @@ Each feature below is exercised by a test that passes in `make test`.
   posted and held until the builder has sent the frame (`relay`,
   `tx_backpressure`), and the two-step record and software timestamp stores
   (`tsu`). `atw_port` takes its port index as a pin, so one module serves
-  every port. The directed tests of DR-21 at 4 ports (`desc_fill`) and of
-  DR-19 (`tx_body_hold`) pass, and that of DR-21 at 8 ports
-  (`desc_fill_large`) is a known issue.
+  every port. The directed tests of DR-21 at 4 and 8 ports (`desc_fill`,
+  `desc_fill_large`) and of DR-19 (`tx_body_hold`) pass.
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
@@ -182,10 +181,11 @@ Each figure is from one seed.
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
+| gate starts off the model at 8 ports, all eight gates | 0 | 0 of 276 | `make test TEST=gate_large` |
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
-| mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19, see known issues); rows 7 (`io_out`) and 16 (`mon`) were still running | `make mutants` |
+| mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19); rows 7 (`io_out`) and 16 (`mon`) were still running. Row 19 has since been killed by `gate_large` (`make mutants ROWS=19`) | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not met: `make lint elab test mutants` with 6 jobs took 55 min to the end of `make test` on a machine shared with a synthesis and a two-core run; `.ci/run` pinned to two cores (`taskset -c 0,1`, the other six cores busy) had finished 48 of 71 tests after 110 min, on a tree a few commits older (see known issues) | `.ci/run` |
@@ -270,11 +270,6 @@ checkers moved the rate (see known issues).
   the effect of the -O0 test sequences on run time has not been measured
   either. The simulation rates of the results section come from a loaded
   machine and are not comparable with the earlier ones.
-- `desc_fill_large` fails and is listed in dv/known_issues.list. Before the
-  monitor and balance fixes of `desc_fill` it showed their two faults at 8
-  ports (seed 212): three frames cut by a port reset were flagged, and in
-  events 49 and 65 two Announce descriptors of domain 0 were neither taken
-  nor counted where the test allows one to be lost to the reset.
 - The pathTrace store of each port now has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
@@ -289,13 +284,19 @@ checkers moved the rate (see known issues).
   Follow_Up that consistently uses a later upstream pair, because the
   specification does not state which pair it must use.
 - `fifo_brim_large` (8 ports, seed 72) fails and is listed in
-  dv/known_issues.list. Every flood and the recovery pass their checks. In
-  the last phase, 48 back-to-back Pdelay_Req on every port while the peer
-  delay `ENABLE` is clear give RX_DROP_PDELAY +5 or +6 on each port. The
-  test allows no drop there, although the pdelay service bound allows
-  overflow at 8 ports and the pdelay flood phase of the same run allows up to
-  33 (`make test TEST=fifo_brim_large`). Whether the allowance or the stopped
-  engine is wrong has not been found.
+  dv/known_issues.list, because the interface specification gives two
+  figures for its last phase. Every flood and the recovery pass their checks.
+  In the last phase, 48 back-to-back Pdelay_Req on every port while the peer
+  delay `ENABLE` is clear give RX_DROP_PDELAY +5 or +6 on each port, with IRQ
+  bit 9 set. The peer delay engine section says that a Pdelay message
+  received while `ENABLE` is clear never counts in RX_DROP_PDELAY, and the
+  test holds that figure of 0. The same section says that the stopped engine
+  takes descriptors at the normal rate, which needs 96 cycles per round at
+  8 ports against frames 54 cycles apart and can overflow the class, and the
+  ingress checks count such a drop in RX_DROP_PDELAY. With the NUM_PORTS x 27
+  bound that allowance is 32 per port for the phase's push cycles, and the
+  counts stay within it (`make test TEST=fifo_brim_large`). The specification
+  must say which figure holds before the test can pass.
 - The descriptor store keeps a 640-bit staging register per port, which a
   write during the frame would remove. With the descriptor read time, a
   Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
@@ -355,8 +356,6 @@ checkers moved the rate (see known issues).
   bits 0 and 1,024 only, and that the TSU pushes each two-step record with its own
   frame's handle is not proved (the timestamp store has no FCS or handle
   port). `make formal` is not in CI.
-- Mutant row 19 is waived: its fault exists only at 8 ports, and no `gate`
-  test runs at that size.
 - The editor rate unit no longer takes a 12.5 ns step back when the
   multiplier request is issued in the same cycle as its frame's `sof`, and no
   test reaches that case at a supported size (`edit_rate_sof`, listed; the
