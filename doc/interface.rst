@@ -1490,8 +1490,11 @@ selected delay and the ratio of one exchange at a time, lowest port first, in
 at most 30 cycles plus the multiplier wait. ``ENABLE`` clear stops both halves.
 The engine still takes every descriptor at the normal rate and drops it
 without counting it, so a Pdelay message received while ``ENABLE`` is clear
-counts only in the RX counters of its port up to ``RX_GOOD``, and never in
-``RX_REQ``, ``RX_RESP``, ``RX_RESP_FU`` or ``RX_DROP_PDELAY``.
+counts in the RX counters of its port up to ``RX_GOOD``, and never in
+``RX_REQ``, ``RX_RESP`` or ``RX_RESP_FU``. A descriptor that meets a full
+pdelay class is still dropped by the ingress checks and counted in
+``RX_DROP_PDELAY``, which an 8-port build can see under a flood as it can with
+``ENABLE`` set.
 
 Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
 one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
