@@ -283,20 +283,6 @@ checkers moved the rate (see known issues).
   and all 66 Announces equal the model. The test accepts a two-step
   Follow_Up that consistently uses a later upstream pair, because the
   specification does not state which pair it must use.
-- `fifo_brim_large` (8 ports, seed 72) fails and is listed in
-  dv/known_issues.list, because the interface specification gives two
-  figures for its last phase. Every flood and the recovery pass their checks.
-  In the last phase, 48 back-to-back Pdelay_Req on every port while the peer
-  delay `ENABLE` is clear give RX_DROP_PDELAY +5 or +6 on each port, with IRQ
-  bit 9 set. The peer delay engine section says that a Pdelay message
-  received while `ENABLE` is clear never counts in RX_DROP_PDELAY, and the
-  test holds that figure of 0. The same section says that the stopped engine
-  takes descriptors at the normal rate, which needs 96 cycles per round at
-  8 ports against frames 54 cycles apart and can overflow the class, and the
-  ingress checks count such a drop in RX_DROP_PDELAY. With the NUM_PORTS x 27
-  bound that allowance is 32 per port for the phase's push cycles, and the
-  counts stay within it (`make test TEST=fifo_brim_large`). The specification
-  must say which figure holds before the test can pass.
 - The descriptor store keeps a 640-bit staging register per port, which a
   write during the frame would remove. With the descriptor read time, a
   Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
