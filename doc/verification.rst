@@ -544,16 +544,11 @@ Last, ``ENABLE`` of ``PD_CFG`` is cleared and every port gets a flood of
 Pdelay_Req. No Pdelay_Resp may leave while ``ENABLE`` is clear, and none may
 answer a request of that flood after it is set again. The stopped engine
 must take and discard the flood, so ``RX_REQ``, ``RX_RESP`` and ``RX_RESP_FU``
-of every port must not move. ``RX_DROP_PDELAY`` must not move either, because
-the interface specification states that a Pdelay message received while
-``ENABLE`` is clear never counts in it. The test also reports
-``atw_class_drop_bound`` for the flood's own push cycles with the NUM_PORTS x
-27 bound, fails a count above that, and requires IRQ bit 9 exactly when a drop
-was counted. At 2 ports that allowance is 0. At 8 ports it is not, because the
-stopped engine takes descriptors at the normal rate, which the specification
-says can overflow the class under a line-rate flood on every port, and a drop
-from a full class is counted in ``RX_DROP_PDELAY``. The two statements of the
-specification then disagree, which is a known issue.
+of every port must not move. The stopped engine reads its class at the normal
+rate, so ``RX_DROP_PDELAY`` may rise only within ``atw_class_drop_bound`` of
+the flood's own push cycles with the NUM_PORTS x 27 bound, and IRQ bit 9 must
+be set exactly when a drop was counted. That allowance is 0 at 2 ports and
+32 per port at 8.
 
 fifo_full
 ~~~~~~~~~
