@@ -427,7 +427,7 @@ pdelay_one_step (DR-9)
 The grandmaster answers port 0 one-step and the link partner answers port 1
 two-step. Both ports must publish ``MEAN_LINK_DELAY`` and ``NRR`` equal to the
 model, with asCapable set. Port 1 is then switched to a one-step responder
-(``PORT_CFG``). In the next 12 intervals the link partner must check at least
+(``PORT_CFG``). In the next 8 intervals the link partner must check at least
 five exchanges against the true link (2.5 ns), and port 1 must build no
 Pdelay_Resp_Follow_Up (``SENT(3)``). Last, one Pdelay_Req is sent twice, 5 us
 apart. ``REQ_REPEAT`` must move by exactly one and every other request must be

@@ -478,7 +478,9 @@ module tb_top;
     configure(0);
     gm.run();
     partner.run();
-    wait_ns(20.0 * PDELAY_NS);
+
+    // Wait two rate windows of PD_NRR_WINDOW exchanges, then check twice
+    wait_ns(10.0 * PDELAY_NS);
     for (int p = 0; p < 2; p++) begin
       if (inst[0].pd_hist[p].size() == 0) begin
         inst[0].error($sformatf("port %0d completed no peer delay exchange as initiator", p));

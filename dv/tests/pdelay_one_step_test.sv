@@ -37,7 +37,7 @@ task automatic test_pdelay_one_step();
 
   // The initiator takes a one-step responder on port 0 and a two-step one on port 1
   $display("pdelay_one_step: one-step responder on port 0, two-step on port 1");
-  wait_ns(20.0 * PDELAY_NS);
+  wait_ns(10.0 * PDELAY_NS);
   for (int p = 0; p < 2; p++) begin
     if (inst[0].pd_hist[p].size() == 0) begin
       inst[0].error($sformatf("port %0d completed no peer delay exchange as initiator", p));
@@ -52,7 +52,7 @@ task automatic test_pdelay_one_step();
   wait_ns(2.0 * PDELAY_NS);
   pdelay_one_step_counts(1, rx_req[0], tx_resp[0], repeats[0], follow_ups[0]);
   checked_before = partner.pd_checked;
-  wait_ns(12.0 * PDELAY_NS);
+  wait_ns(8.0 * PDELAY_NS);
   pdelay_one_step_counts(1, rx_req[1], tx_resp[1], repeats[1], follow_ups[1]);
   $display("pdelay_one_step: port 1 RX_REQ +%0d, TX_RESP +%0d, Pdelay_Resp_Follow_Up +%0d, partner checks +%0d",
            rx_req[1] - rx_req[0], tx_resp[1] - tx_resp[0], follow_ups[1] - follow_ups[0],
