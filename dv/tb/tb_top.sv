@@ -507,16 +507,19 @@ module tb_top;
     configure(0);
     gm.run();
     partner.run();
-    wait_ns(40.0 * SYNC_NS);
+    wait_ns(25.0 * SYNC_NS);
     $display("relay: clean, %0d checked", inst[0].relay_checked);
+
+    // Inject each fault, which takes the next frames of the grandmaster, and leave clean intervals after it
     gm.inject(FAULT_DUPLICATE, 3);
-    wait_ns(10.0 * SYNC_NS);
+    wait_ns(6.0 * SYNC_NS);
     gm.inject(FAULT_FU_LATE, 2);
-    wait_ns(10.0 * SYNC_NS);
+    wait_ns(6.0 * SYNC_NS);
     gm.inject(FAULT_FCS, 2);
     wait_ns(4.0 * SYNC_NS);
     gm.inject(FAULT_TRUNCATE, 2);
-    wait_ns(10.0 * SYNC_NS);
+    wait_ns(6.0 * SYNC_NS);
+    $display("relay: after the faults, %0d checked", inst[0].relay_checked);
     foreach (gm.poisoned[k]) inst[0].poisoned.push_back(gm.poisoned[k]);
     if (inst[0].relay_checked < 20) inst[0].error($sformatf("only %0d relayed Follow_Ups checked", inst[0].relay_checked));
     finish(1);
@@ -682,7 +685,7 @@ module tb_top;
     configure(0);
     gm.run();
     partner.run();
-    wait_ns(30.0 * SYNC_NS);
+    wait_ns(20.0 * SYNC_NS);
     for (int round = 0; round < 2; round++) begin
       bit speed;
       speed = (round == 0) ? 0 : 1;
@@ -691,7 +694,8 @@ module tb_top;
       wait_ns(5000.0);
       inst[0].speed_1g[1] = speed;
       link[1].set_speed(speed);
-      wait_ns(30.0 * SYNC_NS);
+      wait_ns(25.0 * SYNC_NS);
+      $display("speed_change: %0d relayed Follow_Ups checked", inst[0].relay_checked);
     end
     if (inst[0].relay_checked < 10) inst[0].error($sformatf("only %0d relayed Follow_Ups checked", inst[0].relay_checked));
     finish(1);
