@@ -360,7 +360,7 @@ Pdelay_Req and Pdelay_Resp pairs, and no mis-paired time.
 neighbour_restart (DR-14)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The grandmaster's Sync counter starts at 20,000 and, after 60 intervals, is
+The grandmaster's Sync counter starts at 20,000 and, after 30 intervals, is
 restarted at 0 right after a Follow_Up, without a link drop. ``LAST_SEQ`` is
 polled every 2 us. The new counter must show within the sync receipt timeout
 plus two intervals of the restart. In the next 20 intervals at least 15 servo

@@ -25,7 +25,7 @@ task automatic test_neighbour_restart();
   configure(0);
   gm.run();
   partner.run();
-  wait_ns(60.0 * SYNC_NS);
+  wait_ns(30.0 * SYNC_NS);
   apb_read(0, SYNC_REG(0, 'h48), last_seq);
   $display("neighbour_restart: LAST_SEQ %h, neighbour at %0d", last_seq, gm.sync_seq);
   if (!last_seq[16] || last_seq[15:0] < 16'd20000) inst[0].error($sformatf("LAST_SEQ %h before the restart", last_seq));

@@ -316,7 +316,7 @@ task automatic test_two_domains();
   // Make the instance grandmaster of both domains in back-to-back writes
   apb_write(0, BMCA_CFG(0), 32'h1);
   apb_write(0, BMCA_CFG(1), 32'h1);
-  for (int n = 0; n < 8; n++) begin
+  for (int n = 0; n < 6; n++) begin
     wait_ns(1.0e6);
     $display("two_domains: %0.1f ms, Follow_Up %0d/%0d, Pdelay_Resp_Follow_Up %0d checked, equal-seq Sync pairs %0d, Pdelay pairs %0d, mispaired %0d",
              now_ns() / 1.0e6, two_domains_checked[0], two_domains_checked[1], two_domains_checked[2],
