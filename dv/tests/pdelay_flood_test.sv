@@ -70,7 +70,7 @@ task automatic test_pdelay_flood();
   apb_expect(0, PORT_REG(1, 'h20C), SPACING, "PD_RESP_SPACING");
   gm.run();
   partner.run();
-  wait_ns(30.0 * SYNC_NS);
+  wait_ns(20.0 * SYNC_NS);
 
   // Flood port 1 while MAC frames wait
   apb_read(0, PORT_REG(1, 'h240), drop_before);
@@ -116,6 +116,6 @@ task automatic test_pdelay_flood();
 
   // Let the port drain
   wait_mac_idle(0, 1, 1.0e6);
-  wait_ns(20.0 * SYNC_NS);
+  wait_ns(5.0 * SYNC_NS);
   finish(1);
 endtask
