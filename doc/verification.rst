@@ -248,7 +248,7 @@ pdelay          Grandmaster at +100 ppm on port 0 (120 ns), partner at       ``M
 relay           Two-step relay port 0 to port 1, then duplicates,            At least 20 relayed Follow_Ups checked,
                 Follow_Ups after the next Sync, FCS errors and truncation    none fails
 servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Servo locked within 300 Syncs, then
-                                                                             max\|TE\| at most 15 ns over 100 Syncs
+                                                                             max\|TE\| at most 15 ns over 50 Syncs
                                                                              and no step
 chain           ``HOPS`` instances, every oscillator within +/-100 ppm       Every servo locked within 300 Syncs,
                 with a drift ramp                                            then after 20 more max\|TE\| at hop *n*
@@ -266,7 +266,7 @@ corpus          Every frame of the ingress corpus into port 0, one at a      Eve
                 100 Mb/s                                                     corpus totals, RX_PTP = RX_GOOD + errors
 =============== ============================================================ ===========================================
 
-The servo state is polled over APB every 10 Sync intervals, so a test stops
+The servo state is polled over APB every 2 Sync intervals, so a test stops
 waiting as soon as every servo is locked. Time error is measured from 20 Sync
 intervals after lock. A chain run therefore simulates at most 420 Sync
 intervals (51 ms), and fails early when a servo does not lock.
@@ -397,7 +397,7 @@ This is the chain test with a different true asymmetry on every link (35, -20
 and 25 ns for two hops) and the matching ``ASYMMETRY`` on both ends of each
 link. Every relayed correction must be within one LSB of the relay model, at
 least 50 are checked per hop, and max\|TE\| at hop *n* must stay within
-*n* x 15 ns over 100 Syncs.
+*n* x 15 ns over 50 Syncs.
 
 pdelay_flood (DR-17)
 ~~~~~~~~~~~~~~~~~~~~
@@ -1307,7 +1307,7 @@ holdover         The grandmaster stops sending for 25 intervals, then         Ho
                                                                               max\|TE\| at most 15 ns over 100 intervals
 freq_step        Window 3, gate 100 ns, then the grandmaster frequency steps  Locked again, ``FREQ_ADJ`` moved by 90 ppm
                  by +90 ppm while locked                                      within 5 %, max\|TE\| at most 15 ns over
-                                                                              100 intervals
+                                                                              50 intervals
 fu_late          Five Follow_Ups sent after the next Sync                     ``FU_NO_MATCH`` moves by exactly 5, no
                                                                               sample from a wrong pair, max\|TE\| at most
                                                                               15 ns

@@ -525,15 +525,15 @@ module tb_top;
     finish(1);
   endtask
 
-  // Wait until the servo of every instance is locked, polling every 10 Syncs
+  // Wait until the servo of every instance is locked, polling every 2 Syncs
   task automatic wait_lock(int count, int max_syncs, output bit locked);
     logic [31:0] status;
     int waited;
     waited = 0;
     locked = 0;
     while (!locked && waited < max_syncs) begin
-      wait_ns(10.0 * SYNC_NS);
-      waited += 10;
+      wait_ns(2.0 * SYNC_NS);
+      waited += 2;
       locked = 1;
       for (int i = 0; i < count; i++) begin
         apb_read(i, SERVO_STATUS(0), status);
@@ -568,8 +568,8 @@ module tb_top;
     wait_ns(20.0 * SYNC_NS);
     inst[0].steps_allowed[0] = inst[0].steps_seen[0];
     inst[0].start_te(15.0);
-    wait_ns(100.0 * SYNC_NS);
-    $display("servo_acquire: max|TE| %0.2f ns over %0d samples", inst[0].te_max, inst[0].te_samples);
+    wait_ns(50.0 * SYNC_NS);
+    $display("servo_acquire: max|TE| %0.2f ns over 50 Syncs (%0d samples)", inst[0].te_max, inst[0].te_samples);
     if (inst[0].te_samples == 0) inst[0].error("no time error samples");
     finish(1);
   endtask

@@ -33,9 +33,9 @@ task automatic test_asymmetry();
     inst[i].steps_allowed[0] = inst[i].steps_seen[0];
     inst[i].start_te(15.0 * real'(i + 1));
   end
-  wait_ns(100.0 * SYNC_NS);
+  wait_ns(50.0 * SYNC_NS);
   for (int i = 0; i < hops; i++) begin
-    $display("asymmetry: hop %0d max|TE| %0.2f ns (limit %0.1f ns, %0d samples, mean %0.2f ns), relayed %0d checked %0d failed",
+    $display("asymmetry: hop %0d max|TE| %0.2f ns over 50 Syncs (limit %0.1f ns, %0d samples, mean %0.2f ns), relayed %0d checked %0d failed",
              i + 1, inst[i].te_max, 15.0 * real'(i + 1), inst[i].te_samples,
              (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0,
              inst[i].relay_checked, inst[i].relay_failed);

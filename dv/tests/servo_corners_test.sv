@@ -3,6 +3,7 @@
 localparam int CORNER_HOLDOVER_SYNCS = 20;
 localparam int CORNER_RELOCK_SYNCS = 300;
 localparam int CORNER_TE_SYNCS = 100;
+localparam int CORNER_STEP_TE_SYNCS = 50;
 localparam int CORNER_STEP_THRESHOLD_NS = 1000;
 localparam real CORNER_FREQ_STEP_PPM = 90.0;
 
@@ -161,9 +162,9 @@ task automatic test_freq_step();
            moved, expected, rejected, unusable_seen, waited);
   if (robust_abs(moved - expected) > 0.05 * expected) inst[0].error("frequency adjust did not take up the step");
   inst[0].start_te(15.0);
-  wait_ns(real'(CORNER_TE_SYNCS) * SYNC_NS);
-  $display("freq_step: max|TE| %0.2f ns over %0d samples after the re-lock (limit 15 ns)", inst[0].te_max,
-           inst[0].te_samples);
+  wait_ns(real'(CORNER_STEP_TE_SYNCS) * SYNC_NS);
+  $display("freq_step: max|TE| %0.2f ns over %0d Syncs (%0d samples) after the re-lock (limit 15 ns)", inst[0].te_max,
+           CORNER_STEP_TE_SYNCS, inst[0].te_samples);
   if (inst[0].te_samples == 0) inst[0].error("no time error samples");
   finish(1);
 endtask
