@@ -1683,17 +1683,17 @@ passthrough    1    pass   48 of 48 MAC frames per port, every ingress
 pdelay         2    pass   ``NRR`` equal to the model and
                            ``MEAN_LINK_DELAY`` within one LSB on both ports,
                            at both reads
-relay          3    pass   62 of 62 relayed Follow_Ups within one LSB
-servo_acquire  4    pass   Locked after 50 Syncs, max\|TE\| 0.55 ns, 137
-                           relayed Follow_Ups within one LSB
-chain (2 hops) 3    pass   max\|TE\| 0.41 ns at hop 1 and 0.68 ns at hop 2,
-                           138 relayed Follow_Ups per hop within one LSB,
-                           over 100 Syncs (the line now runs 50)
-chain_h4       3    pass   max\|TE\| 0.60, 1.02, 0.95 and 1.31 ns at hops 1
-                           to 4, 132 relayed Follow_Ups per hop within one
-                           LSB, over 100 Syncs (the line now runs 50)
+relay          3    pass   34 of 34 relayed Follow_Ups within one LSB
+servo_acquire  4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
+                           Syncs, 79 relayed Follow_Ups within one LSB
+chain (2 hops) 3    pass   max\|TE\| 0.34 ns at hop 1 and 0.88 ns at hop 2
+                           over 50 Syncs, 80 relayed Follow_Ups per hop
+                           within one LSB
+chain_h4       3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
+                           to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
+                           within one LSB
 resets         5    pass   28 relayed Follow_Ups within one LSB
-speed_change   6    pass   82 of 82 relayed Follow_Ups within one LSB, 10
+speed_change   6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
                            responder exchanges checked by the link partner
 pdelay_select  61   pass   Each 1 us response counted once in OUTLIER and
                            hidden by the median; with the minimum,
@@ -1731,11 +1731,11 @@ tx_body_hold   213  fail   697 relayed Syncs and Follow_Ups equal the
                            Announce cases were never reached (known issue)
 ============== ==== ====== ==================================================
 
-``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step
+``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
 exchanges, port 1 built no Pdelay_Resp_Follow_Up, and one repeated request was
 ignored.
 
-The captures of the relay run pass dv/scripts/pcap_check.sh (173 frames, no
+The captures of the relay run pass dv/scripts/pcap_check.sh (107 frames, no
 fault).
 
 The table gives the last run of each test, from ``make test`` on the default
@@ -1782,7 +1782,10 @@ holdover         32   pass       Holdover with PTSF-lossSync in STATUS and
 restart_mid_pair 35   pass       ``DISCARD_STALE``, ``FU_TIMEOUT`` and
                                  ``FU_NO_MATCH`` each +3 for 3 restarts, no
                                  sample or relay from a mixed pair
-freq_step        33   pass       +90 ppm grandmaster step while locked (1281 s)
+freq_step        33   pass       +90 ppm grandmaster step while locked,
+                                 ``FREQ_ADJ`` moved by 4,931,397 (expected
+                                 4,831,838), max\|TE\| 0.67 ns over 50
+                                 intervals (219 s of CPU)
 fu_late          34   pass       Follow_Up after the next Sync (550 s)
 storm            9    fail       ``HOPS=4``, 300 and 300 intervals: max\|TE\|
                                  clean 0.89, 1.39, 1.80 and 1.99 ns, storm 1.47,

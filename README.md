@@ -160,12 +160,12 @@ Each figure is from one seed.
 | max\|TE\|, 2 hops, hop 1 / 2 | 15 / 30 ns | 0.34 / 0.88 ns over 50 Syncs | `make test TEST=chain SEED=3` |
 | transit frames of every encapsulation, corrections off the model by more than one LSB, checksum or FCS wrong | 0 | 0 of 41 edited (128 sent), seed 53 | `make test TEST=tc_transit` |
 | one-step grandmaster Syncs released within four cycles of a second boundary with wrong seconds or nanoseconds | 0 | 0 | `make test TEST=onestep_rollover` |
-| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.96 / 1.22 / 1.59 ns over 50 Syncs | `make test TEST=chain HOPS=4 SEED=3` |
+| max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.96 / 1.29 / 1.59 ns over 50 Syncs | `make test TEST=chain HOPS=4 SEED=3` |
 | max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.85 / 1.70 / 2.29 / 3.35 ns (see known issues) | `make test TEST=onestep_chain` |
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.93 / 1.36 / 1.36 / 2.22 ns (see known issues) | `make test TEST=mixed_chain` |
 | max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
-| max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.49 ns | `make test TEST=servo_acquire` |
-| relayed corrections outside one LSB of the reference model | 0 | 0 of 82 per hop | `make test TEST=chain SEED=3` |
+| max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.49 ns over 50 Syncs | `make test TEST=servo_acquire` |
+| relayed corrections outside one LSB of the reference model | 0 | 0 of 80 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (24,518 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 9 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
 | responder t2 and t3 different from the PHY adapter's record of the same frame, Pdelay_Resp held 0 to 3 us behind MAC and transit frames and PHY TX stalls, one-step and two-step, 1 Gb/s and 100 Mb/s, every port | 0 | 0 of 192 t2 and 192 t3 (88 transit frames, 51 edited) | `make test TEST=pdelay_resp_timing` |
