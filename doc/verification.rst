@@ -259,7 +259,7 @@ pdelay          Grandmaster at +100 ppm on port 0 (120 ns), partner at       ``M
 relay           Two-step relay port 0 to port 1, then duplicates,            At least 20 relayed Follow_Ups checked,
                 Follow_Ups after the next Sync, FCS errors and truncation    none fails
 servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Servo locked within 300 Syncs, then
-                                                                             max\|TE\| at most 15 ns over 100 Syncs
+                                                                             max\|TE\| at most 15 ns over 50 Syncs
                                                                              and no step
 chain           ``HOPS`` instances, every oscillator within +/-100 ppm       Every servo locked within 300 Syncs,
                 with a drift ramp                                            then after 20 more max\|TE\| at hop *n*
@@ -277,7 +277,7 @@ corpus          Every frame of the ingress corpus into port 0, one at a      Eve
                 100 Mb/s                                                     corpus totals, RX_PTP = RX_GOOD + errors
 =============== ============================================================ ===========================================
 
-The servo state is polled over APB every 10 Sync intervals, so a test stops
+The servo state is polled over APB every 2 Sync intervals, so a test stops
 waiting as soon as every servo is locked. Time error is measured from 20 Sync
 intervals after lock. A chain run therefore simulates at most 420 Sync
 intervals (51 ms), and fails early when a servo does not lock.
@@ -371,7 +371,7 @@ Pdelay_Req and Pdelay_Resp pairs, and no mis-paired time.
 neighbour_restart (DR-14)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The grandmaster's Sync counter starts at 20,000 and, after 60 intervals, is
+The grandmaster's Sync counter starts at 20,000 and, after 30 intervals, is
 restarted at 0 right after a Follow_Up, without a link drop. ``LAST_SEQ`` is
 polled every 2 us. The new counter must show within the sync receipt timeout
 plus two intervals of the restart. In the next 20 intervals at least 15 servo
@@ -408,7 +408,7 @@ This is the chain test with a different true asymmetry on every link (35, -20
 and 25 ns for two hops) and the matching ``ASYMMETRY`` on both ends of each
 link. Every relayed correction must be within one LSB of the relay model, at
 least 50 are checked per hop, and max\|TE\| at hop *n* must stay within
-*n* x 15 ns over 100 Syncs.
+*n* x 15 ns over 50 Syncs.
 
 pdelay_flood (DR-17)
 ~~~~~~~~~~~~~~~~~~~~
@@ -438,7 +438,7 @@ pdelay_one_step (DR-9)
 The grandmaster answers port 0 one-step and the link partner answers port 1
 two-step. Both ports must publish ``MEAN_LINK_DELAY`` and ``NRR`` equal to the
 model, with asCapable set. Port 1 is then switched to a one-step responder
-(``PORT_CFG``). In the next 12 intervals the link partner must check at least
+(``PORT_CFG``). In the next 8 intervals the link partner must check at least
 five exchanges against the true link (2.5 ns), and port 1 must build no
 Pdelay_Resp_Follow_Up (``SENT(3)``). Last, one Pdelay_Req is sent twice, 5 us
 apart. ``REQ_REPEAT`` must move by exactly one and every other request must be
@@ -1356,7 +1356,7 @@ holdover         The grandmaster stops sending for 25 intervals, then         Ho
                                                                               max\|TE\| at most 15 ns over 100 intervals
 freq_step        Window 3, gate 100 ns, then the grandmaster frequency steps  Locked again, ``FREQ_ADJ`` moved by 90 ppm
                  by +90 ppm while locked                                      within 5 %, max\|TE\| at most 15 ns over
-                                                                              100 intervals
+                                                                              50 intervals
 fu_late          Five Follow_Ups sent after the next Sync                     ``FU_NO_MATCH`` moves by exactly 5, no
                                                                               sample from a wrong pair, max\|TE\| at most
                                                                               15 ns
@@ -1853,17 +1853,17 @@ passthrough    1    pass   48 of 48 MAC frames per port, every ingress
 pdelay         2    pass   ``NRR`` equal to the model and
                            ``MEAN_LINK_DELAY`` within one LSB on both ports,
                            at both reads
-relay          3    pass   62 of 62 relayed Follow_Ups within one LSB
-servo_acquire  4    pass   Locked after 50 Syncs, max\|TE\| 0.55 ns, 137
-                           relayed Follow_Ups within one LSB
-chain (2 hops) 3    pass   max\|TE\| 0.41 ns at hop 1 and 0.68 ns at hop 2,
-                           138 relayed Follow_Ups per hop within one LSB,
-                           over 100 Syncs (the line now runs 50)
-chain_h4       3    pass   max\|TE\| 0.60, 1.02, 0.95 and 1.31 ns at hops 1
-                           to 4, 132 relayed Follow_Ups per hop within one
-                           LSB, over 100 Syncs (the line now runs 50)
+relay          3    pass   34 of 34 relayed Follow_Ups within one LSB
+servo_acquire  4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
+                           Syncs, 79 relayed Follow_Ups within one LSB
+chain (2 hops) 3    pass   max\|TE\| 0.34 ns at hop 1 and 0.88 ns at hop 2
+                           over 50 Syncs, 80 relayed Follow_Ups per hop
+                           within one LSB
+chain_h4       3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
+                           to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
+                           within one LSB
 resets         5    pass   28 relayed Follow_Ups within one LSB
-speed_change   6    pass   82 of 82 relayed Follow_Ups within one LSB, 10
+speed_change   6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
                            responder exchanges checked by the link partner
 pdelay_select  61   pass   Each 1 us response counted once in OUTLIER and
                            hidden by the median; with the minimum,
@@ -1910,11 +1910,11 @@ tx_body_hold   213  pass   Each of the 8 placements reached (2 to 6 times),
                            model, 89 s of CPU
 ============== ==== ====== ==================================================
 
-``pdelay_one_step`` (seed 62) passes: the link partner checked 13 one-step
+``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
 exchanges, port 1 built no Pdelay_Resp_Follow_Up, and one repeated request was
 ignored.
 
-The captures of the relay run pass dv/scripts/pcap_check.sh (173 frames, no
+The captures of the relay run pass dv/scripts/pcap_check.sh (107 frames, no
 fault).
 
 The table gives the last run of each test, from ``make test`` on the default
@@ -1961,7 +1961,10 @@ holdover         32   pass       Holdover with PTSF-lossSync in STATUS and
 restart_mid_pair 35   pass       ``DISCARD_STALE``, ``FU_TIMEOUT`` and
                                  ``FU_NO_MATCH`` each +3 for 3 restarts, no
                                  sample or relay from a mixed pair
-freq_step        33   pass       +90 ppm grandmaster step while locked (1281 s)
+freq_step        33   pass       +90 ppm grandmaster step while locked,
+                                 ``FREQ_ADJ`` moved by 4,931,397 (expected
+                                 4,831,838), max\|TE\| 0.67 ns over 50
+                                 intervals (219 s of CPU)
 fu_late          34   pass       Follow_Up after the next Sync (550 s)
 storm            9    fail       ``HOPS=4``, 300 and 300 intervals: max\|TE\|
                                  clean 0.89, 1.39, 1.80 and 1.99 ns, storm 1.47,

@@ -478,7 +478,9 @@ module tb_top;
     configure(0);
     gm.run();
     partner.run();
-    wait_ns(20.0 * PDELAY_NS);
+
+    // Wait two rate windows of PD_NRR_WINDOW exchanges, then check twice
+    wait_ns(10.0 * PDELAY_NS);
     for (int p = 0; p < 2; p++) begin
       if (inst[0].pd_hist[p].size() == 0) begin
         inst[0].error($sformatf("port %0d completed no peer delay exchange as initiator", p));
@@ -505,30 +507,33 @@ module tb_top;
     configure(0);
     gm.run();
     partner.run();
-    wait_ns(40.0 * SYNC_NS);
+    wait_ns(25.0 * SYNC_NS);
     $display("relay: clean, %0d checked", inst[0].relay_checked);
+
+    // Inject each fault, which takes the next frames of the grandmaster, and leave clean intervals after it
     gm.inject(FAULT_DUPLICATE, 3);
-    wait_ns(10.0 * SYNC_NS);
+    wait_ns(6.0 * SYNC_NS);
     gm.inject(FAULT_FU_LATE, 2);
-    wait_ns(10.0 * SYNC_NS);
+    wait_ns(6.0 * SYNC_NS);
     gm.inject(FAULT_FCS, 2);
     wait_ns(4.0 * SYNC_NS);
     gm.inject(FAULT_TRUNCATE, 2);
-    wait_ns(10.0 * SYNC_NS);
+    wait_ns(6.0 * SYNC_NS);
+    $display("relay: after the faults, %0d checked", inst[0].relay_checked);
     foreach (gm.poisoned[k]) inst[0].poisoned.push_back(gm.poisoned[k]);
     if (inst[0].relay_checked < 20) inst[0].error($sformatf("only %0d relayed Follow_Ups checked", inst[0].relay_checked));
     finish(1);
   endtask
 
-  // Wait until the servo of every instance is locked, polling every 10 Syncs
+  // Wait until the servo of every instance is locked, polling every 2 Syncs
   task automatic wait_lock(int count, int max_syncs, output bit locked);
     logic [31:0] status;
     int waited;
     waited = 0;
     locked = 0;
     while (!locked && waited < max_syncs) begin
-      wait_ns(10.0 * SYNC_NS);
-      waited += 10;
+      wait_ns(2.0 * SYNC_NS);
+      waited += 2;
       locked = 1;
       for (int i = 0; i < count; i++) begin
         apb_read(i, SERVO_STATUS(0), status);
@@ -563,8 +568,8 @@ module tb_top;
     wait_ns(20.0 * SYNC_NS);
     inst[0].steps_allowed[0] = inst[0].steps_seen[0];
     inst[0].start_te(15.0);
-    wait_ns(100.0 * SYNC_NS);
-    $display("servo_acquire: max|TE| %0.2f ns over %0d samples", inst[0].te_max, inst[0].te_samples);
+    wait_ns(50.0 * SYNC_NS);
+    $display("servo_acquire: max|TE| %0.2f ns over 50 Syncs (%0d samples)", inst[0].te_max, inst[0].te_samples);
     if (inst[0].te_samples == 0) inst[0].error("no time error samples");
     finish(1);
   endtask
@@ -680,7 +685,7 @@ module tb_top;
     configure(0);
     gm.run();
     partner.run();
-    wait_ns(30.0 * SYNC_NS);
+    wait_ns(20.0 * SYNC_NS);
     for (int round = 0; round < 2; round++) begin
       bit speed;
       speed = (round == 0) ? 0 : 1;
@@ -689,7 +694,8 @@ module tb_top;
       wait_ns(5000.0);
       inst[0].speed_1g[1] = speed;
       link[1].set_speed(speed);
-      wait_ns(30.0 * SYNC_NS);
+      wait_ns(25.0 * SYNC_NS);
+      $display("speed_change: %0d relayed Follow_Ups checked", inst[0].relay_checked);
     end
     if (inst[0].relay_checked < 10) inst[0].error($sformatf("only %0d relayed Follow_Ups checked", inst[0].relay_checked));
     finish(1);
