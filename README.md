@@ -169,8 +169,9 @@ Each figure is from one seed.
 | transit frames of every encapsulation, corrections off the model by more than one LSB, checksum or FCS wrong | 0 | 0 of 41 edited (128 sent), seed 53 | `make test TEST=tc_transit` |
 | one-step grandmaster Syncs released within four cycles of a second boundary with wrong seconds or nanoseconds | 0 | 0 | `make test TEST=onestep_rollover` |
 | max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.96 / 1.29 / 1.59 ns over 50 Syncs | `make test TEST=chain HOPS=4 SEED=3` |
-| max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.85 / 1.70 / 2.29 / 3.35 ns (see known issues) | `make test TEST=onestep_chain` |
-| max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.93 / 1.36 / 1.36 / 2.22 ns (see known issues) | `make test TEST=mixed_chain` |
+| max\|TE\|, 8 hops, hop 1 to 8, without link-delay noise or MAC traffic | 15 to 120 ns | 0.24 / 1.00 / 1.45 / 1.55 / 1.39 / 1.97 / 2.46 / 3.24 ns over 50 Syncs, 82 relayed Follow_Ups per hop within one LSB, seed 3, on the tree before the pathTrace store change | `make test-long TEST=chain_h8` |
+| max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.79 / 1.48 / 1.92 / 2.61 ns over 100 Syncs, seed 51 | `make test-long TEST=onestep_chain` |
+| max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.78 / 1.64 / 1.80 / 1.70 ns over 100 Syncs, seed 52 | `make test-long TEST=mixed_chain` |
 | max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.49 ns over 50 Syncs | `make test TEST=servo_acquire` |
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 80 per hop | `make test TEST=chain SEED=3` |
@@ -183,12 +184,12 @@ Each figure is from one seed.
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
 | gate starts off the model at 8 ports, all eight gates | 0 | 0 of 276 | `make test TEST=gate_large` |
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
-| faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.93 intervals (MON_DIFF 116 ns against a measured 116.31 ns) / 0, max\|TE\| 0.66 / 0.65 ns in domains 0 / 1 (see known issues) | `make test TEST=liar` |
+| faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
-| mutants killed | all | 46 rows (1 to 50, rows 8, 12, 22 and 28 left the table earlier): of the 44 that had finished when the last full run was recorded, 39 killed, 4 equivalent, 1 waived (row 19); rows 7 (`io_out`) and 16 (`mon`) were still running. Row 19 has since been killed by `gate_large` (`make mutants ROWS=19`) | `make mutants` |
+| mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | not met: `make lint elab test mutants` with 6 jobs took 55 min to the end of `make test` on a machine shared with a synthesis and a two-core run; `.ci/run` pinned to two cores (`taskset -c 0,1`, the other six cores busy) had finished 48 of 71 tests after 110 min, on a tree a few commits older (see known issues) | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU for `.ci/run` from a clean clone with an empty HOME, pinned with `taskset -c 0,1` (JOBS=2), 75 passed, 0 failed, 1 skipped; 8 cores: see below | `.ci/run` |
 
 The size of each unit after synthesis is given below, with the four ports
 summed. Both pairs of columns come from syn/units.py on the mapped netlist of
@@ -238,38 +239,53 @@ and sync engines (14,736), the FIFOs below the RAM threshold and the peer
 delay and sync counters. About 6,700 flip-flops are 32-bit statistics
 counters.
 
-The long tests (`storm`, `chain_4d`, `liar`, `onestep_chain`, `mixed_chain`)
-have not been run on the design with the SRAM stores. Their rows above come
-from earlier revisions, as the known issues say.
+`onestep_chain`, `mixed_chain` and `liar` were run with `make test-long` on
+the landed design. `storm` and `chain_4d` were still running when these
+figures were recorded, so their rows come from earlier revisions (see known
+issues).
 
-CPU time of the suite on the design with the SRAM stores, from one `make
-test` with 8 jobs on a loaded machine (load average 15 to 45, which inflates
-CPU seconds): the three top-level builds took 1,423 s (default), 1,238 s
-(2/1/8) and 2,053 s (8/4/64), the unit builds about 700 s, and the tests
-6,188 s for 65 of the 71 lines. Simulation rates in the same run, in simulated time per CPU second:
-`passthrough` 89 us (0.759 ms in 8.5 s), `relay` 88 us, `chain` 40 us and
-`chain HOPS=4` 17.5 us, against 145, 141, 54 and 25 us measured before on a
-lighter load. The two sets come from different loads, so they do not show
-whether `--no-sched-zero-delay`, the -O0 test sequences or the new stores and
-checkers moved the rate (see known issues).
+CPU time per phase of `.ci/run`, in seconds, before and after the changes
+for CI time. Before is one `make test` of the earlier tree with 4 jobs on a
+loaded machine, where the builds of the 2/1/8 and 8/4/64 testbenches held
+four instances and every test. After is the two-core run of the results
+table, with the 2/1/8 and 8/4/64 builds at one instance and their own tests,
+the shortened tests, the testbench sampling changes and the proofs in CI.
+
+| Phase | Before | After |
+| --- | ---: | ---: |
+| `make lint` | 37 | 36 |
+| `make elab` | 23 | 26 |
+| `make formal` | not in CI | 143 |
+| builds, default / 2/1/8 / 8/4/64 / units | 947 / 952 / 1,551 / 553 | 1,180 / 352 / 495 / 698 |
+| tests | 6,611 (70 runs) | 5,883 (71 runs) |
+| `make mutants` | not run | 408 (46 rows) |
+
+Simulation rate in simulated time per CPU second, from the earlier and the
+current default build run side by side on one pair of cores:
+`passthrough` 106 and 116 us, `chain` (2 hops, 10 Syncs after lock) 47 and
+56 us, and `chain HOPS=4` 24 and 27 us. Most of the gain is in the bound
+checkers, which now sample registered copies of queue heads and narrow flags
+instead of whole queues and buses of hundreds of bits, and in the mailbox
+waits of the models, which now block on an event. The design objects
+compiled at -O2 instead of -O1 took 1,432 s of CPU to build instead of about
+1,050 s and ran `chain` (10 Syncs) in 101.5 s instead of 103.4 s, so the
+build stays at -O1. A two-thread build (`THREADS=2`) ran `chain HOPS=4` in
+483 s of wall time and 965 s of CPU against 360 s of CPU for one thread on
+the same loaded cores, so no line uses threads. `storm` and `chain_4d` were
+not measured with threads.
 
 ## Known issues
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
 
-- CI time. The last full run needed about 100 CPU-minutes of builds (top
-  level 1,728 s, 2/1/8 1,349 s, 8/4/64 2,342 s, units about 700 s) and
-  155 CPU-minutes of tests before the mutants, on a loaded machine, so
-  `.ci/run` on two cores would exceed the 120 minutes a CI run may take, far
-  from the aim of 90. The 8/4/64 tests (`pdelay_large` 644 s,
-  `servo_acquire_large` 473 s) and `bmca_line` (637 s) are the largest runs
-  after the builds. The shared test and mutant
-  builds, `--no-sched-zero-delay` with the MAC TX ready race removed, -O0 test
-  sequences and 50-Sync chain measurements are in place. Compiling the design
-  objects at -O2 and `THREADS` on `chain HOPS=4` have not been measured, and
-  the effect of the -O0 test sequences on run time has not been measured
-  either. The simulation rates of the results section come from a loaded
-  machine and are not comparable with the earlier ones.
+- CI time. `.ci/run` took 82 min on two cores, within the 90-minute aim
+  but with little margin, and the eight-core figure comes from the run below.
+  On two cores the builds take about a third of the time (2,725 s of CPU, the
+  default testbench alone 1,180 s because it compiles four instances), and
+  the longest runs are `desc_fill_large` (473 s), `pdelay_large` (about
+  400 s), `bmca_line` (350 s) and `chain_h4` (323 s). The runner starts tests
+  in list order as their builds finish, so dv/tests.list puts the longest
+  first.
 - The pathTrace store of each port now has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
@@ -315,18 +331,15 @@ checkers moved the rate (see known issues).
   rest would have to come from the per-port datapaths, for example one editor
   rate unit (14,000 cells per port) shared by the ports, and no such change
   has been designed.
-- The long tests of dv/tests_long.list have not been run on the design with
-  the SRAM stores, and their figures in the results come from earlier
-  revisions. `storm` missed its time error target in two attempts before the
-  proportional hold (`P_HOLD`) and is listed in dv/known_issues.list; the
-  short form (`+STORM_SYNCS=50`, HOPS=4, seed 9) passed at every hop with
-  the hold (clean 0.68 / 0.79 / 1.15 / 1.44 ns, storm 1.04 / 1.36 / 1.28 /
-  1.88 ns), and the registered line of 300 intervals has not been run with
-  it. `chain_4d` passed once (seed 31) before `CLOCK_ID` locked the ports.
-  `liar` passed once (seed 21) before the last BMCA, peer-delay and editor
-  changes. `onestep_chain` and `mixed_chain` (seeds 51 and 52) ended with one
-  error each from a frame monitor that started late, since fixed, and have
-  not been run to the end. No chain of eight hops has been run.
+- `storm` missed its time error target in two attempts before the
+  proportional hold (`P_HOLD`) and is listed in dv/known_issues.list. The
+  short form (`+STORM_SYNCS=50`, HOPS=4, seed 9) passed at every hop with the
+  hold (clean 0.68 / 0.79 / 1.15 / 1.44 ns, storm 1.04 / 1.36 / 1.28 /
+  1.88 ns). The registered line of 300 intervals and `chain_4d` (seed 31)
+  were started on the landed design and had not finished when these figures
+  were recorded; the `chain_4d` row comes from a run before `CLOCK_ID` locked
+  the ports. The eight-hop chain (`chain_h8`) ran without link-delay noise
+  and MAC traffic, on the tree before the pathTrace store change.
 - `make regress SEEDS=n` has not been run on a build beyond its seed
   selection, so no seed sweep has been made.
 - `make formal`: a multiply request raised in the first cycle after core
