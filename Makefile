@@ -52,7 +52,7 @@ test:
 # Run the long tests of dv/tests_long.list, which the suite leaves out
 test-long:
 	@LIST=dv/tests_long.list TEST="$(TEST)" SEED="$(SEED)" HOPS="$(HOPS)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
-	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" scripts/run_tests.sh
+	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" TIMEOUT="$${TIMEOUT:-21600}" scripts/run_tests.sh
 
 # Run every top-level test of dv/tests.list on SEEDS seeds of its own (not in CI)
 regress:

@@ -108,7 +108,7 @@ make lint elab formal test mutants
 | `make lint` | Verilator `-Wall` and slang on the default build and on 2/1/8 and 8/4/64 ports, domains and FIFO depth, then `verible-verilog-format --verify` with rtl/verible.flags on every rtl/*.v file; waivers with reasons are in rtl/lint.vlt |
 | `make elab` | Yosys (read_slang) elaborates the default build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
-| `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step and mixed chains); `make test TEST=storm SEED=9` runs one of them |
+| `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step, mixed and eight-hop chains), each with a wall-clock limit of six hours (`TIMEOUT`, in seconds); `make test-long TEST=storm SEED=9` runs one of them, and `make test TEST=storm` runs it with the one-hour limit of `make test` |
 | `make regress SEEDS=n` | Every top-level line of dv/tests.list on *n* seeds of its own, the line's seed x 1000 + 1 to + *n*. Each run prints its seed and the `make test TEST=<name> SEED=<seed>` line that repeats it, and the last line counts the runs and the failures; `TEST` selects lines |
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
@@ -183,13 +183,13 @@ Each figure is from one seed.
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
 | gate starts off the model at 8 ports, all eight gates | 0 | 0 of 276 | `make test TEST=gate_large` |
-| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | missed at hops 2 to 4 in two attempts: hop 1 / 2 / 3 / 4 clean 0.89 / 1.39 / 1.80 / 1.99 ns, storm 1.47 / 3.28 / 3.68 / 4.68 ns over 300 Sync intervals each; 0 mis-paired; every counter equal to the injected counts (see known issues) | `make test-long TEST=storm` |
+| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns over 300 Sync intervals each; 0 mis-paired (644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up checked); every counter equal to the injected counts | `make test-long TEST=storm SEED=9` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU for `.ci/run` from a clean clone with an empty HOME, pinned with `taskset -c 0,1` (JOBS=2), 75 passed, 0 failed, 1 skipped; 8 cores: see below | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 The size of each unit after synthesis is given below, with the four ports
 summed. Both pairs of columns come from syn/units.py on the mapped netlist of
@@ -239,9 +239,9 @@ and sync engines (14,736), the FIFOs below the RAM threshold and the peer
 delay and sync counters. About 6,700 flip-flops are 32-bit statistics
 counters.
 
-`onestep_chain`, `mixed_chain` and `liar` were run with `make test-long` on
-the landed design. `storm` and `chain_4d` were still running when these
-figures were recorded, so their rows come from earlier revisions (see known
+`onestep_chain`, `mixed_chain`, `liar` and `storm` were run with `make
+test-long` on the landed design. `chain_4d` was stopped by the runner's
+wall-clock limit, so its row comes from an earlier revision (see known
 issues).
 
 CPU time per phase of `.ci/run`, in seconds, before and after the changes
@@ -279,7 +279,10 @@ not measured with threads.
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
 
 - CI time. `.ci/run` took 82 min on two cores, within the 90-minute aim
-  but with little margin, and the eight-core figure comes from the run below.
+  but with little margin, and 30 min on six cores, so the 20-minute aim on
+  eight is missed: the suite needs about 9,300 s of CPU, 19 min on eight
+  cores with no idle core, and the default testbench build alone takes
+  12 min on six cores because its compile competes with every other build.
   On two cores the builds take about a third of the time (2,725 s of CPU, the
   default testbench alone 1,180 s because it compiles four instances), and
   the longest runs are `desc_fill_large` (473 s), `pdelay_large` (about
@@ -331,15 +334,15 @@ not measured with threads.
   rest would have to come from the per-port datapaths, for example one editor
   rate unit (14,000 cells per port) shared by the ports, and no such change
   has been designed.
-- `storm` missed its time error target in two attempts before the
-  proportional hold (`P_HOLD`) and is listed in dv/known_issues.list. The
-  short form (`+STORM_SYNCS=50`, HOPS=4, seed 9) passed at every hop with the
-  hold (clean 0.68 / 0.79 / 1.15 / 1.44 ns, storm 1.04 / 1.36 / 1.28 /
-  1.88 ns). The registered line of 300 intervals and `chain_4d` (seed 31)
-  were started on the landed design and had not finished when these figures
-  were recorded; the `chain_4d` row comes from a run before `CLOCK_ID` locked
-  the ports. The eight-hop chain (`chain_h8`) ran without link-delay noise
-  and MAC traffic, on the tree before the pathTrace store change.
+- `storm` passed on the landed design with seed 9 only, with the
+  proportional hold (`P_HOLD`), and no other seed has been run. `chain_4d`
+  (seed 31) ran into the one-hour wall-clock limit that `make test` then
+  gave every run, at 400 of its 1,000 Sync intervals with max|TE| so far
+  16.74 / 15.13 / 19.44 / 18.73 ns at hop 4 (limit 60 ns); `make test-long`
+  now allows six hours (`TIMEOUT`). Its row comes from a run before
+  `CLOCK_ID` locked the ports. The eight-hop chain (`chain_h8`) ran without
+  link-delay noise and MAC traffic, on the tree before the pathTrace store
+  change.
 - `make regress SEEDS=n` has not been run on a build beyond its seed
   selection, so no seed sweep has been made.
 - `make formal`: a multiply request raised in the first cycle after core
