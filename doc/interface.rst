@@ -1896,7 +1896,7 @@ unless its class already holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors. It is
 then dropped, counted in its RX_DROP counter, and IRQ bit 9 is raised.
 
 Descriptor formats
-""""""""""""""""""
+^^^^^^^^^^^^^^^^^^
 
 Each class has a descriptor of its own that holds exactly the fields its engine
 reads. The formats are ``ATW_DP_*`` (pdelay), ``ATW_DS_*`` (sync) and
@@ -1978,7 +1978,7 @@ byte 57. The announce body also carries the pathTrace slot of the Announce
 below.
 
 Descriptor store
-""""""""""""""""
+^^^^^^^^^^^^^^^^
 
 Every port keeps its descriptors in one 256 x 64 two-port RAM (``atw_ram_2p``
 with ``FORCE_MACRO`` set, so two 256 x 32 SRAM macros at every size). The RAM

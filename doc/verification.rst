@@ -845,7 +845,7 @@ Engine 0 ready                               4 records in 4 consecutive cycles,
                                              then 4 software timestamps
 2 frames, then a port reset                  SW_TS_LEVEL 2, then no record,
                                              SW_TS_LEVEL 0 and VALID clear
-2 frames, then a third whose push cycle is  Exactly 1 record taken in that
+2 frames, then a third whose push cycle is   Exactly 1 record taken in that
 the only cycle with engine 0 ready           cycle, then all 3 in order
 3 frames for engine 3                        REC_DROP 9
 A write to REC_DROP                          REC_DROP 0, PHASE_LATE 5, SW_DROP 6
