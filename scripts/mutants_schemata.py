@@ -150,8 +150,9 @@ def wrappable(masked, opened, closed, kind):
     if kind == "(":
         return (not top_level(inner, ",;") and next_char(masked, closed) != "{"
                 and previous_char(masked, opened) not in ("#", "@"))
+    # Leave a macro index to the enclosing group, the macro may be a range
     if kind == "[":
-        return not top_level(inner, ":")
+        return not top_level(inner, ":") and "`" not in inner
 
     # Leave replications to the enclosing concatenation, their count may be zero
     before = previous_char(masked, opened)
