@@ -563,6 +563,41 @@ module tb_sync;
       error("too few grandmaster Syncs");
     end
     if (samples < ROUNDS - 2) error("too few samples");
+
+    // Sequence rules: a repeated sequenceId is stale, a Follow_Up of another sequenceId matches nothing
+    begin
+      logic [31:0] stale_before;
+      logic [31:0] stale_after;
+      logic [31:0] no_match_before;
+      logic [31:0] no_match_after;
+      logic [15:0] seq;
+      seq = 16'(100 + ROUNDS);
+      $display("tb_sync: sequence rules, Sync %0d twice, then Sync %0d with the Follow_Up of %0d", seq, seq + 1,
+               seq + 2);
+      upstream_sync(seq, 1);
+      repeat (2000) @(posedge clk);
+      reg_read_word(sync_reg(0, 'h18), stale_before);
+      u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_SYNC, 0, seq, 1, 0, local_at(cycle), local_at(cycle), '0,
+                                         UPSTREAM_ID, SLAVE_PORT));
+      repeat (300) @(posedge clk);
+      reg_read_word(sync_reg(0, 'h18), stale_after);
+      if (stale_after - stale_before != 1) begin
+        error($sformatf("repeated Sync %0d moved DISCARD_STALE by %0d, expected 1", seq, stale_after - stale_before));
+      end
+      reg_read_word(sync_reg(0, 'h1C), no_match_before);
+      u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_SYNC, 0, seq + 16'd1, 1, 0, local_at(cycle), local_at(cycle), '0,
+                                         UPSTREAM_ID, SLAVE_PORT));
+      repeat (300) @(posedge clk);
+      u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_FOLLOW_UP, 0, seq + 16'd2, 0, 0, 0, 0, '0, UPSTREAM_ID,
+                                         SLAVE_PORT));
+      repeat (300) @(posedge clk);
+      reg_read_word(sync_reg(0, 'h1C), no_match_after);
+      if (no_match_after - no_match_before != 1) begin
+        error($sformatf("Follow_Up %0d after Sync %0d moved FU_NO_MATCH by %0d, expected 1", seq + 2, seq + 1,
+                        no_match_after - no_match_before));
+      end
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
