@@ -596,6 +596,22 @@ module tb_sync;
         error($sformatf("Follow_Up %0d after Sync %0d moved FU_NO_MATCH by %0d, expected 1", seq + 2, seq + 1,
                         no_match_after - no_match_before));
       end
+
+      // Drop a Sync of another port epoch
+      begin
+        logic [DW-1:0] stale;
+        logic [31:0] last;
+        stale = descriptor(`ATW_MSG_SYNC, 0, seq + 16'd3, 1, 0, local_at(cycle), local_at(cycle), '0, UPSTREAM_ID,
+                           SLAVE_PORT);
+        stale[`ATW_DS_PORT_EPOCH] = 1;
+        u_desc.push(SLAVE_PORT, stale);
+        repeat (300) @(posedge clk);
+        reg_read_word(sync_reg(0, 'h48), last);
+        if (last[16:0] != {1'b1, seq + 16'd1}) begin
+          error($sformatf("LAST_SEQ %h after a Sync %0d of another port epoch, expected valid %0d", last, seq + 3,
+                          seq + 1));
+        end
+      end
     end
 
     if (errors == 0) $display("TEST PASSED");
