@@ -387,11 +387,25 @@ Resp_B Resp_A FU_A FU_B are each played twice, with single-responder exchanges
 between them. Requests sent before the test's register writes are left
 unanswered, so the model and the design start from the same exchange.
 ``PD_GATE`` is 0 so the gate cannot hide a mixed exchange, and
-``MULTI_RESP_LIMIT`` is 255 so the port is never blocked. After each exchange,
+``MULTI_RESP_LIMIT`` is 255 so the port is not blocked there. After each exchange,
 ``MEAN_LINK_DELAY`` and ``NRR`` must equal the testbench's peer delay model
 within one LSB, the delay must be within 2 ns of the true link and the ratio
 within 25 ppm of the true oscillator ratio. ``MULTI_RESP`` must count exactly
 one event per two-responder exchange.
+
+Between the first single-responder exchanges and the orders, three phases
+run. In the first, responder B sends a Pdelay_Resp_Follow_Up
+with a wrong responseOriginTimestamp between Resp_A and FU_A, and the
+published delay must still match the model and the true link. In the second,
+``ALLOWED_LOST`` is 2 and two exchanges in a row are left unanswered.
+``STATUS`` must show one and then two lost in a row, asCapable must stay set
+after the first and clear after the second, and the next answered exchange
+must set it again with the lost count at 0. In the third, ``MULTI_RESP_LIMIT``
+is 2 and ``PD_PAUSE`` two intervals. The first two-responder exchange must
+leave the port unblocked and asCapable, and the second must block it and
+clear asCapable. The first exchange completed after the pause must lift the
+block and set asCapable again. ``ALLOWED_LOST`` and ``MULTI_RESP_LIMIT`` are
+then set back to 9 and 255.
 
 pdelay_outlier (DR-15)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -777,7 +791,11 @@ ignore. Every relayed Follow_Up must equal ``atw_relay_corr_spec`` within one
 LSB, every one-step relay request must pass the checks of ``one_step_sync``,
 every grandmaster Follow_Up must carry the domain egress time of its record,
 every offset sample must equal ``atw_offset_sample``, and ``REC_MISMATCH`` must
-stay zero. The engine and front end checkers are bound in, so the job length
+stay zero. The sequence rules are then checked on the slave port. A Sync that
+repeats the last accepted sequenceId must move ``DISCARD_STALE`` by one, a
+Follow_Up whose sequenceId is not that of the pending Sync must move
+``FU_NO_MATCH`` by one, and a Sync whose descriptor carries another port epoch
+must leave ``LAST_SEQ`` unchanged. The engine and front end checkers are bound in, so the job length
 and the service bound of the interface specification are checked in every
 cycle of the flood. The descriptor stores of the ports are modelled by
 dv/env/atw_desc_bfm.sv, which answers a request, holds the read port of a port
@@ -1204,7 +1222,8 @@ the latency register in force and the true time at the reference plane. A
 Pdelay_Resp is matched by its requestingPortIdentity to the ingress record of
 the one request that carried that identity, and a Pdelay_Resp_Follow_Up to
 the egress record of the Pdelay_Resp with the same requestingPortIdentity.
-The sequenceId is never used. The expected times follow from the records with
+The sequenceId is not used for the matching, but both answers must carry
+the sequenceId of their request. The expected times follow from the records with
 the timestamp rules of the interface specification: t2 is *T* - ``RX_LAT`` -
 phase x 0.78125 ns of the request record and t3 is *T* + ``TX_LAT`` + phase x
 0.78125 ns of the Pdelay_Resp record. Every field must be exact:

@@ -145,6 +145,7 @@ function automatic void rt_tx_record(int p, atw_phy_record rec);
   atw_fine_t t2;
   atw_fine_t t3;
   atw_fine_t seen;
+  atw_parsed_t request;
   rt_tx_history[p].push_back(rec);
   if (rt_tx_history[p].size() > 8) void'(rt_tx_history[p].pop_front());
   if (rec.err) return;
@@ -167,6 +168,14 @@ function automatic void rt_tx_record(int p, atw_phy_record rec);
     rt_failed++;
     inst[0].error($sformatf("%s: answered on port %0d", rt_stimulus(id), p));
     return;
+  end
+
+  // Answer with the sequenceId of the request
+  request = atw_parse(rt_rx[id].data);
+  if (msg.seq != request.msg.seq) begin
+    rt_failed++;
+    inst[0].error($sformatf("%s: messageType %0d with sequenceId %0d, the request has %0d", rt_stimulus(id),
+                            msg.msg_type, msg.seq, request.msg.seq));
   end
   t2 = rt_ingress(rt_rx[id]);
 

@@ -105,6 +105,18 @@ task automatic review_pd_truth(int p, atw_osc neighbour, real link_ns, real tole
   end
 endtask
 
+// Read the peer delay STATUS of instance 0 port 0 and compare its fields
+task automatic review_status(string when, bit capable, bit blocked, int lost_run);
+  logic [31:0] status;
+  apb_read(0, PD_STATUS(0), status);
+  $display("two_responders: %s, STATUS %h", when, status);
+  if (status[0] !== capable) inst[0].error($sformatf("%s: asCapable %0d, expected %0d", when, status[0], capable));
+  if (status[3] !== blocked) inst[0].error($sformatf("%s: blocked %0d, expected %0d", when, status[3], blocked));
+  if (int'(status[15:8]) != lost_run) begin
+    inst[0].error($sformatf("%s: %0d lost in a row, expected %0d", when, status[15:8], lost_run));
+  end
+endtask
+
 task automatic test_two_responders();
   localparam int PD_CYCLES = 10000;
   real interval_ns;
@@ -122,7 +134,7 @@ task automatic test_two_responders();
   power_up(1);
   configure(0);
 
-  // Shorten the interval, turn the gate off and never block the port
+  // Shorten the interval, turn the gate off and raise the block limit
   interval_ns = real'(PD_CYCLES) * 12.5;
   apb_write(0, PD_TIMEOUT, PD_CYCLES / 2);
   apb_write(0, PD_INTERVAL, PD_CYCLES);
@@ -137,6 +149,55 @@ task automatic test_two_responders();
   for (int n = 0; n < 8; n++) review_next_exchange(interval_ns);
   check_pdelay_registers(0, 0);
   review_pd_truth(0, gm.osc, link[0].mean_ns, 2.0, "single responder");
+
+  // A Pdelay_Resp_Follow_Up of another sourcePortIdentity does not belong to the exchange
+  review_plan.delete();
+  review_plan.push_back('{1500.0, 0, 0, 0.0});
+  review_plan.push_back('{2500.0, 1, 1, 0.0});
+  review_plan.push_back('{3500.0, 0, 1, 0.0});
+  $display("two_responders: Resp_A FU_B FU_A, FU_B from another responder");
+  review_next_exchange(interval_ns);
+  review_single(2000.0, 0.0);
+  check_pdelay_registers(0, 0);
+  review_pd_truth(0, gm.osc, link[0].mean_ns, 2.0, "Follow_Up of another responder");
+
+  // ALLOWED_LOST 2: the second unanswered exchange in a row clears asCapable
+  apb_write(0, PDELAY('h014), 2);
+  review_next_exchange(interval_ns);
+  review_plan.delete();
+  for (int lost = 1; lost <= 2; lost++) begin
+    review_next_exchange(interval_ns);
+    wait_ns(0.25 * interval_ns);
+    review_status($sformatf("%0d unanswered", lost), lost < 2, 0, lost);
+  end
+  review_single(2000.0, 0.0);
+  review_next_exchange(interval_ns);
+  wait_ns(0.25 * interval_ns);
+  review_status("answered after the losses", 1, 0, 0);
+
+  // MULTI_RESP_LIMIT 2: the second two-responder exchange in a row blocks the port
+  apb_write(0, PDELAY('h01C), PD_CYCLES * 2);
+  apb_write(0, PDELAY('h018), 2);
+  for (int round = 1; round <= 2; round++) begin
+    review_plan.delete();
+    review_plan.push_back('{1500.0, 0, 0, 0.0});
+    review_plan.push_back('{2500.0, 1, 0, 0.0});
+    review_next_exchange(interval_ns);
+    review_status($sformatf("%0d two-responder exchanges in a row", round), round < 2, round == 2, 0);
+  end
+
+  // The first exchange completed after the pause lifts the block
+  review_single(2000.0, 0.0);
+  review_next_exchange(interval_ns);
+  wait_ns(0.25 * interval_ns);
+  review_status("completed after the pause", 1, 0, 0);
+
+  // Restore the limits for the orders below
+  apb_write(0, PDELAY('h014), 9);
+  apb_write(0, PDELAY('h018), 255);
+  review_next_exchange(interval_ns);
+  check_pdelay_registers(0, 0);
+  review_pd_truth(0, gm.osc, link[0].mean_ns, 2.0, "after the block");
   apb_read(0, PD_MULTI_RESP(0), multi_before);
 
   // Play three orders of two responders with different turnarounds, then one again
