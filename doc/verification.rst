@@ -1521,6 +1521,14 @@ the old and the new text and the test that must catch the fault. A row can
 name several tests separated by commas (``relay,sync``), and the fault is
 killed when any of them fails.
 
+Rows 90 to 122 were chosen by hand in the peer delay, sync, BMCA, servo and
+monitor engines: sequenceId and sourcePortIdentity matches, off-by-one limits
+of lost and multiple responses, the neighborRateRatio window, correction and
+rateRatio operands, epoch checks, the data-set comparison order,
+stepsRemoved, pathTrace, the step threshold and clamp of the servo and the
+persistence and threshold of the monitor. Each names the cheapest test that
+kills it, and together they take about 90 s of CPU.
+
 ``make mutants`` runs every row on the builds of ``make test``. The script
 scripts/mutants_schemata.py writes a copy of rtl/ into ``$(BUILD)/src/rtl``
 in which the smallest balanced expression, condition or right-hand side around
@@ -1532,7 +1540,8 @@ example::
 Each module that holds a row reads ``atw_mutant`` from ``+MUTANT=<id>`` and
 takes 0 when the plusarg is absent, so the copy behaves as the design unless a
 row is selected. A replication is wrapped together with its concatenation,
-because its count can be zero at some sizes. The line is found by its text
+because its count can be zero at some sizes, and so is a part-select whose
+index is a macro, because the macro can expand to a range. The line is found by its text
 with white space ignored, at the copy nearest to the row's line number, so
 formatting and edits elsewhere in the file do not lose it. When the file no
 longer holds the line, the other files of the same family (for example
