@@ -387,11 +387,25 @@ Resp_B Resp_A FU_A FU_B are each played twice, with single-responder exchanges
 between them. Requests sent before the test's register writes are left
 unanswered, so the model and the design start from the same exchange.
 ``PD_GATE`` is 0 so the gate cannot hide a mixed exchange, and
-``MULTI_RESP_LIMIT`` is 255 so the port is never blocked. After each exchange,
+``MULTI_RESP_LIMIT`` is 255 so the port is not blocked there. After each exchange,
 ``MEAN_LINK_DELAY`` and ``NRR`` must equal the testbench's peer delay model
 within one LSB, the delay must be within 2 ns of the true link and the ratio
 within 25 ppm of the true oscillator ratio. ``MULTI_RESP`` must count exactly
 one event per two-responder exchange.
+
+Between the first single-responder exchanges and the orders, three phases
+run. In the first, responder B sends a Pdelay_Resp_Follow_Up
+with a wrong responseOriginTimestamp between Resp_A and FU_A, and the
+published delay must still match the model and the true link. In the second,
+``ALLOWED_LOST`` is 2 and two exchanges in a row are left unanswered.
+``STATUS`` must show one and then two lost in a row, asCapable must stay set
+after the first and clear after the second, and the next answered exchange
+must set it again with the lost count at 0. In the third, ``MULTI_RESP_LIMIT``
+is 2 and ``PD_PAUSE`` two intervals. The first two-responder exchange must
+leave the port unblocked and asCapable, and the second must block it and
+clear asCapable. The first exchange completed after the pause must lift the
+block and set asCapable again. ``ALLOWED_LOST`` and ``MULTI_RESP_LIMIT`` are
+then set back to 9 and 255.
 
 pdelay_outlier (DR-15)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -777,7 +791,11 @@ ignore. Every relayed Follow_Up must equal ``atw_relay_corr_spec`` within one
 LSB, every one-step relay request must pass the checks of ``one_step_sync``,
 every grandmaster Follow_Up must carry the domain egress time of its record,
 every offset sample must equal ``atw_offset_sample``, and ``REC_MISMATCH`` must
-stay zero. The engine and front end checkers are bound in, so the job length
+stay zero. The sequence rules are then checked on the slave port. A Sync that
+repeats the last accepted sequenceId must move ``DISCARD_STALE`` by one, a
+Follow_Up whose sequenceId is not that of the pending Sync must move
+``FU_NO_MATCH`` by one, and a Sync whose descriptor carries another port epoch
+must leave ``LAST_SEQ`` unchanged. The engine and front end checkers are bound in, so the job length
 and the service bound of the interface specification are checked in every
 cycle of the flood. The descriptor stores of the ports are modelled by
 dv/env/atw_desc_bfm.sv, which answers a request, holds the read port of a port
@@ -1204,7 +1222,8 @@ the latency register in force and the true time at the reference plane. A
 Pdelay_Resp is matched by its requestingPortIdentity to the ingress record of
 the one request that carried that identity, and a Pdelay_Resp_Follow_Up to
 the egress record of the Pdelay_Resp with the same requestingPortIdentity.
-The sequenceId is never used. The expected times follow from the records with
+The sequenceId is not used for the matching, but both answers must carry
+the sequenceId of their request. The expected times follow from the records with
 the timestamp rules of the interface specification: t2 is *T* - ``RX_LAT`` -
 phase x 0.78125 ns of the request record and t3 is *T* + ``TX_LAT`` + phase x
 0.78125 ns of the Pdelay_Resp record. Every field must be exact:
@@ -1502,6 +1521,14 @@ the old and the new text and the test that must catch the fault. A row can
 name several tests separated by commas (``relay,sync``), and the fault is
 killed when any of them fails.
 
+Rows 90 to 122 were chosen by hand in the peer delay, sync, BMCA, servo and
+monitor engines: sequenceId and sourcePortIdentity matches, off-by-one limits
+of lost and multiple responses, the neighborRateRatio window, correction and
+rateRatio operands, epoch checks, the data-set comparison order,
+stepsRemoved, pathTrace, the step threshold and clamp of the servo and the
+persistence and threshold of the monitor. Each names the cheapest test that
+kills it, and together they take about 90 s of CPU.
+
 ``make mutants`` runs every row on the builds of ``make test``. The script
 scripts/mutants_schemata.py writes a copy of rtl/ into ``$(BUILD)/src/rtl``
 in which the smallest balanced expression, condition or right-hand side around
@@ -1513,7 +1540,8 @@ example::
 Each module that holds a row reads ``atw_mutant`` from ``+MUTANT=<id>`` and
 takes 0 when the plusarg is absent, so the copy behaves as the design unless a
 row is selected. A replication is wrapped together with its concatenation,
-because its count can be zero at some sizes. The line is found by its text
+because its count can be zero at some sizes, and so is a part-select whose
+index is a macro, because the macro can expand to a range. The line is found by its text
 with white space ignored, at the copy nearest to the row's line number, so
 formatting and edits elsewhere in the file do not lose it. When the file no
 longer holds the line, the other files of the same family (for example
