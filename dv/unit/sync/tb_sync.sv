@@ -164,6 +164,8 @@ module tb_sync;
   int gm_one_step;
   int samples;
   int noise_sent;
+  int stale_sent;
+  int stale_dropped;
 
   function automatic void error(string text);
     errors++;
@@ -489,6 +491,33 @@ module tb_sync;
     end
   endtask
 
+  // A one-step Sync on the slave port read with a stale port epoch, which no engine may see
+  task automatic stale_sync(logic [15:0] seq);
+    atw_fine_t t_in;
+    atw_fine_t origin_fine;
+    logic [`ATW_BODY_W-1:0] body;
+    t_in = local_at(cycle);
+    do begin
+      origin_fine = t_in - atw_fine_t'($urandom_range(90000, 10000)) * ATW_FINE_PER_NS;
+    end while (upstream.exists(atw_wts_to_fine(atw_fine_to_wts(origin_fine))));
+    body = '0;
+    body[`ATW_B_ORIGIN] = atw_fine_to_wts(origin_fine);
+    body[`ATW_B_CSRO] = 32'($urandom);
+    @(negedge clk);
+    while (u_desc.size(SLAVE_PORT) != 0) @(negedge clk);
+    u_desc.drop_next_read(SLAVE_PORT);
+    u_desc.push(SLAVE_PORT, descriptor(`ATW_MSG_SYNC, 0, seq, 0, atw_ivl_t'($urandom), t_in, t_in, body,
+                                       UPSTREAM_ID, SLAVE_PORT));
+    stale_sent++;
+  endtask
+
+  // Count the descriptors the store marks stale
+  always @(posedge clk) begin
+    if (rst_n && desc_word_valid[SLAVE_PORT] && desc_word_last[SLAVE_PORT] && desc_word_drop[SLAVE_PORT]) begin
+      stale_dropped++;
+    end
+  end
+
   initial begin
     logic [31:0] value;
     reg_valid = 0;
@@ -543,7 +572,13 @@ module tb_sync;
       fork
         upstream_sync(16'(100 + k), k < ROUNDS / 2);
       join_none
-      repeat (UPSTREAM_EVERY) @(posedge clk);
+      if (k >= ROUNDS / 2 && k % 3 == 0) begin
+        repeat (UPSTREAM_EVERY / 2) @(posedge clk);
+        stale_sync(16'(200 + k));
+        repeat (UPSTREAM_EVERY / 2 - 1) @(posedge clk);
+      end else begin
+        repeat (UPSTREAM_EVERY) @(posedge clk);
+      end
       if (k % 10 == 9) begin
         $display("tb_sync: round %0d, relayed Follow_Ups %0d, one-step relays %0d, grandmaster %0d/%0d, samples %0d",
                  k + 1, relayed_fu, relayed_one_step, gm_fu, gm_one_step, samples);
@@ -563,6 +598,8 @@ module tb_sync;
       error("too few grandmaster Syncs");
     end
     if (samples < ROUNDS - 2) error("too few samples");
+    $display("tb_sync: %0d stale Syncs sent, %0d read as stale", stale_sent, stale_dropped);
+    if (stale_sent == 0 || stale_dropped != stale_sent) error("stale Syncs not all read as stale");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
