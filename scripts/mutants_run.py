@@ -125,7 +125,7 @@ def first_failure(log):
     return match.group(1)[:150] if match else ""
 
 
-def run_row(row, test, config, plusargs, build, out, limit):
+def run_row(row, test, config, plusargs, build, out, limit, root):
     """Run one of a row's tests with +MUTANT=<id>; return verdict, detail and seconds."""
     ident = row[0]
     name = f"mutant_{ident}" if test == row[4] else f"mutant_{ident}_{test}"
@@ -137,8 +137,9 @@ def run_row(row, test, config, plusargs, build, out, limit):
     shutil.rmtree(pcap, ignore_errors=True)
     os.makedirs(folder)
     os.makedirs(pcap)
-    command = [binary, "+verilator+rand+reset+2"] + plusargs.split() + [f"+PCAP_DIR={pcap}", f"+MUTANT={ident}",
-                                                                           "+STOP_ON_ERROR"]
+    # Name the checkout as run_tests.sh does, so a test finds its data files from any build folder
+    command = [binary, "+verilator+rand+reset+2"] + plusargs.split() + [f"+ROOT={root}", f"+PCAP_DIR={pcap}",
+                                                                           f"+MUTANT={ident}", "+STOP_ON_ERROR"]
     started = time.time()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
@@ -277,7 +278,7 @@ def main():
         for row, test in runnable:
             config, plusargs = listed[test]
             limit = int(max(LIMIT_FLOOR, 3 * baseline[test][1]))
-            futures[pool.submit(run_row, row, test, config, plusargs, build, out, limit)] = (row, test)
+            futures[pool.submit(run_row, row, test, config, plusargs, build, out, limit, root)] = (row, test)
             pending.setdefault(row[0], {})
         for future in concurrent.futures.as_completed(futures):
             row, test = futures[future]
