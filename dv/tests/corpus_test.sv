@@ -19,6 +19,13 @@ task automatic corpus_send(atw_wire line, atw_bytes_t frame, bit err);
   line.finish(f);
 endtask
 
+// Count one corpus error, and end a mutant run at the first one
+function automatic void corpus_error(string text);
+  failures++;
+  $display("ERROR: %s", text);
+  stop_on_error(text);
+endfunction
+
 task automatic test_corpus();
   atw_corpus_entry_t entries[$];
   atw_rx_cfg_t cfg;
@@ -72,9 +79,8 @@ task automatic test_corpus();
   foreach (entries[i]) begin
     model_reason = atw_rx_check(entries[i].frame, entries[i].err, cfg);
     if (model_reason != entries[i].reason) begin
-      failures++;
-      $display("ERROR: corpus %s labelled %s, reference model says %s", entries[i].name,
-               atw_rx_reason_name(entries[i].reason), atw_rx_reason_name(model_reason));
+      corpus_error($sformatf("corpus %s labelled %s, reference model says %s", entries[i].name,
+                             atw_rx_reason_name(entries[i].reason), atw_rx_reason_name(model_reason)));
     end
     atw_rx_deltas(entries[i].reason, deltas);
     corpus_read_counters(port, counts_before);
@@ -85,19 +91,17 @@ task automatic test_corpus();
     corpus_read_counters(port, counts_after);
     for (int c = 0; c < ATW_RX_COUNTERS; c++) begin
       if (counts_after[c] - counts_before[c] != deltas[c]) begin
-        failures++;
-        $display("ERROR: corpus %s (%s): %s went %0d -> %0d, expected +%0d", entries[i].name,
-                 atw_rx_reason_name(entries[i].reason), atw_rx_counter_name(c), counts_before[c],
-                 counts_after[c], deltas[c]);
+        corpus_error($sformatf("corpus %s (%s): %s went %0d -> %0d, expected +%0d", entries[i].name,
+                               atw_rx_reason_name(entries[i].reason), atw_rx_counter_name(c),
+                               counts_before[c], counts_after[c], deltas[c]));
       end
       totals[c] += deltas[c];
     end
     // No servo sample may follow a frame that fails a check
     if (entries[i].reason != ATW_RX_OK && atw_smp_pkg::count(0) != samples_before) begin
-      failures++;
       samples_after_bad++;
-      $display("ERROR: corpus %s (%s): the servo took a sample after it", entries[i].name,
-               atw_rx_reason_name(entries[i].reason));
+      corpus_error($sformatf("corpus %s (%s): the servo took a sample after it", entries[i].name,
+                             atw_rx_reason_name(entries[i].reason)));
     end
     reasons[entries[i].reason]++;
     $display("corpus: %0d/%0d %s (%s)", i + 1, count, entries[i].name,
@@ -118,10 +122,9 @@ task automatic test_corpus();
     corpus_read_counters(port, counts_after);
     for (int c = 0; c < ATW_RX_COUNTERS; c++) begin
       if (counts_after[c] - counts_before[c] != totals[c]) begin
-        failures++;
-        $display("ERROR: corpus replay at %s: %s moved by %0d, expected %0d",
-                 speed ? "1 Gb/s" : "100 Mb/s", atw_rx_counter_name(c),
-                 counts_after[c] - counts_before[c], totals[c]);
+        corpus_error($sformatf("corpus replay at %s: %s moved by %0d, expected %0d",
+                               speed ? "1 Gb/s" : "100 Mb/s", atw_rx_counter_name(c),
+                               counts_after[c] - counts_before[c], totals[c]));
       end
     end
   end
@@ -130,8 +133,7 @@ task automatic test_corpus();
   error_sum = counts_after[2];
   for (int c = 3; c < ATW_RX_COUNTERS; c++) error_sum += counts_after[c];
   if (error_sum != counts_after[1]) begin
-    failures++;
-    $display("ERROR: corpus: RX_PTP %0d, RX_GOOD plus errors %0d", counts_after[1], error_sum);
+    corpus_error($sformatf("corpus: RX_PTP %0d, RX_GOOD plus errors %0d", counts_after[1], error_sum));
   end
 
   // Report

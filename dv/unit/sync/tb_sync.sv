@@ -491,7 +491,7 @@ module tb_sync;
     end
   endtask
 
-  // A one-step Sync on the slave port read with a stale port epoch, which no engine may see
+  // Send a one-step Sync on the slave port that is read with a stale port epoch
   task automatic stale_sync(logic [15:0] seq);
     atw_fine_t t_in;
     atw_fine_t origin_fine;
