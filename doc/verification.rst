@@ -773,7 +773,11 @@ Sixty upstream Syncs arrive 2,500 cycles apart, the first 30 two-step with
 their Follow_Ups and the rest one-step, with random corrections,
 cumulativeScaledRateOffset, meanLinkDelay and neighborRateRatio, while ports 1
 to 3 keep their descriptor queues full of Syncs that the engine must count and
-ignore. Every relayed Follow_Up must equal ``atw_relay_corr_spec`` within one
+ignore. In every third one-step round, half way between two upstream Syncs,
+port 0 also gives a one-step Sync whose originTimestamp matches no upstream
+Sync, read as stale (``desc_word_drop`` on its last word, as after a port
+reset). No request or offset sample may come from it, and every such Sync
+must have been read as stale by the end of the run. Every relayed Follow_Up must equal ``atw_relay_corr_spec`` within one
 LSB, every one-step relay request must pass the checks of ``one_step_sync``,
 every grandmaster Follow_Up must carry the domain egress time of its record,
 every offset sample must equal ``atw_offset_sample``, and ``REC_MISMATCH`` must
@@ -1621,6 +1625,37 @@ Row  Unit          Test                    Result
 48   tsu_store     tsu                     killed (assertion)
 49   tsu_store     tsu                     killed
 50   tsu_store     tsu                     killed (assertion)
+51   eng_front     sync                    killed
+52   eng_front     sync                    killed
+53   eng_front     sync                    killed (cycle watchdog)
+54   ptp           passthrough             killed
+55   ptp           pdelay_resp_timing      killed
+56   ptp           pdelay_resp_timing      killed (assertion)
+57   port          passthrough             killed
+58   edit          edit                    killed
+59   edit          edit                    killed
+60   edit          edit                    killed
+61   edit          edit                    killed
+62   edit_calc     edit                    killed
+63   edit_calc     edit                    killed
+64   edit_rate     edit                    killed
+65   rx_parse      corpus                  killed
+66   rx_parse      corpus                  killed
+67   rx_parse      corpus                  killed (assertion)
+68   trace         trace                   killed
+69   trace         trace                   killed (assertion)
+70   arith         arith                   killed
+71   arith         arith                   killed
+72   rr_arb        wrap                    killed
+73   fifo          wrap                    killed
+74   clk_dom       clk                     killed
+75   io            io_event                killed
+76   regs          regs                    killed
+77   tsu_tx        tsu                     killed
+78   tx_build      edit                    killed
+79   port_rx       corpus                  killed
+80   trace         trace                   killed (assertion)
+81   clk           clk                     killed
 ==== ============= ======================= ===================================
 
 Rows 35 to 46 were placed by hand on the lines of the TX body memory and the
@@ -1631,6 +1666,25 @@ and ``make mutants ROWS="47 48 49 50"`` killed all four. Row 48 (a fetch
 allowed in a push cycle) survived the first version of the tsu test, which
 never took a record in the push cycle of another, so the test gained that
 step.
+
+Rows 51 to 81 were also placed by hand, on lines of protocol logic in the
+units that had fewer rows than one per 250 lines of RTL: the engine front
+end, the top level and the port, the editor, the parser, the PathTrace store,
+the arithmetic engine, the wrappers, the clocks, the timing I/O, the global
+registers, the TSU and the frame builder. Each is a fault a designer could
+make, for example a VLAN tag limit or a PTP offset behind IPv4 off by one, an
+inverted FCS check, a swapped link delay select, a transposed class and port
+index, a minorSdoId compared with the domainNumber byte, a message length
+equal to the minimum taken as too short, a portNumber counted from 0, or a
+descriptor read with a stale port epoch passed on to the engine. Each row
+names the cheapest test that kills it. Row 51 survived the first version of
+the sync test, in which no descriptor was ever read as stale, so the test
+gained the stale Syncs described under sync (unit). The corpus rows at first
+failed for the wrong reason, because the runner did not pass ``+ROOT`` and the
+corpus file was not found from a build folder outside the checkout. The
+runner now passes it, and the corpus test now ends a run at its first error
+under ``+STOP_ON_ERROR``. ``make mutants ROWS="51 52 ... 81"`` then killed all
+31 rows.
 
 Row 19 changes the gate index of a register access only at 8 ports, where
 the index is 4 bits wide, and the copy equals the design at 2 and 4 ports. It

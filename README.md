@@ -186,7 +186,7 @@ Each figure is from one seed.
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns over 300 Sync intervals each; 0 mis-paired (644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up checked); every counter equal to the injected counts | `make test-long TEST=storm SEED=9` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
-| mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
+| mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run`. Rows 51 to 81: 31 of 31 killed, none equivalent or waived, 17 s of CPU for the 31 runs, with `make mutants ROWS="51 52 ... 81"` outside CI | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
