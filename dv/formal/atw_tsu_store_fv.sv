@@ -36,83 +36,38 @@ module atw_tsu_store_fv #(
         .level  (level)
     );
 
-    // Start in reset
-    reg started_reg = 1'b0;
+    wire checking;
 
-    always @(posedge clk) begin
-        started_reg <= 1'b1;
-    end
-
-    always @(*) begin
-        if (!started_reg) begin
-            assume (!rst_n);
-        end
-    end
-
-    wire push = s_valid && s_ready;
-    wire pop = m_valid && m_ready;
-
-    // Count the entries independently
-    reg [7:0] count_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n || clear) begin
-            count_reg <= 8'd0;
-        end else begin
-            count_reg <= count_reg + {7'd0, push} - {7'd0, pop};
-        end
-    end
+    atw_queue_fv #(
+        .WIDTH    (WIDTH),
+        .DEPTH    (DEPTH),
+        .ENDS_ONLY(0)
+    ) u_check (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (clear),
+        .s_valid (s_valid),
+        .s_ready (s_ready),
+        .s_data  (s_data),
+        .m_valid (m_valid),
+        .m_ready (m_ready),
+        .m_data  (m_data),
+        .level   (level),
+        .mark    (mark),
+        .checking(checking)
+    );
 
     // Note whether the last cycle could hold the head fetch back
     reg quiet_reg;
 
     always @(posedge clk) begin
-        quiet_reg <= rst_n && !clear && !push;
+        quiet_reg <= rst_n && !clear && !(s_valid && s_ready);
     end
 
-    // Follow one chosen entry from its push to its pop. The entries ahead of
-    // it are counted down by the pops, so the pop that finds none ahead must
-    // return the chosen data.
-    reg             tracking_reg;
-    reg [WIDTH-1:0] tracked_data_reg;
-    reg [      7:0] ahead_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n || clear) begin
-            tracking_reg <= 1'b0;
-            ahead_reg    <= 8'd0;
-        end else if (!tracking_reg) begin
-            if (push && mark) begin
-                tracking_reg     <= 1'b1;
-                tracked_data_reg <= s_data;
-                ahead_reg        <= count_reg - {7'd0, pop};
-            end
-        end else if (pop) begin
-            if (ahead_reg == 8'd0) begin
-                tracking_reg <= 1'b0;
-            end else begin
-                ahead_reg <= ahead_reg - 8'd1;
-            end
-        end
-    end
-
-    // Check flow control, level, head and order
+    // Check that the head is shown after any cycle without a push
     always @(*) begin
-        if (started_reg && rst_n) begin
-            assert (s_ready == (!clear && (level != DEPTH)));
-            assert (level <= DEPTH);
-            assert ({{(8 - LEVEL_W) {1'b0}}, level} == count_reg);
-            assert (!m_valid || (level != 0));
-            if (quiet_reg) begin
-                assert (m_valid == (level != 0));
-            end
-            assert (!tracking_reg || (ahead_reg < count_reg));
-            if (tracking_reg && pop && (ahead_reg == 8'd0)) begin
-                assert (m_data == tracked_data_reg);
-            end
-        end
-        if (!rst_n) begin
-            assert (!s_ready);
+        if (checking && quiet_reg) begin
+            assert (m_valid == (level != 0));
         end
     end
 
