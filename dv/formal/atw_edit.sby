@@ -3,9 +3,10 @@ framing
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -I. atw_crc32_16.v atw_edit_regs.v atw_edit_rate.v atw_edit_calc.v atw_edit.v atw_edit_fv.sv --top atw_edit_fv
