@@ -15,7 +15,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test test-long model formal regress mutants synth clean
+.PHONY: all lint elab test test-long model formal formal-long regress mutants synth clean
 
 all: lint elab test
 
@@ -66,6 +66,10 @@ model:
 # Prove the unit invariants of dv/formal with SymbiYosys
 formal:
 	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_formal.sh
+
+# Prove the unit invariants that take too long for CI, at the product sizes
+formal-long:
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" SBY_FILES="$(wildcard dv/formal/long/*.sby)" scripts/run_formal.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -17,21 +17,21 @@ for sby in $SBY_FILES; do
     unit=$(basename "$sby" .sby)
     tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$sby" | awk '{print $1}')
     for task in $tasks; do
-        jobs+=("$unit $task")
+        jobs+=("$(dirname "$sby") $unit $task")
     done
 done
 echo "formal: ${#jobs[@]} tasks, $JOBS at a time, results in $out"
 
 # Run them, each in its own folder with its own log
 run_one() {
-    local unit=$1 task=$2 out=$3
-    (cd dv/formal && sby -f -d "$out/${unit}_$task" "$unit.sby" "$task" > "$out/${unit}_$task.log" 2>&1)
+    local dir=$1 unit=$2 task=$3 out=$4
+    (cd "$dir" && sby -f -d "$out/${unit}_$task" "$unit.sby" "$task" > "$out/${unit}_$task.log" 2>&1)
     local status
     status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/${unit}_$task.log" | tail -1)
     echo "formal: ${unit}_$task ${status:-ERROR}"
 }
 export -f run_one
-printf '%s\n' "${jobs[@]}" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" '"$out" > "$out/status.txt"
+printf '%s\n' "${jobs[@]}" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out" > "$out/status.txt"
 sort "$out/status.txt"
 
 # Pass only when every task passes or is a listed known issue

@@ -251,58 +251,63 @@ module atw_desc_store_fv #(
         end
     end
 
-    // Watch one word of the memory, the same row in the SRAM model
-    reg [SW+XW-1:0] watch_reg;
-    reg [   WW-1:0] shadow_reg;
-    reg             shadow_valid_reg = 1'b0;
+    // Watch one word of the memory, the same row in the SRAM model. The data
+    // checks name the one-row model, so they exist only where data is checked.
+    generate
+        if (CHECK_DATA) begin : g_data
+            reg [SW+XW-1:0] watch_reg;
+            reg [   WW-1:0] shadow_reg;
+            reg             shadow_valid_reg = 1'b0;
 
-    always @(posedge clk) begin
-        watch_reg <= watch;
-        if (dut.wr_busy_reg && ({dut.wr_slot_reg, dut.wr_word_reg} == watch)) begin
-            shadow_valid_reg <= 1'b1;
-            shadow_reg       <= dut.stage_reg[WW-1:0];
-        end
-    end
+            always @(posedge clk) begin
+                watch_reg <= watch;
+                if (dut.wr_busy_reg && ({dut.wr_slot_reg, dut.wr_word_reg} == watch)) begin
+                    shadow_valid_reg <= 1'b1;
+                    shadow_reg       <= dut.stage_reg[WW-1:0];
+                end
+            end
 
-    always @(*) begin
-        if (started_reg) begin
-            assume (watch == watch_reg);
-        end
-        assume (dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.watch_row == {{(6 - SW - XW) {1'b0}}, watch});
-    end
+            always @(*) begin
+                if (started_reg) begin
+                    assume (watch == watch_reg);
+                end
+                assume (dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.watch_row == {{(6 - SW - XW) {1'b0}}, watch});
+            end
 
-    wire [  SW-1:0] watch_slot = watch[SW+XW-1:XW];
-    wire [  XW-1:0] watch_word = watch[XW-1:0];
-    wire [  WW-1:0] watch_data = track_data_reg[watch_word*WW+:WW];
-    wire [     7:0] out_word = words_of(rd_class_reg) - rd_left_reg;
-    wire            watched = (track_reg != T_IDLE) && (track_slot_reg == watch_slot) &&
-                              ({{(8 - XW) {1'b0}}, watch_word} < words_of(track_class_reg));
-    wire            written = (track_reg == T_QUEUED) || (track_reg == T_READ) ||
-                              ((track_reg == T_WRITE) && (dut.wr_word_reg > watch_word));
-    wire            pend_watch = dut.u_ram.g_macro.pend_valid_reg && (dut.u_ram.g_macro.pend_addr_reg == watch);
-    wire [  WW-1:0] row_data = dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.row_reg[WW-1:0];
+            wire [  SW-1:0] watch_slot = watch[SW+XW-1:XW];
+            wire [  XW-1:0] watch_word = watch[XW-1:0];
+            wire [  WW-1:0] watch_data = track_data_reg[watch_word*WW+:WW];
+            wire [     7:0] out_word = words_of(rd_class_reg) - rd_left_reg;
+            wire            watched = (track_reg != T_IDLE) && (track_slot_reg == watch_slot) &&
+                                      ({{(8 - XW) {1'b0}}, watch_word} < words_of(track_class_reg));
+            wire            written = (track_reg == T_QUEUED) || (track_reg == T_READ) ||
+                                      ((track_reg == T_WRITE) && (dut.wr_word_reg > watch_word));
+            wire            pend_watch = dut.u_ram.g_macro.pend_valid_reg && (dut.u_ram.g_macro.pend_addr_reg == watch);
+            wire [  WW-1:0] row_data = dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.row_reg[WW-1:0];
 
-    // Check the words of the chosen descriptor, and the memory also in reset
-    always @(*) begin
-        if (CHECK_DATA && started_reg) begin
-            if (pend_watch) begin
-                assert (shadow_valid_reg && (dut.u_ram.g_macro.pend_data_reg == shadow_reg));
-            end else if (shadow_valid_reg) begin
-                assert (row_data == shadow_reg);
+            // Check the words of the chosen descriptor, and the memory also in reset
+            always @(*) begin
+                if (started_reg) begin
+                    if (pend_watch) begin
+                        assert (shadow_valid_reg && (dut.u_ram.g_macro.pend_data_reg == shadow_reg));
+                    end else if (shadow_valid_reg) begin
+                        assert (row_data == shadow_reg);
+                    end
+                end
+                if (checking) begin
+                    if (watched && written) begin
+                        assert (shadow_valid_reg && (shadow_reg == watch_data));
+                    end
+                    if (watched && (track_reg == T_WRITE) && (dut.wr_word_reg <= watch_word)) begin
+                        assert (dut.stage_reg[(watch_word-dut.wr_word_reg)*WW+:WW] == watch_data);
+                    end
+                    if (watched && (track_reg == T_READ) && (out_word == watch_word)) begin
+                        assert (desc_word_data == watch_data);
+                    end
+                end
             end
         end
-        if (CHECK_DATA && checking) begin
-            if (watched && written) begin
-                assert (shadow_valid_reg && (shadow_reg == watch_data));
-            end
-            if (watched && (track_reg == T_WRITE) && (dut.wr_word_reg <= watch_word)) begin
-                assert (dut.stage_reg[(watch_word-dut.wr_word_reg)*WW+:WW] == watch_data);
-            end
-            if (watched && (track_reg == T_READ) && (out_word == watch_word)) begin
-                assert (desc_word_data == watch_data);
-            end
-        end
-    end
+    endgenerate
 
     // Check queues, reads, slots and the chosen descriptor
     always @(*) begin
