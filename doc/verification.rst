@@ -1642,26 +1642,30 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the units whose invariants a simulation
-reaches only by chance. Each unit has a harness in dv/formal (``<unit>_fv.sv``)
-that instantiates it at a small size, drives every input freely under the
-assumptions the interface specification places on it, and checks immediate
-assertions. The file ``<unit>.sby`` lists the sizes as tasks. Yosys reads the
-harness with read_slang, and undefined bits (for example an out-of-range
-part-select) are replaced by free values, which can only make a proof harder.
-scripts/run_formal.sh runs every task of every file, ``JOBS`` at a time, with
-its folder and log in ``$(BUILD)/formal``. A task passes only when SymbiYosys
-reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR or a
-missing status fail the target, unless the task is listed in
-dv/known_issues.list as ``formal_<unit>_<task>``.
+reaches only by chance. Each unit has a harness in dv/formal
+(``<unit>_fv.sv``) that instantiates it at a small size, drives every input
+freely under the assumptions the interface specification places on it, and
+checks immediate assertions. The FIFO and timestamp store harnesses share
+their count and order checks (atw_queue_fv.sv). The file ``<unit>.sby`` lists
+the sizes as tasks, and the files in dv/formal/long run only with ``make
+formal-long``, which is not in CI. Yosys reads the harness with read_slang,
+and undefined bits (for example an out-of-range part-select) are replaced by
+free values, which can only make a proof harder. scripts/run_formal.sh runs
+every task of every file, ``JOBS`` at a time, with its folder and log in
+``$(BUILD)/formal``. A task passes only when SymbiYosys reports PASS. FAIL,
+UNKNOWN (an induction that did not close), ERROR or a missing status fail the
+target, unless the task is listed in dv/known_issues.list as
+``formal_<unit>_<task>``.
 
-Every proof in the table below is unbounded. Where a proof runs by k-induction, the harness also
-asserts the invariants that make it inductive (for example the divider state
-against the harness's count of cycles since acceptance), and these are proved
-with the rest. Every property of the first six units is also written as
-concurrent SVA in the unit's bound checker in dv/checkers, so it runs in every
-Verilator test. The three stores and the front end share part of their
-properties with their bound checkers, and the cycle bounds of the front end
-are only in the proof.
+Every proof in the table below is unbounded. Where a proof runs by
+k-induction, the harness also asserts the invariants that make it inductive
+(for example the divider state against the harness's count of cycles since
+acceptance), and these are proved with the rest. Every property of the first
+six units is also written as concurrent SVA in the unit's bound checker in
+dv/checkers, so it runs in every Verilator test, except the editor's beat
+order, which its proof adds. The stores, the TSU and the front end share part
+of their properties with their bound checkers, and the cycle bounds of the
+front end are only in the proof.
 
 ============== ====================================================== =================== ===========
 Unit           Properties                                             Sizes (tasks)       Engine
@@ -1686,8 +1690,12 @@ atw_clk        LocalClock nanoseconds below 10^9 and never falling,   two domain
                domain nanoseconds below 10^9, time-of-day outputs                         yices,
                equal to the broadcast, the step event exactly when                        induction
                an epoch moves                                                             depth 3
-atw_edit       No idle cycle inside a PHY TX frame, ``sof`` exactly   2 ports, 1 domain   abc pdr
-               on the first beat of each frame, with port resets
+atw_edit       No idle cycle inside a PHY TX frame, ``sof`` exactly   2 ports, 1 domain   smtbmc
+               on the first beat of each frame, every PHY TX frame                        bitwuzla,
+               as long as its MAC TX frame, every beat leaving in                         induction
+               order with its own ``sof`` and ``eof``, the beat that                      depth 2
+               a port reset makes last offered with ``eof`` and
+               ``err``, with port resets
 atw_fifo       ``s_ready`` low when full, in reset and during         depth 4 and 5,      abc pdr
                ``clear``, ``m_valid`` exactly when not empty, level   width 4 on flops,
                equal to an independent count, and order: a freely     depth 4, width
@@ -1696,12 +1704,12 @@ atw_fifo       ``s_ready`` low when full, in reset and during         depth 4 an
 atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2 per      smtbmc
                independent count that never passes the class depth,   class, 3, 4 and 2   bitwuzla,
                every offer with room finding a free slot, grants      words of 2 bits     induction
-               one-hot and only to a requesting class with a          (small, data)       depth 2
-               descriptor while the read port is idle and no port
-               reset, the words of each read on consecutive cycles
-               with ``last`` and ``drop`` on the last, every slot in
-               exactly one place (free, queued, under write, under
-               read), no write to a slot under read, a slot freed
+               one-hot and only to a requesting class with a          (small, data), and  depth 2
+               descriptor while the read port is idle and no port     the product sizes
+               reset, the words of each read on consecutive cycles    without the data
+               with ``last`` and ``drop`` on the last, every slot in  checks (product
+               exactly one place (free, queued, under write, under    slots, ``make
+               read), no write to a slot under read, a slot freed     formal-long``)
                only in the cycle after its last word or by a port
                reset when it is not under read, and order: a freely
                chosen descriptor keeps its slot, is granted after
@@ -1720,6 +1728,15 @@ atw_tsu_store  ``s_ready`` exactly when not full and not clearing,    depth 4 an
                the cycle after any cycle without a push, and order: a
                freely chosen entry leaves unchanged after exactly the
                entries pushed before it
+atw_tsu        A two-step record pushed exactly for a frame whose     record store depth  abc pdr
+               accepted ``sof`` came with ``tx_rec_req``, whose       2 and 3, 2 domains
+               phase strobe came in time, which met no port reset up  (d2, d3)
+               to the push, whose handle names an engine and which
+               found room, six cycles after its ``sof``. The record
+               carries that ``sof``'s handle, sequenceId and domain
+               epoch and the port epoch of the push cycle, and
+               reaches the engine its handle names unchanged and in
+               order
 atw_eng_front  Every requesting class taken within R cycles and every three sets, see     abc pdr
                waiting record and descriptor of a port within         below
                NUM_PORTS x R cycles, R as the engine front end
@@ -1746,6 +1763,11 @@ not proved. Those results are compared with the reference model in the
   frequency adjust (up to 0.5 ns) and a backward slew (up to 1 ns) can exceed
   the increment, which then wraps and moves the clock forward by about 64 ns.
 - The parser offers only the three descriptor classes.
+- No other ``sof`` is accepted on PHY TX in the 6 cycles after a ``sof``
+  with ``tx_rec_req``. Only locally built frames ask for a record, and they
+  are padded to 64 bytes, so the next ``sof`` comes at least 32 beats later.
+  With the next ``sof`` allowed 3 cycles later the TSU proof fails, because
+  the record is pushed with the handle of the next frame.
 - Engines write each body from word 0 in index order, at most one body per
   line, with the last word flagged. The builder takes a line only while it
   holds no slot (or in its ``build_done`` cycle), takes or drops only a line
@@ -1771,10 +1793,23 @@ the read_slang command line, so that the shared file is skipped, and set the
 few definitions that the unit reads to the sizes of the table. The sizes keep
 what the product relies on: every offer with room finds a free slot in the
 descriptor store, which the proof checks, and the TX body memory has one slot
-per line and one for the builder. At the product sizes the slot properties of
-the descriptor store did not close. The induction did not finish one step in
-10 minutes with yices (on an earlier form of the slot count) or in 2 minutes
-with bitwuzla, and abc pdr had not finished after 4 minutes.
+per line and one for the builder.
+
+The descriptor store's slot properties are also proved at the product sizes
+of rtl/atw_defs.vh (16 slots, 4 per class, 7, 10 and 5 words of 64 bits) by
+``make formal-long``, task ``atw_desc_store_product_slots``. The data checks
+are left out there, so the RAM leaves the cone and the flop path of its
+wrapper is read. The induction closes at depth 2 with bitwuzla in about 100 s
+of CPU, which is more than CI has room for. Yices did not finish the
+induction step in 10 minutes and abc pdr had not finished after 7 minutes.
+The data checks stay at the small size. Every data bit is moved alike and
+never steers the control, so the word width does not matter to them. They
+depend on the word counts and the stride only through the word address
+{slot, word}. The small size has a class that fills its stride (4 words of 4)
+and two that leave part of it unused (3 and 2), and at the product every
+class leaves part of its stride of 16 unused (7, 10 and 5). This is an
+argument, not a proof, and the data checks at the product size have not been
+run.
 
 The RAM wrappers are read with a model behind them. The timestamp store uses
 the flop path of its wrapper (``ATW_RAM_FLOPS``). The descriptor store, the TX
@@ -1795,11 +1830,25 @@ runs it at depth 4 with words of 1,025 bits and compares only bits 0 and
 1,024 of the chosen entry. The FIFO moves every bit alike, and the other bits
 leave the cone of the proof.
 
-The timestamp store has no FCS or handle port, and the egress path that
-fills it checks no FCS. Its proof shows that an entry is stored only on
-``s_valid`` and ``s_ready`` and leaves unchanged and in order, so a record
-keeps the handle it was pushed with. That ``atw_tsu`` pushes each record with
-the handle of its own frame is not proved.
+The TSU proof runs ``atw_tsu`` whole, with the record store on the flop path
+of its RAM wrapper. Its harness follows the last accepted ``sof`` with its
+request fields, the phase strobes of its window and any port reset, and
+expects the push six cycles after the ``sof``, as the timestamp capture
+section of the interface specification states. The record is pushed long
+before the frame ends, and the TSU has no ``eof``, ``err`` or FCS input, so a
+record never depends on the FCS of its frame. A record comes only with a
+locally built frame, whose FCS the editor computes. A port reset empties the
+store, but a record that an engine has taken before a port reset cuts its
+frame short stays taken (known issues).
+
+The editor proof compares frame lengths modulo 2^16 beats, far above the
+longest Ethernet frame. Its induction closes at depth 2 with invariants that
+tie the line to the harness: the beats in flight equal the valid beats of the
+line (at most its depth of 18), the editor's input frame, PHY frame, abort
+and plan count registers equal their harness counterparts, a valid beat
+without ``eof`` is followed in the line by one without ``sof``, the beats
+between ``eof`` beats equal the lengths of the frames still in the line, and
+the chosen beat sits at the place its count gives.
 
 Each new proof was run on a copy of the RTL with one planted fault, and every
 run failed:
@@ -1821,6 +1870,16 @@ tsu_store      A pop fetches the same entry again                       Step 5
 eng_front      The class arbiter does not move on past a descriptor     Step 17
 fifo ram_d4    The RAM wrapper does not forward a held write            Step 7
 fifo ram_d4    The RAM is read at the write pointer                     Step 9
+tsu d2         A record is pushed after a late phase (the PHASE_LATE    Step 7
+               drop removed)
+tsu d2         Bit 0 of the record's handle is inverted when bit 3 of   Step 7
+               the sequenceId is set
+tsu d2         A pop of the record store fetches the same entry again   Step 16
+edit framing   A beat entering the line is also copied into stage 3     Step 4 (bounded
+                                                                        run of 12)
+edit framing   The ``eof`` of a one-beat frame is lost at the output    Step 19 (bounded
+               stage                                                    run of 24, the
+                                                                        proof undecided)
 ============== ======================================================== ================
 
 The three descriptor store faults leave the induction undecided at depth 2,
@@ -1828,15 +1887,25 @@ and a bounded run from reset finds the failure. In the third it is the
 harness invariant on the staged words that fails first, and with that
 invariant removed the word read out fails in step 6.
 
-``make formal`` runs 23 tasks and took 156 s of CPU (user and system) with
-JOBS=2, and 167 s of wall time on a machine shared with other runs. The
-longest task, ``atw_eng_front_p3w3``, took 102 s of wall time in that run.
+``make formal`` runs 25 tasks and took 181 s of CPU (user and system) with
+JOBS=2, and 165 s of wall time on a machine shared with other runs (load
+average about 22 on 8 cores). The longest task, ``atw_eng_front_p3w3``, took
+84 s of wall time in that run. The 23 tasks before the TSU and editor length
+proofs took 127 s of CPU on the same machine earlier that day, under a
+lighter load, so the new and changed tasks add about 54 s. ``make formal-long`` took 123 s of CPU and 8 minutes of wall time
+in the same conditions.
 
-The length of each frame through the editor (PHY TX frame as long as the MAC
-TX frame) did not converge in abc pdr after 10 minutes, and a bounded run
-took 14 minutes for its 21st step, about where the first frame leaves the
-18-stage line, so it is not in ``make formal``. It is checked only by
-``a_phy_length`` in ``atw_edit_chk`` in simulation.
+============================== ====== ============= ======= ========
+Task                           Result Mode          CPU (s) Wall (s)
+============================== ====== ============= ======= ========
+atw_tsu_d2                     PASS   prove, pdr    6       10
+atw_tsu_d3                     PASS   prove, pdr    20      31
+atw_edit_framing               PASS   prove, k = 2  18      29
+atw_desc_store_product_slots   PASS   prove, k = 2  123     481
+============================== ====== ============= ======= ========
+
+The CPU time is user and system time of each task run alone, and the wall
+time is that of the ``make formal`` and ``make formal-long`` runs above.
 
 Results on the current design
 -----------------------------

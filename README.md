@@ -112,7 +112,8 @@ make lint elab formal test mutants
 | `make regress SEEDS=n` | Every top-level line of dv/tests.list on *n* seeds of its own, the line's seed x 1000 + 1 to + *n*. Each run prints its seed and the `make test TEST=<name> SEED=<seed>` line that repeats it, and the last line counts the runs and the failures; `TEST` selects lines |
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
-| `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
+| `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
+| `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
@@ -124,8 +125,8 @@ target reports even after one fails. It takes `JOBS` from `nproc`, so
 `taskset -c 0,1 bash .ci/run` runs two jobs at a time, prints the wall and CPU
 time of each target, and closes with the count of passed and failed tests, in
 which lint, elab, formal and mutants count as one each and the known issues as
-skipped. `make model`, `make test-long`, `make regress` and `make synth` are
-not part of CI.
+skipped. `make model`, `make test-long`, `make regress`, `make formal-long`
+and `make synth` are not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -188,7 +189,8 @@ Each figure is from one seed.
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
-| unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
+| descriptor store slot properties at the product sizes, unbounded | all | 1 of 1 task; 123 s of CPU, not in CI | `make formal-long` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 The size of each unit after synthesis is given below, with the four ports
@@ -350,14 +352,19 @@ not measured with threads.
   specification (`NUM_MUL` - 1), because `atw_arith` holds every client off
   until `active_reg` is set (task `atw_arith_mul3_exit`, listed in
   dv/known_issues.list). Client requests come from reset registers, so no
-  test has met it. The frame length through the editor has no closed proof and is
-  checked only by its bound checker in simulation. The descriptor store and
-  the TX body memory are proved only at small sizes set in place of
-  rtl/atw_defs.vh, because the descriptor store's induction at the product
-  size did not finish a step in 10 minutes. The FIFO's RAM variant is compared on
-  bits 0 and 1,024 only, and that the TSU pushes each two-step record with its own
-  frame's handle is not proved (the timestamp store has no FCS or handle
-  port). `make formal` is not in CI.
+  test has met it. The TX body memory and the descriptor store's data checks
+  are proved only at small sizes set in place of rtl/atw_defs.vh. The
+  descriptor store's slot properties are proved at the product sizes only by
+  `make formal-long`, because that proof takes 123 s of CPU and CI has no room
+  for it. The FIFO's RAM variant is compared on bits 0 and 1,024 only, and the
+  editor compares frame lengths modulo 2^16 beats. `make formal` runs in CI.
+- The TSU pushes a two-step record six cycles after its frame's `sof`, long
+  before the frame's FCS, so no record depends on the FCS or on `err`. A port
+  reset empties the record store, but a record that an engine has taken (from
+  the second cycle after the push) stays taken when a port reset then cuts its
+  frame short with `err`. This follows from the timestamp capture section of
+  the interface specification and was found by reasoning. No test or proof
+  covers what the engine then does with the record.
 - The editor rate unit no longer takes a 12.5 ns step back when the
   multiplier request is issued in the same cycle as its frame's `sof`, and no
   test reaches that case at a supported size (`edit_rate_sof`, listed; the
