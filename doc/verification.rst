@@ -1808,8 +1808,12 @@ depend on the word counts and the stride only through the word address
 {slot, word}. The small size has a class that fills its stride (4 words of 4)
 and two that leave part of it unused (3 and 2), and at the product every
 class leaves part of its stride of 16 unused (7, 10 and 5). This is an
-argument, not a proof, and the data checks at the product size have not been
-run.
+argument, not a proof. ``make formal-long`` also runs the data checks at the
+product's slot, class, word and stride sizes with words of 2 bits (task
+``atw_desc_store_product_data``, on a one-row model of the 256-row macro,
+atw_sram_2p_256x32_fv.v). Its base case passes, but the induction step did
+not finish in 15 minutes with bitwuzla, so the task ends in TIMEOUT and is
+listed as a known issue.
 
 The RAM wrappers are read with a model behind them. The timestamp store uses
 the flop path of its wrapper (``ATW_RAM_FLOPS``). The descriptor store, the TX

@@ -271,7 +271,23 @@ module atw_desc_store_fv #(
                 if (started_reg) begin
                     assume (watch == watch_reg);
                 end
-                assume (dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.watch_row == {{(6 - SW - XW) {1'b0}}, watch});
+            end
+
+            // Pick the macro of the store's depth
+            wire [WW-1:0] row_data;
+
+            if ((NS << XW) <= 64) begin : g_64
+                always @(*) begin
+                    assume (dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.watch_row ==
+                            {{(6 - SW - XW) {1'b0}}, watch});
+                end
+                assign row_data = dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.row_reg[WW-1:0];
+            end else begin : g_256
+                always @(*) begin
+                    assume (dut.u_ram.g_macro.g_bank[0].g_col[0].g_256.u_sram.watch_row ==
+                            {{(8 - SW - XW) {1'b0}}, watch});
+                end
+                assign row_data = dut.u_ram.g_macro.g_bank[0].g_col[0].g_256.u_sram.row_reg[WW-1:0];
             end
 
             wire [  SW-1:0] watch_slot = watch[SW+XW-1:XW];
@@ -283,7 +299,6 @@ module atw_desc_store_fv #(
             wire            written = (track_reg == T_QUEUED) || (track_reg == T_READ) ||
                                       ((track_reg == T_WRITE) && (dut.wr_word_reg > watch_word));
             wire            pend_watch = dut.u_ram.g_macro.pend_valid_reg && (dut.u_ram.g_macro.pend_addr_reg == watch);
-            wire [  WW-1:0] row_data = dut.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_sram.row_reg[WW-1:0];
 
             // Check the words of the chosen descriptor, and the memory also in reset
             always @(*) begin

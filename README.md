@@ -113,7 +113,7 @@ make lint elab formal test mutants
 | `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
 | `make model` | Rumur on the three pairing models |
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
-| `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties at the product sizes. It runs and reports like `make formal` and is not part of CI |
+| `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
@@ -190,7 +190,7 @@ Each figure is from one seed.
 | mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
-| descriptor store slot properties at the product sizes, unbounded | all | 1 of 1 task; 123 s of CPU, not in CI | `make formal-long` |
+| descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 The size of each unit after synthesis is given below, with the four ports
@@ -356,8 +356,11 @@ not measured with threads.
   are proved only at small sizes set in place of rtl/atw_defs.vh. The
   descriptor store's slot properties are proved at the product sizes only by
   `make formal-long`, because that proof takes 123 s of CPU and CI has no room
-  for it. The FIFO's RAM variant is compared on bits 0 and 1,024 only, and the
-  editor compares frame lengths modulo 2^16 beats. `make formal` runs in CI.
+  for it. Its data checks at the product sizes (task
+  `atw_desc_store_product_data`, listed) did not finish the induction step in
+  15 minutes and end in TIMEOUT. The FIFO's RAM variant is compared on bits
+  0 and 1,024 only, and the editor compares frame lengths modulo 2^16 beats.
+  `make formal` runs in CI.
 - The TSU pushes a two-step record six cycles after its frame's `sof`, long
   before the frame's FCS, so no record depends on the FCS or on `err`. A port
   reset empties the record store, but a record that an engine has taken (from
