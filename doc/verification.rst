@@ -1766,8 +1766,8 @@ not proved. Those results are compared with the reference model in the
 - No other ``sof`` is accepted on PHY TX in the 6 cycles after a ``sof``
   with ``tx_rec_req``. Only locally built frames ask for a record, and they
   are padded to 64 bytes, so the next ``sof`` comes at least 32 beats later.
-  With the next ``sof`` allowed 3 cycles later the TSU proof fails, because
-  the record is pushed with the handle of the next frame.
+  With the next ``sof`` allowed 4 cycles after it the TSU proof fails,
+  because the record is pushed with the handle of the next frame.
 - Engines write each body from word 0 in index order, at most one body per
   line, with the last word flagged. The builder takes a line only while it
   holds no slot (or in its ``build_done`` cycle), takes or drops only a line
@@ -1799,10 +1799,10 @@ The descriptor store's slot properties are also proved at the product sizes
 of rtl/atw_defs.vh (16 slots, 4 per class, 7, 10 and 5 words of 64 bits) by
 ``make formal-long``, task ``atw_desc_store_product_slots``. The data checks
 are left out there, so the RAM leaves the cone and the flop path of its
-wrapper is read. The induction closes at depth 2 with bitwuzla in about 100 s
-of CPU, which is more than CI has room for. Yices did not finish the
+wrapper is read. The induction closes at depth 2 with bitwuzla in 123 s of
+CPU, which is more than CI has room for. Yices did not finish the
 induction step in 10 minutes and abc pdr had not finished after 7 minutes.
-The data checks stay at the small size. Every data bit is moved alike and
+The data checks are proved only at the small size. Every data bit is moved alike and
 never steers the control, so the word width does not matter to them. They
 depend on the word counts and the stride only through the word address
 {slot, word}. The small size has a class that fills its stride (4 words of 4)
@@ -1812,8 +1812,9 @@ argument, not a proof. ``make formal-long`` also runs the data checks at the
 product's slot, class, word and stride sizes with words of 2 bits (task
 ``atw_desc_store_product_data``, on a one-row model of the 256-row macro,
 atw_sram_2p_256x32_fv.v). Its base case passes, but the induction step did
-not finish in 15 minutes with bitwuzla, so the task ends in TIMEOUT and is
-listed as a known issue.
+not finish in 15 minutes of wall time with bitwuzla, twice, on the loaded
+machine of the table below, so the task ends in TIMEOUT and is listed as a
+known issue.
 
 The RAM wrappers are read with a model behind them. The timestamp store uses
 the flop path of its wrapper (``ATW_RAM_FLOPS``). The descriptor store, the TX
@@ -1879,7 +1880,7 @@ tsu d2         A record is pushed after a late phase (the PHASE_LATE    Step 7
 tsu d2         Bit 0 of the record's handle is inverted when bit 3 of   Step 7
                the sequenceId is set
 tsu d2         A pop of the record store fetches the same entry again   Step 16
-edit framing   A beat entering the line is also copied into stage 3     Step 4 (bounded
+edit framing   Stage 3 of the line also takes a valid beat from stage 1 Step 4 (bounded
                                                                         run of 12)
 edit framing   The ``eof`` of a one-beat frame is lost at the output    Step 19 (bounded
                stage                                                    run of 24, the
@@ -1895,21 +1896,25 @@ invariant removed the word read out fails in step 6.
 JOBS=2, and 165 s of wall time on a machine shared with other runs (load
 average about 22 on 8 cores). The longest task, ``atw_eng_front_p3w3``, took
 84 s of wall time in that run. The 23 tasks before the TSU and editor length
-proofs took 127 s of CPU on the same machine earlier that day, under a
-lighter load, so the new and changed tasks add about 54 s. ``make formal-long`` took 123 s of CPU and 8 minutes of wall time
-in the same conditions.
+proofs took 127 s of CPU in an earlier run on the same machine under a lighter
+load, so the new and changed tasks add about 54 s. ``make formal-long`` runs 2
+tasks and took 15 minutes of wall time with JOBS=2, bound by the timeout of
+its data task.
 
-============================== ====== ============= ======= ========
-Task                           Result Mode          CPU (s) Wall (s)
-============================== ====== ============= ======= ========
-atw_tsu_d2                     PASS   prove, pdr    6       10
-atw_tsu_d3                     PASS   prove, pdr    20      31
-atw_edit_framing               PASS   prove, k = 2  18      29
-atw_desc_store_product_slots   PASS   prove, k = 2  123     481
-============================== ====== ============= ======= ========
+============================== ======= ============ ======== ========
+Task                           Result  Mode         CPU (s)  Wall (s)
+============================== ======= ============ ======== ========
+atw_tsu_d2                     PASS    prove, pdr   6        10
+atw_tsu_d3                     PASS    prove, pdr   20       31
+atw_edit_framing               PASS    prove, k = 2 18       29
+atw_desc_store_product_slots   PASS    prove, k = 2 123      354
+atw_desc_store_product_data    TIMEOUT prove, k = 2 unknown  901
+============================== ======= ============ ======== ========
 
 The CPU time is user and system time of each task run alone, and the wall
-time is that of the ``make formal`` and ``make formal-long`` runs above.
+time is that of the ``make formal`` and ``make formal-long`` runs above, on a
+machine with a load average of 12 to 24 on 8 cores. The solver of the data
+task is stopped by the timeout, and its CPU time was not recorded.
 
 Results on the current design
 -----------------------------

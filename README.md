@@ -190,7 +190,7 @@ Each figure is from one seed.
 | mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
-| descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes (TIMEOUT, a known issue); not in CI | `make formal-long` |
+| descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 The size of each unit after synthesis is given below, with the four ports
@@ -358,7 +358,8 @@ not measured with threads.
   `make formal-long`, because that proof takes 123 s of CPU and CI has no room
   for it. Its data checks at the product sizes (task
   `atw_desc_store_product_data`, listed) did not finish the induction step in
-  15 minutes and end in TIMEOUT. The FIFO's RAM variant is compared on bits
+  15 minutes of wall time on a machine with a load average of 12 to 24 on 8
+  cores, and end in TIMEOUT. The FIFO's RAM variant is compared on bits
   0 and 1,024 only, and the editor compares frame lengths modulo 2^16 beats.
   `make formal` runs in CI.
 - The TSU pushes a two-step record six cycles after its frame's `sof`, long
