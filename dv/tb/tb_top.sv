@@ -222,6 +222,9 @@ module tb_top;
   localparam int PDELAY_CYCLES = 78125;
   localparam int ANNOUNCE_CYCLES = 78125;
 
+  // Longest background MAC frame
+  localparam int TRAFFIC_FRAME_MAX = 600;
+
   // Identity, domain 0, compressed intervals, port 0 slave and port 1 master
   task automatic configure(int i);
     logic [31:0] data;
@@ -337,6 +340,22 @@ module tb_top;
     partner.link_mean_ns = mean_ns;
   endtask
 
+  // Delay noise on every link of the line, which raises each mean delay by half the noise
+  function automatic void set_line_pdv(int count, real mean_ns, real pdv_ns);
+    for (int l = 0; l <= count; l++) link[l].set_pdv(pdv_ns);
+    gm.link_mean_ns = mean_ns + pdv_ns / 2.0;
+    partner.link_mean_ns = mean_ns + pdv_ns / 2.0;
+    gm.pd_tolerance_ns += pdv_ns;
+    partner.pd_tolerance_ns += pdv_ns;
+  endfunction
+
+  // Drift range that keeps every oscillator within 10 ppm of its start over a run
+  function automatic real drift_for_run(int intervals, real drift_max);
+    real drift;
+    drift = 10.0 / (real'(intervals) * SYNC_NS * 1.0e-9);
+    return (drift > drift_max) ? drift_max : drift;
+  endfunction
+
   function automatic int total_errors(int count);
     int sum;
     sum = failures;
@@ -414,6 +433,32 @@ module tb_top;
   task automatic mac_traffic(int i, int p, int count, int max_length);
     for (int n = 0; n < count; n++) begin
       inst[i].mac_send(p, inst[i].mac_data_frame(p, $urandom_range(max_length, 64), n));
+    end
+  endtask
+
+  // Background MAC frames on one port until the given time
+  task automatic background_traffic(int i, int p, real until_ns);
+    int serial;
+    serial = 0;
+    while (now_ns() < until_ns) begin
+      if (inst[i].mac_queue[p].size() < 2) begin
+        inst[i].mac_send(p, inst[i].mac_data_frame(p, $urandom_range(TRAFFIC_FRAME_MAX, 64), serial));
+        serial++;
+      end
+      wait_ns(real'($urandom_range(40000, 10000)));
+    end
+  endtask
+
+  // Start background MAC frames on both ports of every instance
+  task automatic start_line_traffic(int count, real until_ns);
+    for (int i = 0; i < count; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        fork
+          automatic int index = i;
+          automatic int port = p;
+          background_traffic(index, port, until_ns);
+        join_none
+      end
     end
   endtask
 
@@ -574,24 +619,48 @@ module tb_top;
     finish(1);
   endtask
 
-  // Grandmaster feeding a line of instances
+  // Grandmaster feeding a line of instances, optionally with link-delay noise
+  // (+PDV_NS=<n>) and background MAC traffic (+TRAFFIC) on every hop
   task automatic test_chain();
     bit locked;
     int measure_syncs;
+    int measured;
+    int pdv_ns;
+    bit traffic;
+    int run_intervals;
+    longint watchdog;
+    real drift;
+    int mac_start[MAX_HOPS][2];
     if (!$value$plusargs("CHAIN_SYNCS=%d", measure_syncs)) measure_syncs = 100;
-    start_watchdog(5_000_000);
+    if (!$value$plusargs("PDV_NS=%d", pdv_ns)) pdv_ns = 0;
+    traffic = $test$plusargs("TRAFFIC");
+    if (pdv_ns < 0) fail($sformatf("+PDV_NS=%0d is negative", pdv_ns));
+
+    // Give a long measurement its own watchdog and drift range, which stay at
+    // 5,000,000 cycles and 100 ppm/s up to the 420 intervals of a default run
+    run_intervals = 300 + 20 + measure_syncs;
+    watchdog = longint'(run_intervals + 90) * SYNC_CYCLES;
+    start_watchdog((watchdog > 5_000_000) ? watchdog : 5_000_000);
+    drift = drift_for_run(run_intervals, 100.0);
+
     build_line(hops, 100.0);
+    if (pdv_ns > 0) set_line_pdv(hops, 100.0, real'(pdv_ns));
     gm.set_timescale(PTP_EPOCH_SEC, real'($urandom_range(999_999_999)));
-    set_oscillator(gm.osc, 90.0, 100.0);
-    set_oscillator(partner.osc, 90.0, 100.0);
+    set_oscillator(gm.osc, 90.0, drift);
+    set_oscillator(partner.osc, 90.0, drift);
     for (int i = 0; i < hops; i++) begin
-      set_oscillator(inst[i].osc, 90.0, 100.0);
+      set_oscillator(inst[i].osc, 90.0, drift);
       inst[i].steps_allowed[0] = 100;
       $display("chain: hop %0d oscillator %0.2f ppm, drift %0.2f ppm/s", i + 1, inst[i].osc.ppm,
                inst[i].osc.drift);
     end
+    if (pdv_ns > 0 || traffic) begin
+      $display("chain: link-delay noise %0d ns on %0d links, background MAC traffic %s", pdv_ns, hops + 1,
+               traffic ? "on both ports of every hop" : "off");
+    end
     power_up(hops);
     for (int i = 0; i < hops; i++) configure(i);
+    if (traffic) start_line_traffic(hops, now_ns() + real'(run_intervals + 10) * SYNC_NS);
     gm.run();
     partner.run();
     wait_lock(hops, 300, locked);
@@ -600,13 +669,42 @@ module tb_top;
     for (int i = 0; i < hops; i++) begin
       inst[i].steps_allowed[0] = inst[i].steps_seen[0];
       inst[i].start_te(15.0 * real'(i + 1));
+      for (int p = 0; p < 2; p++) mac_start[i][p] = inst[i].mac_frames_checked[p];
     end
-    wait_ns(real'(measure_syncs) * SYNC_NS);
+
+    // Print the figures so far after every 100 intervals of a longer measurement
+    measured = 0;
+    while (measured < measure_syncs) begin
+      int length;
+      string figures;
+      length = (measure_syncs - measured < 100) ? measure_syncs - measured : 100;
+      wait_ns(real'(length) * SYNC_NS);
+      measured += length;
+      if (measured < measure_syncs) begin
+        figures = "";
+        for (int i = 0; i < hops; i++) figures = {figures, $sformatf(" %0.2f", inst[i].te_max)};
+        $display("chain: %0d of %0d Sync intervals, max|TE| so far at hops 1 to %0d%s ns", measured,
+                 measure_syncs, hops, figures);
+        $fflush();
+      end
+    end
     for (int i = 0; i < hops; i++) begin
       $display("chain: hop %0d domain 0 max|TE| %0.2f ns over %0d Syncs (limit %0.1f ns, %0d samples, mean %0.2f ns)",
                i + 1, inst[i].te_max, measure_syncs, 15.0 * real'(i + 1), inst[i].te_samples,
                (inst[i].te_samples > 0) ? inst[i].te_sum / real'(inst[i].te_samples) : 0.0);
       if (inst[i].te_samples == 0) inst[i].error("no time error samples");
+
+      // Check that the traffic went on through the measurement
+      if (traffic) begin
+        $display("chain: hop %0d MAC frames checked at PHY TX during the measurement %0d/%0d", i + 1,
+                 inst[i].mac_frames_checked[0] - mac_start[i][0], inst[i].mac_frames_checked[1] - mac_start[i][1]);
+        for (int p = 0; p < 2; p++) begin
+          if (inst[i].mac_frames_checked[p] - mac_start[i][p] < measure_syncs) begin
+            inst[i].error($sformatf("port %0d: only %0d background MAC frames reached the PHY in %0d Sync intervals",
+                                    p, inst[i].mac_frames_checked[p] - mac_start[i][p], measure_syncs));
+          end
+        end
+      end
     end
     finish(hops);
   endtask

@@ -9,20 +9,6 @@ localparam real CHAIN_4D_PPM = 90.0;
 localparam real CHAIN_4D_DRIFT_MAX = 100.0;
 localparam real CHAIN_4D_PDV_NS = 10.0;
 localparam real CHAIN_4D_STAGGER_NS = 28000.0;
-localparam int CHAIN_4D_FRAME_MAX = 600;
-
-// Background MAC frames on one port until the given time
-task automatic chain_4d_traffic(int i, int p, real until_ns);
-  int serial;
-  serial = 0;
-  while (now_ns() < until_ns) begin
-    if (inst[i].mac_queue[p].size() < 2) begin
-      inst[i].mac_send(p, inst[i].mac_data_frame(p, $urandom_range(CHAIN_4D_FRAME_MAX, 64), serial));
-      serial++;
-    end
-    wait_ns(real'($urandom_range(40000, 10000)));
-  end
-endtask
 
 function automatic int chain_4d_relay_checks(int i, logic [7:0] number);
   return inst[i].relay_checked_dom.exists(number) ? inst[i].relay_checked_dom[number] : 0;
@@ -83,19 +69,13 @@ task automatic test_chain_4d();
   numbers = '{0, 1, 20, 21};
   names = '{"Global Time", "Global Time secondary", "Working Clock", "Working Clock secondary"};
 
-  // Limit the drift so that no oscillator leaves +/-100 ppm before the run
-  // ends, because this run is far longer than the 420 intervals of the chain
-  drift = 10.0 / (real'(run_intervals) * SYNC_NS * 1.0e-9);
-  if (drift > CHAIN_4D_DRIFT_MAX) drift = CHAIN_4D_DRIFT_MAX;
+  // Limit the drift for the length of the run
+  drift = drift_for_run(run_intervals, CHAIN_4D_DRIFT_MAX);
 
   // Build the line with noisy links
   mean_ns = 100.0;
   build_line(hops, mean_ns);
-  for (int l = 0; l <= hops; l++) link[l].set_pdv(CHAIN_4D_PDV_NS);
-  gm.link_mean_ns = mean_ns + CHAIN_4D_PDV_NS / 2.0;
-  partner.link_mean_ns = mean_ns + CHAIN_4D_PDV_NS / 2.0;
-  gm.pd_tolerance_ns += CHAIN_4D_PDV_NS;
-  partner.pd_tolerance_ns += CHAIN_4D_PDV_NS;
+  set_line_pdv(hops, mean_ns, CHAIN_4D_PDV_NS);
   set_oscillator(gm.osc, CHAIN_4D_PPM, drift);
   set_oscillator(partner.osc, CHAIN_4D_PPM, drift);
   gm.domain_num = 8'(numbers[0]);
@@ -144,15 +124,7 @@ task automatic test_chain_4d();
 
   // Start the traffic and the grandmasters
   traffic_end = now_ns() + real'(run_intervals) * SYNC_NS;
-  for (int i = 0; i < hops; i++) begin
-    for (int p = 0; p < 2; p++) begin
-      fork
-        automatic int index = i;
-        automatic int port = p;
-        chain_4d_traffic(index, port, traffic_end);
-      join_none
-    end
-  end
+  start_line_traffic(hops, traffic_end);
   gm.run();
   partner.run();
   for (int d = 1; d < ND; d++) begin
