@@ -262,11 +262,13 @@ servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Ser
                                                                              max\|TE\| at most 15 ns over 50 Syncs
                                                                              and no step
 chain           ``HOPS`` instances, every oscillator within +/-100 ppm       Every servo locked within 300 Syncs,
-                with a drift ramp                                            then after 20 more max\|TE\| at hop *n*
-                                                                             at most *n* x 15 ns over
-                                                                             ``+CHAIN_SYNCS`` Syncs (100 unless
-                                                                             given, 50 in the ``chain`` and
-                                                                             ``chain_h4`` lines)
+                with a drift ramp. ``+PDV_NS=n`` adds *n* ns of uniform      then after 20 more max\|TE\| at hop *n*
+                link-delay noise to every link and ``+TRAFFIC`` MAC frames   at most *n* x 15 ns over
+                of up to 600 bytes to both ports of every hop, as in         ``+CHAIN_SYNCS`` Syncs (100 unless
+                chain_4d                                                     given, 50 in the ``chain`` and
+                                                                             ``chain_h4`` lines). With ``+TRAFFIC``
+                                                                             each port passes at least one MAC frame
+                                                                             per Sync interval of the measurement
 resets          Core reset, ``PORT_RESET`` inside a PHY TX frame, link       No check fails, the cut frame ends with
                 down, ``DOM_RESET``, each in mid-traffic, followed by an     ``eof`` and ``err``, every access after a
                 APB access and traffic at once                               reset completes normally
@@ -279,8 +281,13 @@ corpus          Every frame of the ingress corpus into port 0, one at a      Eve
 
 The servo state is polled over APB every 2 Sync intervals, so a test stops
 waiting as soon as every servo is locked. Time error is measured from 20 Sync
-intervals after lock. A chain run therefore simulates at most 420 Sync
-intervals (51 ms), and fails early when a servo does not lock.
+intervals after lock. A chain run therefore simulates at most 320 Sync
+intervals plus its measurement (420 intervals or 51 ms by default), and fails
+early when a servo does not lock. A measurement longer than 100 intervals
+prints max\|TE\| per hop after every 100, and the watchdog of a run longer
+than 420 intervals grows with it. The ``chain_h8`` line of dv/tests_long.list
+runs the chain test on the eight-instance build (``top:line8``) with the noise
+and traffic of chain_4d (``+PDV_NS=10 +TRAFFIC``) and measures over 200 Syncs.
 
 Timescale
 ---------
@@ -288,7 +295,9 @@ Timescale
 The tests use the compressed intervals given in the interface specification
 ("Test timescale"). The oscillator of every instance, the grandmaster and the
 link partner starts at a random offset within +/-90 ppm and drifts at up to
-+/-100 ppm/s, so no clock leaves +/-100 ppm within a chain run.
++/-100 ppm/s, so no clock leaves +/-100 ppm within a chain run. Like
+``chain_4d``, a chain run longer than about 820 intervals lowers the drift
+limit so that every clock moves by at most 10 ppm over the run.
 
 Reference model, corpus and captures
 ------------------------------------
@@ -1937,6 +1946,7 @@ storm          max\|TE\| per hop every 50 clean intervals, then after every
 chain_4d       max\|TE\| per hop and domain, Follow_Ups relayed and servo state
                every 100 intervals. ``+CHAIN_4D_SYNCS=n`` shortens the
                measurement to *n* intervals for a quick run
+chain_h8       max\|TE\| of domain 0 per hop every 100 intervals
 onestep_chain  max\|TE\| of domain 0 per hop every 10 intervals
 mixed_chain    As onestep_chain
 liar           Comparisons and false alarms (``MON_FAULTS``) every 100 clean
@@ -1983,6 +1993,13 @@ chain_4d         31   pass       ``HOPS=4``, 1,000 intervals, max\|TE\| of
                                  21.36 ns, hop 4 30.28, 22.63, 22.18 and 22.18
                                  ns. 1,000 Follow_Ups relayed and checked per
                                  domain and hop, none failed (5,217 s)
+chain_h8         3    pass       ``HOPS=8``, 10 ns link-delay noise and MAC
+                                 traffic on every hop, 200 intervals after
+                                 lock: max\|TE\| 8.39, 11.02, 13.22, 14.53,
+                                 15.94, 17.07, 21.85 and 21.77 ns at hops 1 to
+                                 8 (limits 15 to 120 ns). 230 relayed
+                                 Follow_Ups per hop within one LSB, 960 to
+                                 1,004 MAC frames per port (2,601 s)
 liar             21   pass       Flagged 9.93 intervals after the first changed
                                  Follow_Up, 0 false alarms in 2,000 clean
                                  intervals (2,644 s, on a build before the last

@@ -169,7 +169,7 @@ Each figure is from one seed.
 | transit frames of every encapsulation, corrections off the model by more than one LSB, checksum or FCS wrong | 0 | 0 of 41 edited (128 sent), seed 53 | `make test TEST=tc_transit` |
 | one-step grandmaster Syncs released within four cycles of a second boundary with wrong seconds or nanoseconds | 0 | 0 | `make test TEST=onestep_rollover` |
 | max\|TE\|, 4 hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.24 / 0.96 / 1.29 / 1.59 ns over 50 Syncs | `make test TEST=chain HOPS=4 SEED=3` |
-| max\|TE\|, 8 hops, hop 1 to 8, without link-delay noise or MAC traffic | 15 to 120 ns | 0.24 / 1.00 / 1.45 / 1.55 / 1.39 / 1.97 / 2.46 / 3.24 ns over 50 Syncs, 82 relayed Follow_Ups per hop within one LSB, seed 3, on the tree before the pathTrace store change | `make test-long TEST=chain_h8` |
+| max\|TE\|, 8 hops, hop 1 to 8, 10 ns link-delay noise and MAC traffic on every hop | 15 to 120 ns | 8.39 / 11.02 / 13.22 / 14.53 / 15.94 / 17.07 / 21.85 / 21.77 ns over 200 Syncs, 230 relayed Follow_Ups per hop within one LSB, at least 960 MAC frames per port, seed 3 | `make test-long TEST=chain_h8` |
 | max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.79 / 1.48 / 1.92 / 2.61 ns over 100 Syncs, seed 51 | `make test-long TEST=onestep_chain` |
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.78 / 1.64 / 1.80 / 1.70 ns over 100 Syncs, seed 52 | `make test-long TEST=mixed_chain` |
 | max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
@@ -239,8 +239,8 @@ and sync engines (14,736), the FIFOs below the RAM threshold and the peer
 delay and sync counters. About 6,700 flip-flops are 32-bit statistics
 counters.
 
-`onestep_chain`, `mixed_chain`, `liar` and `storm` were run with `make
-test-long` on the landed design. `chain_4d` was stopped by the runner's
+`onestep_chain`, `mixed_chain`, `chain_h8`, `liar` and `storm` were run with
+`make test-long` on the landed design. `chain_4d` was stopped by the runner's
 wall-clock limit, so its row comes from an earlier revision (see known
 issues).
 
@@ -340,9 +340,8 @@ not measured with threads.
   gave every run, at 400 of its 1,000 Sync intervals with max|TE| so far
   16.74 / 15.13 / 19.44 / 18.73 ns at hop 4 (limit 60 ns); `make test-long`
   now allows six hours (`TIMEOUT`). Its row comes from a run before
-  `CLOCK_ID` locked the ports. The eight-hop chain (`chain_h8`) ran without
-  link-delay noise and MAC traffic, on the tree before the pathTrace store
-  change.
+  `CLOCK_ID` locked the ports. The eight-hop chain (`chain_h8`) has been run
+  with seed 3 only, over 200 Sync intervals after lock (2,601 s of CPU).
 - `make regress SEEDS=n` has not been run on a build beyond its seed
   selection, so no seed sweep has been made.
 - `make formal`: a multiply request raised in the first cycle after core
