@@ -109,10 +109,10 @@ module tb_wrap;
     endtask
 
     // RAMs on each macro branch and on flops
-    localparam int NUM_RAM1 = 4;
+    localparam int NUM_RAM1 = 6;
     localparam int NUM_RAM2 = 4;
-    localparam int RAM1_DEPTH[NUM_RAM1] = '{60, 512, 3000, 200};
-    localparam int RAM1_WIDTH[NUM_RAM1] = '{100, 64, 70, 16};
+    localparam int RAM1_DEPTH[NUM_RAM1] = '{60, 512, 3000, 200, 1216, 300};
+    localparam int RAM1_WIDTH[NUM_RAM1] = '{100, 64, 70, 16, 64, 64};
     localparam int RAM2_DEPTH[NUM_RAM2] = '{60, 500, 2000, 200};
     localparam int RAM2_WIDTH[NUM_RAM2] = '{100, 40, 40, 16};
 
