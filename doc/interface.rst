@@ -321,7 +321,10 @@ PathTrace store
 ---------------
 
 Every port has one pathTrace store of *S* slots, each holding up to 64 entries
-of 64 bits, in one *S* x 64 x 64 single-port RAM. A received Announce writes its
+of 64 bits, in one *S* x 64 x 64 single-port RAM. The RAM wrapper builds a
+depth that no single macro fits from a large and a small macro, each aligned
+to its own size, where the two together are shorter than the next macro up,
+so the 1,216 rows of 4 ports take a 1024 x 64 and a 256 x 64 macro. A received Announce writes its
 trace into a slot of its own port's store, and the descriptor carries the slot
 index. The BMCA then either makes the slot the committed trace of the
 Announce's domain or releases it. Builders of any port read any store to relay

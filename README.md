@@ -188,7 +188,7 @@ Each figure is from one seed.
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 106 of 110 rows killed and 4 equivalent, none waived (rows 1 to 122; rows 8, 12, 22 and 28 left the table earlier, and ids 82 to 89 are unused). Rows 1 to 50 in the two-core `.ci/run`; rows 51 to 122 with `make mutants ROWS=...` on their own, 105 s of CPU for the 64 runs | `make mutants` |
-| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
+| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +0.898 ns (0 of 99,031 endpoints failing, total negative slack 0 ns) / 889,301 standard cells, 239,301 over the budget, with 88,908 flip-flops and 52 SRAM macros / 11.38 mm2 standard cells and 4.03 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
@@ -197,26 +197,27 @@ The size of each unit after synthesis is given below, with the four ports
 summed. Both pairs of columns come from syn/units.py on the mapped netlist of
 `make synth`, which prints this table near its end. The first pair is the
 design with the descriptor, record and TX body stores in SRAM, and the second
-pair the same design with the BMCA priority vectors in SRAM as well, which is
-the current RTL. The run before the SRAM stores was not broken down by unit.
+pair the current RTL, which also keeps the BMCA priority vectors in SRAM and
+has 19 pathTrace slots per port in a 1024 x 64 and a 256 x 64 macro. The run
+before the SRAM stores was not broken down by unit.
 
-| Unit | Cells, SRAM stores | Flip-flops, SRAM stores | Cells, vectors in SRAM | Flip-flops, vectors in SRAM | SRAM macros, vectors in SRAM |
+| Unit | Cells, SRAM stores | Flip-flops, SRAM stores | Cells, current RTL | Flip-flops, current RTL | SRAM macros, current RTL |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| editor, 4 ports (`atw_edit`) | 114,137 | 7,912 | 114,112 | 7,912 | 0 |
-| peer delay (`atw_pdelay`) | 110,170 | 11,904 | 110,015 | 11,904 | 0 |
-| BMCA (`atw_bmca`) | 123,247 | 11,172 | 102,308 | 7,619 | 4 |
-| sync engine (`atw_sync`) | 87,668 | 11,337 | 87,668 | 11,337 | 0 |
-| port RX, 4 ports (`atw_port_rx`) | 82,999 | 10,724 | 82,999 | 10,724 | 8 |
-| TSU, 4 ports (`atw_tsu`) | 80,588 | 10,700 | 80,588 | 10,700 | 24 |
-| timing I/O (`atw_io`) | 76,833 | 6,376 | 76,833 | 6,376 | 0 |
-| port TX, 4 ports (`atw_port_tx`) | 65,152 | 6,856 | 65,135 | 6,856 | 8 |
-| servo (`atw_servo`) | 57,002 | 6,688 | 56,836 | 6,688 | 0 |
+| editor, 4 ports (`atw_edit`) | 114,137 | 7,912 | 112,686 | 7,912 | 0 |
+| peer delay (`atw_pdelay`) | 110,170 | 11,904 | 112,697 | 11,904 | 0 |
+| BMCA (`atw_bmca`) | 123,247 | 11,172 | 103,359 | 7,639 | 4 |
+| sync engine (`atw_sync`) | 87,668 | 11,337 | 87,759 | 11,337 | 0 |
+| port RX, 4 ports (`atw_port_rx`) | 82,999 | 10,724 | 83,369 | 10,740 | 8 |
+| TSU, 4 ports (`atw_tsu`) | 80,588 | 10,700 | 80,562 | 10,700 | 24 |
+| timing I/O (`atw_io`) | 76,833 | 6,376 | 75,824 | 6,376 | 0 |
+| port TX, 4 ports (`atw_port_tx`) | 65,152 | 6,856 | 65,180 | 6,864 | 8 |
+| servo (`atw_servo`) | 57,002 | 6,688 | 56,556 | 6,688 | 0 |
 | clocks (`atw_clk`) | 50,854 | 4,686 | 50,854 | 4,686 | 0 |
-| arithmetic engine (`atw_arith`) | 22,022 | 946 | 22,022 | 946 | 0 |
-| monitor (`atw_mon`) | 13,548 | 1,271 | 13,548 | 1,271 | 0 |
-| pathTrace store (`atw_trace`) | 8,973 | 1,060 | 8,524 | 1,060 | 4 |
-| top level and register bus | 3,590 | 453 | 3,590 | 453 | 0 |
-| total | 896,783 | 92,085 | 875,032 | 88,532 | 48 |
+| arithmetic engine (`atw_arith`) | 22,022 | 946 | 22,181 | 946 | 0 |
+| monitor (`atw_mon`) | 13,548 | 1,271 | 13,325 | 1,271 | 0 |
+| pathTrace store (`atw_trace`) | 8,973 | 1,060 | 21,418 | 1,392 | 8 |
+| top level and register bus | 3,590 | 453 | 3,531 | 453 | 0 |
+| total | 896,783 | 92,085 | 889,301 | 88,908 | 52 |
 
 The largest stores still built of flip-flops, in the current RTL, are these.
 
@@ -291,12 +292,13 @@ not measured with threads.
   400 s), `bmca_line` (350 s) and `chain_h4` (323 s). The runner starts tests
   in list order as their builds finish, so dv/tests.list puts the longest
   first.
-- The pathTrace store of each port now has 7 + `NUM_DOMAINS` + 2 x
+- The pathTrace store of each port has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
-  releases it. The RAM wrapper maps that depth to one 2048 x 64 macro per port
-  where a 512 x 64 macro served the old 8 slots, and `make synth` has not been
-  run on it, so the synthesis figures above do not include it.
+  releases it. The RAM wrapper builds that depth from a 1024 x 64 and a
+  256 x 64 macro, 455 um tall against 627 um for one 2048 x 64 macro, so
+  64 rows per port stay unused. With the 19 slots the store grew from 8,524
+  to 21,418 cells, most of it the slot ownership and allocation logic.
 - `tx_body_hold` (seed 213) passes with the posted-request hold. Its bursts
   now send one upstream Announce per slot of the store (19 at 4 ports, 200
   cycles apart), so a missing hold would again hand the waiting request's slot
@@ -314,11 +316,11 @@ not measured with threads.
   record. At the default depth of 16 they are a quarter full, and the macros
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
-- The synthesis cell budget is missed. `make synth` gives 875,032 standard
-  cells against 650,000, which is 225,032 (35 %) over, with 88,532
-  flip-flops against 90,000 and +1.175 ns of setup slack. The four ports take
-  342,834 of the cells (editor 114,112, RX 82,999, TSU 80,588, TX 65,135), and
-  the BMCA, peer delay and sync engines another 299,991. About 86,000 cells
+- The synthesis cell budget is missed. `make synth` gives 889,301 standard
+  cells against 650,000, which is 239,301 (37 %) over, with 88,908
+  flip-flops against 90,000 and +0.898 ns of setup slack. The four ports take
+  341,797 of the cells (editor 112,686, RX 83,369, TSU 80,562, TX 65,180), and
+  the BMCA, peer delay and sync engines another 303,815. About 88,000 cells
   are buffers that the ABC area script inserts for fanout. The reductions
   below have been worked out but not made. Their savings are estimates from
   the flip-flop counts and from the BMCA vectors, whose 3,344 flip-flops took
@@ -332,7 +334,7 @@ not measured with threads.
   | Descriptor words written as the parser produces them, without the 640-bit staging register | 5,000 cells, 2,560 flip-flops |
   | The timing event FIFO (16 x 103) in SRAM, through a `FORCE_MACRO` parameter on `atw_fifo` | 6,000 cells, 1,650 flip-flops |
 
-  Together they come to about 110,000 cells and leave about 765,000. The
+  Together they come to about 110,000 cells and leave about 780,000. The
   rest would have to come from the per-port datapaths, for example one editor
   rate unit (14,000 cells per port) shared by the ports, and no such change
   has been designed.
