@@ -173,7 +173,7 @@ Each figure is from one seed.
 | max\|TE\|, 8 hops, hop 1 to 8, 10 ns link-delay noise and MAC traffic on every hop | 15 to 120 ns | 8.39 / 11.02 / 13.22 / 14.53 / 15.94 / 17.07 / 21.85 / 21.77 ns over 200 Syncs, 230 relayed Follow_Ups per hop within one LSB, at least 960 MAC frames per port, seed 3 | `make test-long TEST=chain_h8` |
 | max\|TE\|, 4 one-step hops, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.79 / 1.48 / 1.92 / 2.61 ns over 100 Syncs, seed 51 | `make test-long TEST=onestep_chain` |
 | max\|TE\|, 4 hops alternating one-step and two-step, hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 0.78 / 1.64 / 1.80 / 1.70 ns over 100 Syncs, seed 52 | `make test-long TEST=mixed_chain` |
-| max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 10.73 / 20.61 / 23.54 / 30.28 ns | `make test-long TEST=chain_4d` |
+| max\|TE\|, 4 hops, domains 0, 1, 20 and 21 from their own grandmasters, 10 ns link-delay noise and MAC traffic, worst domain at hop 1 / 2 / 3 / 4 | 15 / 30 / 45 / 60 ns | 9.42 / 14.20 / 17.28 / 20.41 ns over 1,000 Sync intervals, 4,139 relayed corrections per hop within one LSB, seed 31 (4,789 s of CPU) | `make test-long TEST=chain_4d` |
 | max\|TE\| after acquiring a grandmaster at 1.7e9 s | 15 ns | 0.49 ns over 50 Syncs | `make test TEST=servo_acquire` |
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 80 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
@@ -184,7 +184,7 @@ Each figure is from one seed.
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
 | timing I/O edges, event timestamps and gate starts off the model | 0 | 0 of 345 edges, 53 events, 138 gate starts | `make test TEST="io_out io_event gate"` |
 | gate starts off the model at 8 ports, all eight gates | 0 | 0 of 276 | `make test TEST=gate_large` |
-| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns over 300 Sync intervals each; 0 mis-paired (644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up checked); every counter equal to the injected counts | `make test-long TEST=storm SEED=9` |
+| storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with three seeds, over 300 clean and 300 storm Sync intervals each. Seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns, 0 mis-paired of 644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up. Seed 9001: clean 0.68 / 1.50 / 2.44 / 2.65, storm 0.91 / 1.90 / 2.22 / 3.47 ns. Seed 9002: clean 0.87 / 1.28 / 2.06 / 2.17, storm 0.71 / 1.25 / 2.02 / 2.57 ns. Seeds 9001 and 9002: 0 mis-paired of 642 and 639, every one of 92 counters equal to the injected counts | `make test-long TEST=storm SEED=9` (and `SEED=9001`, `SEED=9002`) |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
 | mutants killed | all | 106 of 110 rows killed and 4 equivalent, none waived (rows 1 to 122; rows 8, 12, 22 and 28 left the table earlier, and ids 82 to 89 are unused). Rows 1 to 50 in the two-core `.ci/run`; rows 51 to 122 with `make mutants ROWS=...` on their own, 105 s of CPU for the 64 runs | `make mutants` |
@@ -242,10 +242,13 @@ and sync engines (14,736), the FIFOs below the RAM threshold and the peer
 delay and sync counters. About 6,700 flip-flops are 32-bit statistics
 counters.
 
-`onestep_chain`, `mixed_chain`, `chain_h8`, `liar` and `storm` were run with
-`make test-long` on the landed design. `chain_4d` was stopped by the runner's
-wall-clock limit, so its row comes from an earlier revision (see known
-issues).
+Every long test was run with `make test-long` on the RTL before the RAM
+wrapper change for the pathTrace store, which changes the macros that the store
+is built from but not what it returns. `chain_h8` ran with the noise and
+traffic options of the chain test. The other rows come from the testbench
+before those options, which moved the line setup of `chain_4d` into tasks
+shared with `chain`. The first 38 lines of `chain_4d` output on the two
+testbenches were compared and are equal.
 
 CPU time per phase of `.ci/run`, in seconds, before and after the changes
 for CI time. Before is one `make test` of the earlier tree with 4 jobs on a
@@ -338,14 +341,9 @@ not measured with threads.
   rest would have to come from the per-port datapaths, for example one editor
   rate unit (14,000 cells per port) shared by the ports, and no such change
   has been designed.
-- `storm` passed on the landed design with seed 9 only, with the
-  proportional hold (`P_HOLD`), and no other seed has been run. `chain_4d`
-  (seed 31) ran into the one-hour wall-clock limit that `make test` then
-  gave every run, at 400 of its 1,000 Sync intervals with max|TE| so far
-  16.74 / 15.13 / 19.44 / 18.73 ns at hop 4 (limit 60 ns); `make test-long`
-  now allows six hours (`TIMEOUT`). Its row comes from a run before
-  `CLOCK_ID` locked the ports. The eight-hop chain (`chain_h8`) has been run
-  with seed 3 only, over 200 Sync intervals after lock (2,601 s of CPU).
+- The long tests other than `storm` have been run with one seed each. The
+  eight-hop chain (`chain_h8`) ran over 200 Sync intervals after lock
+  (2,601 s of CPU) and measures domain 0 only.
 - `make regress SEEDS=n` has not been run on a build beyond its seed
   selection, so no seed sweep has been made.
 - `make formal`: a multiply request raised in the first cycle after core
