@@ -1527,8 +1527,10 @@ bmca_external 73   PASS   All eight ``PORT_ROLE`` values matched within 50
 Mutants
 -------
 
-The table dv/mutants/mutants.tsv holds 30 one-line faults in the RTL, half of
-them in control logic, drawn once by scripts/mutants_draw.py. They are
+The table dv/mutants/mutants.tsv holds 110 one-line faults in the RTL. Rows
+1 to 50 were drawn by scripts/mutants_draw.py, half of them in control logic,
+and rows 51 to 122 were placed by hand on protocol logic, so that every unit
+has at least two rows and one for every 250 lines of its RTL. They are
 deliberate test bugs and never reach rtl/. Each row gives the file, the line,
 the old and the new text and the test that must catch the fault. A row can
 name several tests separated by commas (``relay,sync``), and the fault is
