@@ -15,7 +15,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test test-long model formal regress mutants synth clean
+.PHONY: all lint elab test test-long model formal regress coverage mutants synth clean
 
 all: lint elab test
 
@@ -58,6 +58,24 @@ test-long:
 regress:
 	@SEEDS="$(SEEDS)" TEST="$(TEST)" JOBS="$(JOBS)" BUILD="$(BUILD)" \
 	  THREADS="$(THREADS)" OPT_DESIGN="$(OPT_DESIGN)" scripts/run_tests.sh
+
+# Run the suite once with line, branch and user coverage, merge and report (not in CI)
+COV_BUILD = $(BUILD)/coverage
+coverage:
+	@mkdir -p $(COV_BUILD)/coverage && rm -f $(COV_BUILD)/coverage/*.dat
+	@echo "coverage: dv/tests.list with --coverage-line --coverage-user in $(COV_BUILD)"
+	@COVERAGE=1 JOBS="$(JOBS)" BUILD="$(COV_BUILD)" scripts/run_tests.sh; suite=$$?; \
+	  runs=$$(grep -cvE '^[[:space:]]*(#|$$)' dv/tests.list); \
+	  found=$$(ls $(COV_BUILD)/coverage | grep -c '\.dat$$'); \
+	  echo "coverage: $$found coverage files for $$runs runs"; \
+	  if [ "$$found" -ne "$$runs" ]; then echo "coverage: FAILED, a run wrote no coverage file"; exit 1; fi; \
+	  verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/coverage/*.dat || exit 1; \
+	  scripts/coverage_report.py --exclude dv/coverage_exclude.list $(COV_BUILD)/merged.dat \
+	    > $(COV_BUILD)/report.txt; report=$$?; cat $(COV_BUILD)/report.txt; \
+	  echo "coverage: report in $(COV_BUILD)/report.txt"; \
+	  if [ $$suite -ne 0 ]; then echo "coverage: FAILED, the suite had failing tests"; fi; \
+	  if [ $$report -ne 0 ]; then echo "coverage: FAILED, a unit or cover point misses its target"; fi; \
+	  [ $$suite -eq 0 ] && [ $$report -eq 0 ]
 
 # Model-check the timestamp pairing rules
 model:

@@ -18,9 +18,11 @@ OPT_DESIGN=${OPT_DESIGN:-$OPT}
 # functions are called on every assertion evaluation and -O2 inlines them
 OPT_GLOBAL=${OPT_GLOBAL:--O2}
 THREADS=${THREADS:-1}
+COVERAGE=${COVERAGE:-}
 
 root=$(pwd)
 mkdir -p "$BUILD/obj" "$BUILD/logs" "$OUT/logs" "$OUT/run" "$OUT/pcap" "$OUT/results"
+[[ -n "$COVERAGE" ]] && mkdir -p "$OUT/coverage"
 build_abs=$(cd "$BUILD" && pwd)
 out_abs=$(cd "$OUT" && pwd)
 
@@ -47,7 +49,11 @@ src=$build_abs/src
 mkdir -p "$src/rtl"
 ln -sfn "$root/dv" "$src/dv"
 stage=$(mktemp -d "$src/stage.XXXXXX")
-if ! scripts/mutants_schemata.py "$stage/rtl" > "$build_abs/schemata.log" 2>&1; then
+if [[ -n "$COVERAGE" ]]; then
+    # Build coverage from rtl/ itself, so every point names a line of rtl/
+    # and no mutant row adds a branch
+    cp -r rtl "$stage/rtl"
+elif ! scripts/mutants_schemata.py "$stage/rtl" > "$build_abs/schemata.log" 2>&1; then
     echo "build: not every mutant row is placed in the copy, see $BUILD/schemata.log"
     [[ -d "$stage/rtl" ]] || { echo "build: no schemata copy of rtl/"; echo "0 passed, 1 failed"; exit 1; }
 fi
@@ -156,12 +162,14 @@ build_config() {
             # its active region in case they were
             params+=(--no-sched-zero-delay)
             (( THREADS > 1 )) && params+=(--threads "$THREADS")
+            [[ -n "$COVERAGE" ]] && params+=(dv/checkers/atw_cover.sv)
             ;;
         *)
             echo "unknown configuration $config"
             return 1
             ;;
     esac
+    [[ -n "$COVERAGE" ]] && params+=(--coverage-line --coverage-user)
     mkdir -p "$dir"
     dir=$(cd "$dir" && pwd)
     # Keep one object per generated file, so ccache and make -j see small units
@@ -206,6 +214,10 @@ run_one() {
         return 2
     fi
     local binary=$build_abs/obj/$(obj_name "$config")/sim
+    if [[ -n "$COVERAGE" ]]; then
+        rm -f "$out_abs/coverage/$name.dat"
+        plusargs="$plusargs +verilator+coverage+file+$out_abs/coverage/$name.dat"
+    fi
     # shellcheck disable=SC2086
     (cd "$dir" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 $plusargs +ROOT="$root" \
         +PCAP_DIR="$out_abs/pcap/$name" > "$log" 2>&1)

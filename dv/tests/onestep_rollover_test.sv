@@ -117,6 +117,7 @@ task automatic test_onestep_rollover();
     if (distance < 0 && distance > -8 * CYCLE_FINE) before_boundary++;
     if (distance >= 0 && distance < 8 * CYCLE_FINE) after_boundary++;
     if (distance >= 0 && distance < 8 * CYCLE_FINE && sof_distance < 0) carried_in_edit++;
+    c_event_onestep_rollover: cover (distance >= 0 && distance < 8 * CYCLE_FINE && sof_distance < 0);
   end
 
   // Coverage of both sides and of a carry inside the edit

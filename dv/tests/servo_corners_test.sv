@@ -143,6 +143,7 @@ task automatic test_freq_step();
 
   // Step the grandmaster and watch for the gate tripping
   $display("freq_step: grandmaster from %0.2f to %0.2f ppm", gm.osc.ppm, gm.osc.ppm + CORNER_FREQ_STEP_PPM);
+  c_event_gm_step_locked: cover (locked);
   gm.osc.set_freq_ppm(gm.osc.ppm + CORNER_FREQ_STEP_PPM);
   unusable_seen = 0;
   for (int n = 0; n < 20; n++) begin
