@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Coverage report of rtl/ from merged Verilator coverage data."""
 import argparse
+import fnmatch
 import glob
 import os
 import re
@@ -26,6 +27,7 @@ UNITS = [
     ("trace", ["atw_trace"]),
     ("top", ["atw_ptp", "atw_port", "atw_eng_front"]),
     ("wrappers", ["atw_fifo", "atw_ram_*", "atw_cdc_sync", "atw_crc32_16", "atw_rr_arb"]),
+    ("shared", ["atw_*.vh"]),
 ]
 
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\b", re.MULTILINE)
@@ -36,10 +38,9 @@ class ReportError(Exception):
 
 
 def unit_of(name):
-    stem = name[:-2]
     for unit, patterns in UNITS:
         for pattern in patterns:
-            if pattern.endswith("*") and stem.startswith(pattern[:-1]) or stem == pattern:
+            if fnmatch.fnmatchcase(name, pattern if "." in pattern else pattern + ".v"):
                 return unit
     raise ReportError(f"{name} belongs to no unit")
 
@@ -92,6 +93,8 @@ def read_exclusions(path):
             where, what, reason = parts
             if where == "point":
                 rows.append(("point", what, reason))
+            elif what == "all":
+                rows.append((os.path.basename(where), None, reason))
             elif re.fullmatch(r"\d+(-\d+)?", what):
                 rows.append((os.path.basename(where), line_set(what), reason))
             else:
@@ -123,7 +126,7 @@ def main():
         if kind not in ("v_line", "v_branch"):
             continue
         folder, name = os.path.split(fields["f"])
-        if os.path.basename(folder) != "rtl" or not name.endswith(".v"):
+        if os.path.basename(folder) != "rtl" or not name.endswith((".v", ".vh")):
             continue
         for line in line_set(fields.get("S") or fields["l"]):
             lines[(name, line)] = lines.get((name, line), 0) + count
@@ -134,11 +137,17 @@ def main():
     # Drop the excluded lines and branches
     exclusions = read_exclusions(args.exclude)
     excluded_points = {}
+    excluded_files = {}
     for where, what, reason in exclusions:
         if where == "point":
             if what not in users:
                 raise ReportError(f"exclusion names no cover point: {what}")
             excluded_points[what] = reason
+            continue
+        if what is None:
+            if any(key[0] == where for key in lines):
+                raise ReportError(f"{where} has coverage points, exclude line ranges of it instead")
+            excluded_files[where] = reason
             continue
         gone = [key for key in lines if key[0] == where and key[1] in what]
         if not gone:
@@ -152,6 +161,7 @@ def main():
     files = sorted(os.path.basename(path) for path in glob.glob(os.path.join(args.rtl, "*.v")))
     if not files:
         raise ReportError(f"no rtl/*.v files in {args.rtl}")
+    files += sorted({name for name, _ in lines if name.endswith(".vh")})
     per_file = {name: [0, 0, 0, 0] for name in files}
     for (name, _), count in lines.items():
         if name not in per_file:
@@ -162,7 +172,7 @@ def main():
         per_file[name][2] += count > 0
         per_file[name][3] += 1
     errors = [f"{name}: no line or branch point in the data" for name, sums in per_file.items()
-              if sums[1] == 0]
+              if sums[1] == 0 and name not in excluded_files]
 
     per_unit = {unit: [0, 0, 0, 0] for unit, _ in UNITS}
     members = {unit: [] for unit, _ in UNITS}
@@ -174,6 +184,9 @@ def main():
 
     print(f"{'file':<24} {'unit':<11} {'lines':>13} {'branches':>13}")
     for name, (lh, lt, bh, bt) in per_file.items():
+        if name in excluded_files:
+            print(f"{name:<24} {unit_of(name):<11} excluded: {excluded_files[name]}")
+            continue
         print(f"{name:<24} {unit_of(name):<11} {lh:>5}/{lt:<5} {percent(lh, lt):5.1f}% "
               f"{bh:>5}/{bt:<5} {percent(bh, bt):5.1f}%")
     print()
