@@ -114,6 +114,7 @@ make lint elab formal test mutants
 | `make model` | Rumur on the three pairing models |
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
+| `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
 SymbiYosys with yosys-abc, Yices and Bitwuzla, Rumur, tshark and Python 3 with
@@ -155,6 +156,41 @@ delays that are never zero, and it samples `s_mac_tx_ready` for the MAC TX
 model before each rising edge. It starts each test from a process of its own,
 because Verilator inlines every task into the process that calls it and a
 single test process became one C++ function of 19.6 MB.
+
+`make coverage` is not part of CI, because its builds and runs take about
+twice the CPU of the suite, which the 90-minute two-core CI budget cannot
+hold. It builds from rtl/ itself, without the mutant rows, so that every point
+names a line of rtl/, and it adds the bound cover modules of
+dv/checkers/atw_cover.sv to the top-level builds only, so the checkers and the
+builds of `make test` are unchanged. The `top:line8` build is left out,
+because only the long tests use it. Expression and toggle coverage are not
+collected.
+
+The report counts a line of rtl/ as hit when a line or branch point on it
+has a count, and a branch as hit when its branch point has a count, summed
+over every build, size and instance. Lines that no build elaborates, such as
+the code for a size that no test builds, are in neither count, and the
+continuous assignments are not measured at all. The functions of
+rtl/atw_time_fn.vh are reported as a unit of their own (shared). A region
+can only leave the figures through a line of dv/coverage_exclude.list, which
+gives the file, the line range (or `all` for a file without any coverage
+point, or `point` and a cover point name) and the reason.
+
+The cover points are named by group:
+
+| Group | Points | Event |
+| --- | --- | --- |
+| `c_rx_reject_*`, `c_rx_drop_*` | 13 | Each counter of the ingress checks and of the descriptor drops, at its increment |
+| `c_full_*` | 10 | Each atw_fifo use (event FIFO, pathTrace write buffer, TX pathTrace and body FIFOs), each descriptor class, the TX body memory with every slot used, and the record and software timestamp stores |
+| `c_reset_*` | 74 | A core reset (a port reset for the TX builder, a domain reset for a servo domain) in each state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, after the machine has run |
+| `c_servo_*` | 9 | Each state transition of a servo domain |
+| `c_event_*` | 5 | Two Pdelay responders to one request, a Sync accepted while the previous two-step Sync still waits for its Follow_Up, a port speed change with a frame open on PHY TX or RX, a one-step departure past a second boundary that the clock had not reached at `sof`, and a grandmaster frequency step while the servo is locked |
+| `c_issue_*` | 3 | The multiplier request of the editor rate unit before, at and after the `sof` of its frame |
+
+The BMCA and the peer delay sequencer have no state register, so they have no
+reset points. The last two event points are immediate covers in the
+onestep_rollover and freq_step tests, because the boundary and the
+grandmaster oscillator are only known to the testbench.
 
 ## Results
 
