@@ -103,7 +103,12 @@ def read_exclusions(path):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    return 100.0 * hit / total if total else None
+
+
+def shown(hit, total):
+    value = percent(hit, total)
+    return f"{hit:>6}/{total:<6} " + ("   n/a" if value is None else f"{value:5.1f} %")
 
 
 def main():
@@ -182,27 +187,25 @@ def main():
         per_unit[unit] = [a + b for a, b in zip(per_unit[unit], sums)]
     errors += [f"unit {unit} has no file" for unit, names in members.items() if not names]
 
-    print(f"{'file':<24} {'unit':<11} {'lines':>13} {'branches':>13}")
+    print(f"{'file':<24} {'unit':<11} {'lines':>20} {'branches':>20}")
     for name, (lh, lt, bh, bt) in per_file.items():
         if name in excluded_files:
             print(f"{name:<24} {unit_of(name):<11} excluded: {excluded_files[name]}")
             continue
-        print(f"{name:<24} {unit_of(name):<11} {lh:>5}/{lt:<5} {percent(lh, lt):5.1f}% "
-              f"{bh:>5}/{bt:<5} {percent(bh, bt):5.1f}%")
+        print(f"{name:<24} {unit_of(name):<11} {shown(lh, lt)} {shown(bh, bt)}")
     print()
 
     missed = []
     print(f"{'unit':<11} {'lines':>20} {'branches':>20}  target {TARGET:.0f} %")
     for unit, (lh, lt, bh, bt) in per_unit.items():
         low = [what for what, hit, total in (("lines", lh, lt), ("branches", bh, bt))
-               if percent(hit, total) < TARGET]
+               if total and percent(hit, total) < TARGET]
         if low:
             missed.append(unit)
-        print(f"{unit:<11} {lh:>6}/{lt:<6} {percent(lh, lt):5.1f} % {bh:>6}/{bt:<6} "
-              f"{percent(bh, bt):5.1f} %  {'MISSED (' + ', '.join(low) + ')' if low else 'met'}")
+        print(f"{unit:<11} {shown(lh, lt)} {shown(bh, bt)}  "
+              f"{'MISSED (' + ', '.join(low) + ')' if low else 'met'}")
     total = [sum(column) for column in zip(*per_unit.values())]
-    print(f"{'all':<11} {total[0]:>6}/{total[1]:<6} {percent(total[0], total[1]):5.1f} % "
-          f"{total[2]:>6}/{total[3]:<6} {percent(total[2], total[3]):5.1f} %")
+    print(f"{'all':<11} {shown(total[0], total[1])} {shown(total[2], total[3])}")
     print()
 
     # Every cover label of dv/ must be in the data

@@ -409,7 +409,7 @@ not measured with threads.
   ideal clocks and no wire load, using the ABC area script with one ABC run
   per unit. Its worst path runs through 89 cells from the register bus
   address (`reg_addr` of `atw_regs`) to `stale_drop_reg` of a port TX. The
-  coverage and layout targets do not exist yet, and the registered block
+  layout targets do not exist yet, and the registered block
   boundaries of the layout (DR-22) are not built.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
