@@ -162,14 +162,15 @@ build_config() {
             # its active region in case they were
             params+=(--no-sched-zero-delay)
             (( THREADS > 1 )) && params+=(--threads "$THREADS")
-            [[ -n "$COVERAGE" ]] && params+=(dv/checkers/atw_cover.sv)
             ;;
         *)
             echo "unknown configuration $config"
             return 1
             ;;
     esac
-    [[ -n "$COVERAGE" ]] && params+=(--coverage-line --coverage-user)
+    # Bind the cover modules into every build, a bind to a module that the
+    # build lacks is left out
+    [[ -n "$COVERAGE" ]] && params+=(--coverage-line --coverage-user dv/checkers/atw_cover.sv)
     mkdir -p "$dir"
     dir=$(cd "$dir" && pwd)
     # Keep one object per generated file, so ccache and make -j see small units

@@ -161,8 +161,8 @@ single test process became one C++ function of 19.6 MB.
 twice the CPU of the suite, which the 90-minute two-core CI budget cannot
 hold. It builds from rtl/ itself, without the mutant rows, so that every point
 names a line of rtl/, and it adds the bound cover modules of
-dv/checkers/atw_cover.sv to the top-level builds only, so the checkers and the
-builds of `make test` are unchanged. The `top:line8` build is left out,
+dv/checkers/atw_cover.sv to every build, so the checkers and the builds of
+`make test` are unchanged. The `top:line8` build is left out,
 because only the long tests use it. Expression and toggle coverage are not
 collected.
 
