@@ -157,9 +157,9 @@ model before each rising edge. It starts each test from a process of its own,
 because Verilator inlines every task into the process that calls it and a
 single test process became one C++ function of 19.6 MB.
 
-`make coverage` is not part of CI, because its builds and runs take about
-twice the CPU of the suite, which the 90-minute two-core CI budget cannot
-hold. It builds from rtl/ itself, without the mutant rows, so that every point
+`make coverage` is not part of CI, because it builds and runs the whole
+suite a second time, which roughly doubles the CPU of CI and does not fit the
+90-minute two-core CI budget. It builds from rtl/ itself, without the mutant rows, so that every point
 names a line of rtl/, and it adds the bound cover modules of
 dv/checkers/atw_cover.sv to every build, so the checkers and the builds of
 `make test` are unchanged. The `top:line8` build is left out,
@@ -225,6 +225,25 @@ Each figure is from one seed.
 | mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
+| rtl/ lines / branches hit, port RX | 90 % / 90 % | 99.2 % (623 of 628) / 95.4 % (124 of 130) | `make coverage` |
+| rtl/ lines / branches hit, TSU | 90 % / 90 % | 99.7 % (293 of 294) / 100.0 % (88 of 88) | `make coverage` |
+| rtl/ lines / branches hit, port TX | 90 % / 90 % | 97.1 % (571 of 588) / 95.9 % (117 of 122) | `make coverage` |
+| rtl/ lines / branches hit, editor | 90 % / 90 % | 99.5 % (735 of 739) / 97.8 % (221 of 226) | `make coverage` |
+| rtl/ lines / branches hit, clocks | 90 % / 90 % | 99.3 % (292 of 294) / 97.4 % (76 of 78) | `make coverage` |
+| rtl/ lines / branches hit, peer delay | 90 % / 90 % | 97.9 % (890 of 909) / 96.2 % (152 of 158) | `make coverage` |
+| rtl/ lines / branches hit, sync | 90 % / 90 % | 98.7 % (815 of 826) / 96.6 % (172 of 178) | `make coverage` |
+| rtl/ lines / branches hit, BMCA | 90 % / 90 % | 98.1 % (835 of 851) / 97.7 % (170 of 174) | `make coverage` |
+| rtl/ lines / branches hit, servo | 90 % / 90 % | 96.9 % (467 of 482) / 97.6 % (123 of 126) | `make coverage` |
+| rtl/ lines / branches hit, monitor | 90 % / 90 % | 94.5 % (189 of 200) / 92.6 % (63 of 68) | `make coverage` |
+| rtl/ lines / branches hit, timing I/O | 90 % / 90 % | 98.4 % (301 of 306) / 96.1 % (73 of 76) | `make coverage` |
+| rtl/ lines / branches hit, arith | 90 % / 90 % | 100.0 % (96 of 96) / 100.0 % (44 of 44) | `make coverage` |
+| rtl/ lines / branches hit, regs | 90 % / 90 % | 100.0 % (150 of 150) / 100.0 % (36 of 36) | `make coverage` |
+| rtl/ lines / branches hit, trace | 90 % / 90 % | 100.0 % (159 of 159) / 100.0 % (48 of 48) | `make coverage` |
+| rtl/ lines / branches hit, top | 90 % / 90 % | 100.0 % (60 of 60) / 100.0 % (18 of 18) | `make coverage` |
+| rtl/ lines / branches hit, wrappers | 90 % / 90 % | 100.0 % (178 of 178) / 100.0 % (72 of 72) | `make coverage` |
+| rtl/ lines / branches hit, shared (atw_time_fn.vh) | 90 % / 90 % | 75.0 % (12 of 16) / no branch point, missed | `make coverage` |
+| functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
+| `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 The size of each unit after synthesis is given below, with the four ports
@@ -313,6 +332,41 @@ not measured with threads.
 ## Known issues
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
+
+- `make coverage` figures come from 65 of the 71 runs of dv/tests.list.
+  The target was started with JOBS=2 on a machine shared with other
+  builds, where each job got about a third of a core, so after its builds
+  and 18 runs it was stopped and the other runs were started with the same
+  runner (`COVERAGE=1 LIST=<list> scripts/run_tests.sh`), shortest first.
+  `holdover`, `chain`, `resets_large`, `servo_acquire_large`, `bmca_line` and
+  `chain_h4` did not run, and the unit tests were run again after the cover
+  modules were bound into the unit builds. The merge and the report are the
+  commands of the target. The whole target has not been run in one go.
+- `make coverage`: the shared unit (rtl/atw_time_fn.vh) reaches 75 % of its
+  lines. The four lines missed are the clamps of `time_parts` for two
+  timestamps more than 2,047 s apart, which no test produces. Every other
+  unit meets 90 % of lines and branches.
+- `make coverage`: 69 of the 114 cover points are never hit.
+  - 62 reset landings: the suite resets the core only in the three `resets`
+    runs and a domain or port only in a few more, and every such reset found
+    the engines idle, so no reset lands inside the peer delay calculator, sync
+    sequencer, sync relay, servo engine, timing I/O engine, divider or engine
+    front end, in a servo domain in holdover, or in a TX builder in its
+    prepare state. A test that resets the core from each state, triggered from
+    the state register, does not exist.
+  - `c_rx_drop_announce` and `c_rx_drop_trace`: no test fills the announce
+    class or runs out of pathTrace slots.
+  - `c_full_fifo_trace_wbuf` and `c_full_tx_store`: the pathTrace write
+    buffer never holds two writes and the TX body memory never has all eight
+    slots in use.
+  - `c_servo_holdover_to_free`: no test disables a domain or resets it in
+    holdover.
+  - `c_issue_at_sof` and `c_issue_before_sof`: the editor rate unit never
+    issues its multiplier request at or before the `sof` of its frame, the
+    case of `edit_rate_sof` above.
+- The cover point `c_event_fu_after_next_sync` counts a Sync accepted while
+  the previous two-step Sync still waits for its Follow_Up, not the arrival
+  of the late Follow_Up itself.
 
 - CI time. `.ci/run` took 82 min on two cores, within the 90-minute aim
   but with little margin, and 30 min on six cores, so the 20-minute aim on
