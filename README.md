@@ -125,7 +125,7 @@ target reports even after one fails. It takes `JOBS` from `nproc`, so
 `taskset -c 0,1 bash .ci/run` runs two jobs at a time, prints the wall and CPU
 time of each target, and closes with the count of passed and failed tests, in
 which lint, elab, formal and mutants count as one each and the known issues as
-skipped. `make model`, `make test-long`, `make regress` and `make synth` are
+skipped. `make model`, `make test-long`, `make regress`, `make coverage` and `make synth` are
 not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
