@@ -115,6 +115,7 @@ make lint elab formal test mutants
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
+| `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
 SymbiYosys with yosys-abc, Yices and Bitwuzla, Rumur, tshark and Python 3 with
@@ -125,8 +126,8 @@ target reports even after one fails. It takes `JOBS` from `nproc`, so
 `taskset -c 0,1 bash .ci/run` runs two jobs at a time, prints the wall and CPU
 time of each target, and closes with the count of passed and failed tests, in
 which lint, elab, formal and mutants count as one each and the known issues as
-skipped. `make model`, `make test-long`, `make regress`, `make formal-long`
-and `make synth` are not part of CI.
+skipped. `make model`, `make test-long`, `make regress`, `make formal-long`,
+`make coverage` and `make synth` are not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
@@ -156,6 +157,41 @@ delays that are never zero, and it samples `s_mac_tx_ready` for the MAC TX
 model before each rising edge. It starts each test from a process of its own,
 because Verilator inlines every task into the process that calls it and a
 single test process became one C++ function of 19.6 MB.
+
+`make coverage` is not part of CI, because it builds and runs the whole
+suite a second time, which roughly doubles the CPU of CI and does not fit the
+90-minute two-core CI budget. It builds from rtl/ itself, without the mutant rows, so that every point
+names a line of rtl/, and it adds the bound cover modules of
+dv/checkers/atw_cover.sv to every build, so the checkers and the builds of
+`make test` are unchanged. The `top:line8` build is left out,
+because only the long tests use it. Expression and toggle coverage are not
+collected.
+
+The report counts a line of rtl/ as hit when a line or branch point on it
+has a count, and a branch as hit when its branch point has a count, summed
+over every build, size and instance. Lines that no build elaborates, such as
+the code for a size that no test builds, are in neither count, and the
+continuous assignments are not measured at all. The functions of
+rtl/atw_time_fn.vh are reported as a unit of their own (shared). A region
+can only leave the figures through a line of dv/coverage_exclude.list, which
+gives the file, the line range (or `all` for a file without any coverage
+point, or `point` and a cover point name) and the reason.
+
+The cover points are named by group:
+
+| Group | Points | Event |
+| --- | --- | --- |
+| `c_rx_reject_*`, `c_rx_drop_*` | 13 | Each counter of the ingress checks and of the descriptor drops, at its increment |
+| `c_full_*` | 10 | Each atw_fifo use (event FIFO, pathTrace write buffer, TX pathTrace and body FIFOs), each descriptor class, the TX body memory with every slot used, and the record and software timestamp stores |
+| `c_reset_*` | 74 | A core reset (a port reset for the TX builder, a domain reset for a servo domain) in each state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, after the machine has run |
+| `c_servo_*` | 9 | Each state transition of a servo domain |
+| `c_event_*` | 5 | Two Pdelay responders to one request, a Sync accepted while the previous two-step Sync still waits for its Follow_Up, a port speed change with a frame open on PHY TX or RX, a one-step departure past a second boundary that the clock had not reached at `sof`, and a grandmaster frequency step while the servo is locked |
+| `c_issue_*` | 3 | The multiplier request of the editor rate unit before, at and after the `sof` of its frame |
+
+The BMCA and the peer delay sequencer have no state register, so they have no
+reset points. The last two event points are immediate covers in the
+onestep_rollover and freq_step tests, because the boundary and the
+grandmaster oscillator are only known to the testbench.
 
 ## Results
 
@@ -191,7 +227,33 @@ Each figure is from one seed.
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +0.898 ns (0 of 99,031 endpoints failing, total negative slack 0 ns) / 889,301 standard cells, 239,301 over the budget, with 88,908 flip-flops and 52 SRAM macros / 11.38 mm2 standard cells and 4.03 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
+| rtl/ lines and branches hit in every unit | 90 % / 90 % | met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
+| functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
+| `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
+
+Lines and branches hit per unit, from `make coverage` (65 of the 71 runs of
+the suite, see known issues).
+
+| Unit | Lines | Branches |
+| --- | ---: | ---: |
+| port RX | 99.2 % (623 of 628) | 95.4 % (124 of 130) |
+| TSU | 99.7 % (293 of 294) | 100.0 % (88 of 88) |
+| port TX | 97.1 % (571 of 588) | 95.9 % (117 of 122) |
+| editor | 99.5 % (735 of 739) | 97.8 % (221 of 226) |
+| clocks | 99.3 % (292 of 294) | 97.4 % (76 of 78) |
+| peer delay | 97.9 % (890 of 909) | 96.2 % (152 of 158) |
+| sync | 98.7 % (815 of 826) | 96.6 % (172 of 178) |
+| BMCA | 98.1 % (835 of 851) | 97.7 % (170 of 174) |
+| servo | 96.9 % (467 of 482) | 97.6 % (123 of 126) |
+| monitor | 94.5 % (189 of 200) | 92.6 % (63 of 68) |
+| timing I/O | 98.4 % (301 of 306) | 96.1 % (73 of 76) |
+| arith | 100.0 % (96 of 96) | 100.0 % (44 of 44) |
+| regs | 100.0 % (150 of 150) | 100.0 % (36 of 36) |
+| trace | 100.0 % (159 of 159) | 100.0 % (48 of 48) |
+| top | 100.0 % (60 of 60) | 100.0 % (18 of 18) |
+| wrappers | 100.0 % (178 of 178) | 100.0 % (72 of 72) |
+| shared (atw_time_fn.vh) | 75.0 % (12 of 16) | no branch point, missed |
 
 The size of each unit after synthesis is given below, with the four ports
 summed. Both pairs of columns come from syn/units.py on the mapped netlist of
@@ -283,6 +345,41 @@ not measured with threads.
 ## Known issues
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
+
+- `make coverage` figures come from 65 of the 71 runs of dv/tests.list.
+  The target was started with JOBS=2 on a machine shared with other
+  builds, where each job got about a third of a core, so after its builds
+  and 18 runs it was stopped and the other runs were started with the same
+  runner (`COVERAGE=1 LIST=<list> scripts/run_tests.sh`), shortest first.
+  `holdover`, `chain`, `resets_large`, `servo_acquire_large`, `bmca_line` and
+  `chain_h4` did not run, and the unit tests were run again after the cover
+  modules were bound into the unit builds. The merge and the report are the
+  commands of the target. The whole target has not been run in one go.
+- `make coverage`: the shared unit (rtl/atw_time_fn.vh) reaches 75 % of its
+  lines. The four lines missed are the clamps of `time_parts` for two
+  timestamps more than 2,047 s apart, which no test produces. Every other
+  unit meets 90 % of lines and branches.
+- `make coverage`: 69 of the 114 cover points are never hit.
+  - 62 reset landings: the suite resets the core only in the three `resets`
+    runs and a domain or port only in a few more, and every such reset found
+    the engines idle, so no reset lands inside the peer delay calculator, sync
+    sequencer, sync relay, servo engine, timing I/O engine, divider or engine
+    front end, in a servo domain in holdover, or in a TX builder in its
+    prepare state. A test that resets the core from each state, triggered from
+    the state register, does not exist.
+  - `c_rx_drop_announce` and `c_rx_drop_trace`: no test fills the announce
+    class or runs out of pathTrace slots.
+  - `c_full_fifo_trace_wbuf` and `c_full_tx_store`: the pathTrace write
+    buffer never holds two writes and the TX body memory never has all eight
+    slots in use.
+  - `c_servo_holdover_to_free`: no test disables a domain or resets it in
+    holdover.
+  - `c_issue_at_sof` and `c_issue_before_sof`: the editor rate unit never
+    issues its multiplier request at or before the `sof` of its frame, the
+    case of `edit_rate_sof` above.
+- The cover point `c_event_fu_after_next_sync` counts a Sync accepted while
+  the previous two-step Sync still waits for its Follow_Up, not the arrival
+  of the late Follow_Up itself.
 
 - CI time. `.ci/run` took 82 min on two cores, within the 90-minute aim
   but with little margin, and 30 min on six cores, so the 20-minute aim on
@@ -383,7 +480,7 @@ not measured with threads.
   ideal clocks and no wire load, using the ABC area script with one ABC run
   per unit. Its worst path runs through 89 cells from the register bus
   address (`reg_addr` of `atw_regs`) to `stale_drop_reg` of a port TX. The
-  coverage and layout targets do not exist yet, and the registered block
+  layout targets do not exist yet, and the registered block
   boundaries of the layout (DR-22) are not built.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
