@@ -33,27 +33,3 @@ function [`ATW_PARTS_W-1:0] time_parts;
         time_parts = {sec_sat, ns_diff, frac_diff};
     end
 endfunction
-
-// Join the parts into an interval in 2^-16 ns
-function signed [`ATW_IVL_W-1:0] parts_interval;
-    input [`ATW_PARTS_W-1:0] parts;
-    reg signed [47:0] sec_ns;
-    reg signed [47:0] total_ns;
-    reg        [29:0] ns_per_sec;
-    integer           bit_index;
-    begin
-        ns_per_sec = `ATW_NS_PER_SEC;
-
-        // Multiply the seconds by 10^9 with shifts and adds
-        sec_ns = 48'sd0;
-        for (bit_index = 0; bit_index < 30; bit_index = bit_index + 1) begin
-            if (ns_per_sec[bit_index]) begin
-                sec_ns = sec_ns + ({{36{parts[61]}}, parts[61:50]} <<< bit_index);
-            end
-        end
-
-        total_ns = sec_ns + {{15{parts[49]}}, parts[49:17]};
-        parts_interval = ({{16{total_ns[47]}}, total_ns} <<< 16)
-                       + {{47{parts[16]}}, parts[16:0]};
-    end
-endfunction
