@@ -23,6 +23,7 @@ int rt_failed;
 int rt_t2_checked;
 int rt_t3_checked;
 int rt_transit_sent;
+int rt_transit_serial;
 int rt_running;
 
 // Every request by its requestingPortIdentity, which is unique per request
@@ -242,23 +243,30 @@ task automatic rt_monitor();
   end
 endtask
 
-// Queue one transit event message of domainNumber 7 on MAC TX
-function automatic int rt_send_transit(int p, int serial);
+// Build one transit event message of domainNumber 7
+function automatic atw_mac_frame rt_transit_frame(output string label);
   atw_msg_t msg;
   atw_frame_cfg_t cfg;
   atw_mac_frame f;
-  atw_tc_frame_t info;
   atw_encap_e encaps[3] = '{ATW_ENC_L2, ATW_ENC_IPV4, ATW_ENC_IPV6};
-  msg = atw_msg_default((serial % 3 == 2) ? `ATW_MSG_DELAY_REQ : `ATW_MSG_SYNC);
+  msg = atw_msg_default((rt_transit_serial % 3 == 2) ? `ATW_MSG_DELAY_REQ : `ATW_MSG_SYNC);
   msg.domain_num = 8'd7;
   msg.src_id = {64'h00_1B_19_FF_FE_77_00_02, 16'd5};
-  msg.seq = 16'(serial);
+  msg.seq = 16'(rt_transit_serial);
   msg.corr = {$urandom, $urandom} >> 8;
+  rt_transit_serial++;
   cfg = atw_frame_default(encaps[$urandom_range(2)]);
   cfg.src_mac = TC_SRC_MAC;
+  label = $sformatf("transit %s", (cfg.encap == ATW_ENC_L2) ? "layer 2" : "UDP");
   f = new();
   f.data = atw_frame_bytes(msg, cfg);
   f.transit = 1;
+  return f;
+endfunction
+
+// Queue one transit frame on MAC TX
+function automatic void rt_send_transit(int p, atw_mac_frame f, string label);
+  atw_tc_frame_t info;
   f.ts = atw_ts_pack(atw_fine_to_ts(inst[0].local_at(inst[0].cycle) - ns_to_fine(real'($urandom_range(20_000, 1_000)))));
   f.in_port = 3'((p + 1) % NP);
   info = atw_tc_classify(f.data, tc_cfg[p]);
@@ -266,10 +274,9 @@ function automatic int rt_send_transit(int p, int serial);
   if (info.edit && info.udp && info.csum != 0) tc_expect_csum[p]++;
   tc_sent[p].push_back(f);
   tc_fcs_bad[p].push_back(0);
-  tc_label[p].push_back($sformatf("transit %s", (cfg.encap == ATW_ENC_L2) ? "layer 2" : "UDP"));
+  tc_label[p].push_back(label);
   inst[0].mac_send(p, f);
   rt_transit_sent++;
-  return f.data.size();
 endfunction
 
 // Hold the answer: frames that start before it may leave and end h after it
@@ -292,16 +299,22 @@ task automatic rt_hold(int p, int source, real hold_ns, real leave_ns);
     end
     2: begin
       real total_ns;
-      int lengths[$];
+      atw_mac_frame frames[$];
+      string labels[$];
       lead_ns = real'($urandom_range(1000, 300));
       total_ns = 0.0;
+
+      // Size the block from the frames themselves, because the layer 2, IPv4
+      // and IPv6 forms of an event message take 64, 90 and 110 bytes
       while (total_ns < lead_ns + hold_ns) begin
-        lengths.push_back(rt_speed ? 100 : 90);
-        total_ns += real'(lengths[$] + 20) * byte_ns;
+        string label;
+        frames.push_back(rt_transit_frame(label));
+        labels.push_back(label);
+        total_ns += real'(frames[$].data.size() + 20) * byte_ns;
       end
       start_ns = leave_ns + hold_ns - total_ns;
       wait_until_ns(start_ns);
-      foreach (lengths[k]) void'(rt_send_transit(p, rt_transit_sent));
+      foreach (frames[k]) rt_send_transit(p, frames[k], labels[k]);
     end
     3: begin
       wait_until_ns(leave_ns - real'($urandom_range(300, 0)));
@@ -400,6 +413,7 @@ task automatic test_pdelay_resp_timing();
   rt_t2_checked = 0;
   rt_t3_checked = 0;
   rt_transit_sent = 0;
+  rt_transit_serial = 0;
   tc_checked = 0;
   tc_edited = 0;
   tc_unchanged = 0;
