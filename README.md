@@ -177,7 +177,7 @@ Each figure is from one seed.
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 80 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (24,518 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 9 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
-| responder t2 and t3 different from the PHY adapter's record of the same frame, Pdelay_Resp held 0 to 3 us behind MAC and transit frames and PHY TX stalls, one-step and two-step, 1 Gb/s and 100 Mb/s, every port | 0 | 0 of 192 t2 and 192 t3 (88 transit frames, 51 edited) | `make test TEST=pdelay_resp_timing` |
+| responder t2 and t3 different from the PHY adapter's record of the same frame, Pdelay_Resp held 0 to 3 us behind MAC and transit frames and PHY TX stalls, one-step and two-step, 1 Gb/s and 100 Mb/s, every port | 0 | 0 of 192 t2 and 192 t3 (97 transit frames, 67 edited) | `make test TEST=pdelay_resp_timing` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
@@ -186,6 +186,7 @@ Each figure is from one seed.
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns over 300 Sync intervals each; 0 mis-paired (644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up checked); every counter equal to the injected counts | `make test-long TEST=storm SEED=9` |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
+| top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
 | mutants killed | all | 42 of 46 rows killed and 4 equivalent, none waived (rows 1 to 50; rows 8, 12, 22 and 28 left the table earlier), in the two-cores `.ci/run` | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +1.175 ns (0 of 98,418 endpoints failing, total negative slack 0 ns) / 875,032 standard cells, 225,032 over the budget, with 88,532 flip-flops and 48 SRAM macros / 11.26 mm2 standard cells and 3.21 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing, FIFO, descriptor store, TX body memory, timestamp store, engine front end) passed, all unbounded | all | 22 of 23 tasks, the 23rd a known issue; 156 s of CPU with JOBS=2; the descriptor store and TX body memory at small sizes only | `make formal` |
@@ -343,8 +344,27 @@ not measured with threads.
   `CLOCK_ID` locked the ports. The eight-hop chain (`chain_h8`) ran without
   link-delay noise and MAC traffic, on the tree before the pathTrace store
   change.
-- `make regress SEEDS=n` has not been run on a build beyond its seed
-  selection, so no seed sweep has been made.
+- `make regress` has been run on 46 of the 56 top-level lines, with fewer
+  seeds than planned. The plan gave 20 seeds to every line of up to about
+  60 s of CPU in CI and 2 to the lines of 60 to 180 s, on two jobs in about
+  2.5 hours, but the machine was shared and each job got between a fifth and
+  a half of a core. The seeds each line received are these:
+
+  | Seeds (line seed x 1000 + *n*) | Lines |
+  | --- | --- |
+  | *n* = 1 to 20 | `passthrough`, `relay`, `corpus`, `io_out`, `io_event`, `pdelay_resp_timing`, `passthrough_small`, `fifo_full_small`, `fifo_brim_small`, `passthrough_large`, `fifo_full_large` |
+  | *n* = 1 and 2 | `two_responders`, `pdelay_outlier`, `pdelay_select`, `gate`, `pdelay_flood`, `neighbour_restart`, `onestep_rollover`, `two_domains`, `desc_fill`, `resets`, `speed_change`, `bmca_rogue` |
+  | *n* = 1 | `pdelay`, `servo_acquire`, `chain`, `asymmetry`, `pdelay_one_step`, `step_pending`, `announce_trace`, `mon`, `holdover`, `freq_step`, `fu_late`, `restart_mid_pair`, `pdelay_repeat`, `one_step_sync`, `tc_transit`, `tx_backpressure`, `bmca_external`, `service_flood`, `tx_body_hold`, `resets_small`, `trace_large`, `gate_large`, `fifo_brim_large` |
+
+  The ten lines above about 180 s of CPU (`pdelay_large`, `desc_fill_large`,
+  `relay_large`, `pdelay_small`, `servo_acquire_large`, `bmca_line`,
+  `chain_h4`, `resets_large`, `servo_acquire_small` and `relay_small`) have
+  not been swept. In the sweep, `pdelay_resp_timing` failed on seeds 93002,
+  93006, 93008, 93018, 93019 and 93020, each with one hold bin of the
+  transit-frame source empty. Its burst was planned with one frame length,
+  while the frames are 64, 90 or 110 bytes long, so the burst ended up to 2 us
+  away from the planned hold. The burst is now sized from its own frames, and
+  the 20 seeds and seed 93 pass.
 - `make formal`: a multiply request raised in the first cycle after core
   reset is accepted one cycle later than the longest wait of the
   specification (`NUM_MUL` - 1), because `atw_arith` holds every client off
