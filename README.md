@@ -214,7 +214,7 @@ Each figure is from one seed.
 | relayed corrections outside one LSB of the reference model | 0 | 0 of 80 per hop | `make test TEST=chain SEED=3` |
 | one-step and transit edits different from the reference model (1,204 frames: 351 transit, 241 one-step, 131 grandmaster origin, with multiplier load and PHY TX stalls) | 0 | 0 | `make test TEST=edit` |
 | one-step and transit edits different from the reference model with PHY TX ready of port 1 dropped at 0 % to 100 % (24,518 stalled beats, 48 relayed and 64 grandmaster one-step Syncs, 9 Pdelay_Resp, 102 transit edits) | 0 | 0 | `make test TEST=tx_backpressure` |
-| responder t2 and t3 different from the PHY adapter's record of the same frame, Pdelay_Resp held 0 to 3 us behind MAC and transit frames and PHY TX stalls, one-step and two-step, 1 Gb/s and 100 Mb/s, every port | 0 | 0 of 192 t2 and 192 t3 (88 transit frames, 51 edited) | `make test TEST=pdelay_resp_timing` |
+| responder t2 and t3 different from the PHY adapter's record of the same frame, Pdelay_Resp held 0 to 3 us behind MAC and transit frames and PHY TX stalls, one-step and two-step, 1 Gb/s and 100 Mb/s, every port | 0 | 0 of 192 t2 and 192 t3 (97 transit frames, 67 edited) | `make test TEST=pdelay_resp_timing` |
 | mis-paired timestamps, two domains with equal sequenceIds | 0 | 0 | `make test TEST=two_domains` |
 | mis-paired responder timestamps, repeated Pdelay_Req answered twice | 0 | 0 of 19 and 0 of 3 | `make test TEST=pdelay_repeat` |
 | pathTrace TLVs wrong at 8 ports, seven masters relaying at once (DR-7) | 0 | 0 of 406, no TRACE_UNDERRUN | `make test TEST=trace_large` |
@@ -230,6 +230,7 @@ Each figure is from one seed.
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
+| top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 Lines and branches hit per unit, from `make coverage` (65 of the 71 runs of
@@ -441,8 +442,27 @@ not measured with threads.
 - The long tests other than `storm` have been run with one seed each. The
   eight-hop chain (`chain_h8`) ran over 200 Sync intervals after lock
   (2,601 s of CPU) and measures domain 0 only.
-- `make regress SEEDS=n` has not been run on a build beyond its seed
-  selection, so no seed sweep has been made.
+- `make regress` has been run on 46 of the 56 top-level lines, with fewer
+  seeds than planned. The plan gave 20 seeds to every line of up to about
+  60 s of CPU in CI and 2 to the lines of 60 to 180 s, on two jobs in about
+  2.5 hours, but the machine was shared and each job got between a fifth and
+  a half of a core. The seeds each line received are these:
+
+  | Seeds (line seed x 1000 + *n*) | Lines |
+  | --- | --- |
+  | *n* = 1 to 20 | `passthrough`, `relay`, `corpus`, `io_out`, `io_event`, `pdelay_resp_timing`, `passthrough_small`, `fifo_full_small`, `fifo_brim_small`, `passthrough_large`, `fifo_full_large` |
+  | *n* = 1 and 2 | `two_responders`, `pdelay_outlier`, `pdelay_select`, `gate`, `pdelay_flood`, `neighbour_restart`, `onestep_rollover`, `two_domains`, `desc_fill`, `resets`, `speed_change`, `bmca_rogue` |
+  | *n* = 1 | `pdelay`, `servo_acquire`, `chain`, `asymmetry`, `pdelay_one_step`, `step_pending`, `announce_trace`, `mon`, `holdover`, `freq_step`, `fu_late`, `restart_mid_pair`, `pdelay_repeat`, `one_step_sync`, `tc_transit`, `tx_backpressure`, `bmca_external`, `service_flood`, `tx_body_hold`, `resets_small`, `trace_large`, `gate_large`, `fifo_brim_large` |
+
+  The ten lines above about 180 s of CPU (`pdelay_large`, `desc_fill_large`,
+  `relay_large`, `pdelay_small`, `servo_acquire_large`, `bmca_line`,
+  `chain_h4`, `resets_large`, `servo_acquire_small` and `relay_small`) have
+  not been swept. In the sweep, `pdelay_resp_timing` failed on seeds 93002,
+  93006, 93008, 93018, 93019 and 93020, each with one hold bin of the
+  transit-frame source empty. Its burst was planned with one frame length,
+  while the frames are 64, 90 or 110 bytes long, so the burst ended up to 2 us
+  away from the planned hold. The burst is now sized from its own frames, and
+  the 20 seeds and seed 93 pass.
 - `make formal`: a multiply request raised in the first cycle after core
   reset is accepted one cycle later than the longest wait of the
   specification (`NUM_MUL` - 1), because `atw_arith` holds every client off
