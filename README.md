@@ -498,9 +498,18 @@ not measured with threads.
   asserts that only Pdelay_Req and a two-step Sync come without a body.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load, using the ABC area script with one ABC run
-  per unit. Its worst path runs through 89 cells from the register bus
+  per unit. Its worst path runs through about 90 cells from the register bus
   address (`reg_addr` of `atw_regs`) to `stale_drop_reg` of a port TX. The
   layout targets do not exist yet, and the registered block
   boundaries of the layout (DR-22) are not built.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
+- No mutant row shifts a Sync or Announce receipt timeout by one cycle, and
+  none moves the meanLinkDelay threshold of asCapable. The timeouts count
+  cycles and the timer service reaches the sequencer with a latency that
+  varies by a few cycles, so no test checks a timeout to the cycle without
+  taking the design's own timing. asCapable is checked through the lost
+  response limit (`ALLOWED_LOST`) only.
+- After the `chain_h8` run, instance 0 port 0 read `RX_FRAMES` 124 and
+  `RX_PTP` 125. The status printout reads the counters one at a time while
+  frames still arrive, which can explain it, but this has not been checked.
