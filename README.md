@@ -442,11 +442,10 @@ not measured with threads.
 - The long tests other than `storm` have been run with one seed each. The
   eight-hop chain (`chain_h8`) ran over 200 Sync intervals after lock
   (2,601 s of CPU) and measures domain 0 only.
-- `make regress` has been run on 46 of the 56 top-level lines, with fewer
-  seeds than planned. The plan gave 20 seeds to every line of up to about
-  60 s of CPU in CI and 2 to the lines of 60 to 180 s, on two jobs in about
-  2.5 hours, but the machine was shared and each job got between a fifth and
-  a half of a core. The seeds each line received are these:
+- `make regress SEEDS=20` has not been run on the whole list, which would
+  take about 30 hours of CPU. It was run on 46 of the 56 top-level lines in
+  parts (`make regress SEEDS=n TEST="..."`), on two jobs of a shared machine
+  for about 2.5 hours, with these seeds:
 
   | Seeds (line seed x 1000 + *n*) | Lines |
   | --- | --- |
