@@ -231,7 +231,7 @@ Each figure is from one seed.
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 82 min 4 s and 9,310 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6, the other two cores running two long tests) 30 min 17 s and 9,752 s of CPU, so the 20-minute aim is missed. Both from a clean clone with an empty HOME, 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 58 min 11 s and 6,813 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6) 20 min 57 s and 6,798 s of CPU, so the 20-minute aim is missed by about a minute on six cores. The two ran side by side from clean clones of the same tree with an empty HOME, each 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
 
 Lines and branches hit per unit, from `make coverage` (65 of the 71 runs of
 the suite, see known issues).
@@ -316,18 +316,21 @@ testbenches were compared and are equal.
 CPU time per phase of `.ci/run`, in seconds, before and after the changes
 for CI time. Before is one `make test` of the earlier tree with 4 jobs on a
 loaded machine, where the builds of the 2/1/8 and 8/4/64 testbenches held
-four instances and every test. After is the two-core run of the results
-table, with the 2/1/8 and 8/4/64 builds at one instance and their own tests,
-the shortened tests, the testbench sampling changes and the proofs in CI.
+four instances and every test. After is the earlier two-core run of 82 min,
+with the 2/1/8 and 8/4/64 builds at one instance and their own tests, the
+shortened tests, the testbench sampling changes and the proofs in CI, while
+the other cores ran long tests. Present tree is the two-core run of the
+results table, with 110 mutant rows and 25 proof tasks, while the other six
+cores ran the six-core `.ci/run` for its first 21 minutes.
 
-| Phase | Before | After |
-| --- | ---: | ---: |
-| `make lint` | 37 | 36 |
-| `make elab` | 23 | 26 |
-| `make formal` | not in CI | 143 |
-| builds, default / 2/1/8 / 8/4/64 / units | 947 / 952 / 1,551 / 553 | 1,180 / 352 / 495 / 698 |
-| tests | 6,611 (70 runs) | 5,883 (71 runs) |
-| `make mutants` | not run | 408 (46 rows) |
+| Phase | Before | After | Present tree |
+| --- | ---: | ---: | ---: |
+| `make lint` | 37 | 36 | 25 |
+| `make elab` | 23 | 26 | 16 |
+| `make formal` | not in CI | 143 | 110 (25 tasks) |
+| builds, default / 2/1/8 / 8/4/64 / units | 947 / 952 / 1,551 / 553 | 1,180 / 352 / 495 / 698 | 736 / 220 / 315 / 526 |
+| tests | 6,611 (70 runs) | 5,883 (71 runs) | 4,497 (71 runs) |
+| `make mutants` | not run | 408 (46 rows) | 313 (110 rows) |
 
 Simulation rate in simulated time per CPU second, from the earlier and the
 current default build run side by side on one pair of cores:
@@ -382,17 +385,16 @@ not measured with threads.
   the previous two-step Sync still waits for its Follow_Up, not the arrival
   of the late Follow_Up itself.
 
-- CI time. `.ci/run` took 82 min on two cores, within the 90-minute aim
-  but with little margin, and 30 min on six cores, so the 20-minute aim on
-  eight is missed: the suite needs about 9,300 s of CPU, 19 min on eight
-  cores with no idle core, and the default testbench build alone takes
-  12 min on six cores because its compile competes with every other build.
-  On two cores the builds take about a third of the time (2,725 s of CPU, the
-  default testbench alone 1,180 s because it compiles four instances), and
-  the longest runs are `desc_fill_large` (473 s), `pdelay_large` (about
-  400 s), `bmca_line` (350 s) and `chain_h4` (323 s). The runner starts tests
-  in list order as their builds finish, so dv/tests.list puts the longest
-  first.
+- CI time. `.ci/run` took 58 min on two cores, within the 90-minute aim,
+  and 21 min on six cores, so the 20-minute aim on eight cores has not been
+  shown: the suite needs about 6,800 s of CPU, 14 min on eight cores with no
+  idle core, but the default testbench build (736 s of CPU on two cores) and
+  the longest runs, `desc_fill_large`, `pdelay_large`, `bmca_line` and
+  `chain_h4` (about 300 to 450 s each), set a floor of about 15 min. The
+  runner starts tests in list order as their builds finish, so
+  dv/tests.list puts the longest first. An earlier two-core run of a smaller
+  table took 82 min and 9,310 s of CPU on a machine whose other cores ran
+  long tests, so the CPU figures depend on the load of the other cores.
 - The pathTrace store of each port has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
