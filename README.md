@@ -223,7 +223,7 @@ Each figure is from one seed.
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with three seeds, over 300 clean and 300 storm Sync intervals each. Seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns, 0 mis-paired of 644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up. Seed 9001: clean 0.68 / 1.50 / 2.44 / 2.65, storm 0.91 / 1.90 / 2.22 / 3.47 ns. Seed 9002: clean 0.87 / 1.28 / 2.06 / 2.17, storm 0.71 / 1.25 / 2.02 / 2.57 ns. Seeds 9001 and 9002: 0 mis-paired of 642 and 639, every one of 92 counters equal to the injected counts | `make test-long TEST=storm SEED=9` (and `SEED=9001`, `SEED=9002`) |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
-| mutants killed | all | 106 of 110 rows killed and 4 equivalent, none waived (rows 1 to 122; rows 8, 12, 22 and 28 left the table earlier, and ids 82 to 89 are unused). Rows 1 to 50 in the two-core `.ci/run`; rows 51 to 122 with `make mutants ROWS=...` on their own, 105 s of CPU for the 64 runs | `make mutants` |
+| mutants killed | all | 106 of 110 rows killed and 4 equivalent, none waived (rows 1 to 122; rows 8, 12, 22 and 28 left the table earlier, and ids 82 to 89 are unused), every unit with at least two rows and one per 250 lines of its RTL, in the two-core `.ci/run` (313 s of CPU) | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +0.898 ns (0 of 99,031 endpoints failing, total negative slack 0 ns) / 889,301 standard cells, 239,301 over the budget, with 88,908 flip-flops and 52 SRAM macros / 11.38 mm2 standard cells and 4.03 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
