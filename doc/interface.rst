@@ -1488,9 +1488,11 @@ port are at least 54 cycles apart, so a Pdelay flood at line rate on every port
 of a 4-port build (48 cycles per round) drops nothing. An 8-port build needs 96
 cycles per round and can drop under such a flood, counted in
 RX_DROP_PDELAY. A
-completed exchange is handed to a calculator, which forms meanLinkDelay, the
-selected delay and the ratio of one exchange at a time, lowest port first, in
-at most 30 cycles plus the multiplier wait. ``ENABLE`` clear stops both halves.
+completed exchange is handed to a calculator, which takes one exchange at a
+time, lowest port first. It reads the exchange and the port's state from the
+engine's state memory (see below) and then forms meanLinkDelay, the selected
+delay and the ratio in at most 30 cycles plus the multiplier wait.
+``ENABLE`` clear stops both halves.
 The engine still takes every descriptor at the normal rate and drops it
 without counting it, so a Pdelay message received while ``ENABLE`` is clear
 counts in the RX counters of its port up to ``RX_GOOD``, and never in
@@ -1608,8 +1610,80 @@ cycles for its own record, so ``PD_TIMEOUT`` must exceed the time a record can
 spend in the port and the two-step FIFO. Divides wait in a queue of one entry
 per port and are issued one at a time.
 
-A port reset clears the port's exchanges, window, results and blocks and keeps
-the registers and counters. The register defaults suit real-time intervals, so
+State memory. The per-port state that only the engine's own jobs use is held
+in one single-port RAM (``atw_ram_1p`` with ``FORCE_MACRO`` set) of 8 words of
+256 bits per port, which maps to four 64 x 64 SRAM macros at 2, 4 and 8 ports.
+The words of a port are grouped into state records, and each record has a
+valid bit in flip-flops:
+
+==== ======================================== ================ ==================
+Word Contents                                 Written by       Read by
+==== ======================================== ================ ==================
+0, 1 Selector window: seven delays of 48      Calculator       Calculator
+     bits, entries held, write position       write-back
+2    Reference exchange 0: t3, its            Calculator       Calculator
+     correctionField, t4, exchanges since,    write-back
+     reference held
+3    Operands of the queued divide            Calculator       Divide queue
+                                              write-back
+4    t1                                       Record job       Calculator
+5    t4, t2, correctionField and twoStepFlag  Pdelay_Resp job  Calculator
+     of the Pdelay_Resp
+6    t3 and correctionField of the            Pdelay_Resp_FU   Calculator
+     Pdelay_Resp_Follow_Up                    job
+7    requestingPortIdentity and egress        Record job       Body writer
+     timestamp for a Pdelay_Resp_Follow_Up    (responder)
+==== ======================================== ================ ==================
+
+A job of the sequencer writes at most one word, in the cycle it takes its
+item, and has the RAM port first, so the engine still takes one item in every
+cycle and the figures above do not change. The valid bit of words 4 to 7 is
+the exchange or response flag that the same job sets (t1 taken, Pdelay_Resp
+taken, two-step Pdelay_Resp_Follow_Up taken, Follow_Up pending). A job sets it
+only for an item with the current port epoch, and a new request or a port
+reset clears it.
+
+The calculator keeps the selector window and the reference exchange of the
+port it serves in a working register. As a job starts, it reads words 0 to 2
+of the port into that register and words 4 to 6 into its own registers, one
+word per cycle. When the working register still holds the port's window and
+reference from the job before, only words 4 to 6 are read and the working
+register is kept (bypass). The job changes only the working register, and when
+it ends the register goes back to words 0 to 2, with the divide operands to
+word 3 when the job queued a divide. The write-back sets the valid bits of the
+window, the reference and the divide only when the port epoch that the job
+read as it started is still current and the port was not reset since, and
+the window's only when ``PD_SELECT`` was not written since the push. A core
+reset and a port reset clear the valid bits of the port, and a write to
+``PD_SELECT`` clears the window valid bit of every port. A read with the valid
+bit clear, the bypass included, gives the reset value, that is an empty
+window, no reference exchange and no divide. The port epoch wraps, so it never
+takes the place of a valid bit.
+
+After the sequencer the RAM port goes to the Follow_Up body read, then the
+divide read, then the write-back and last the calculator's reads, one word per
+cycle each. The write-back of a job is 3 or 4 words and the reads of the next
+are 6 words, or 3 with the bypass, with one more cycle for the last word. At
+1 Gb/s the other accesses take the port at most 5 x NUM_PORTS + 1 times in any
+54 cycles (the t1 record, the Pdelay_Resp, the Pdelay_Resp_Follow_Up, the
+Follow_Up word and its body read of each port, and one divide read), so the
+write-back of one job and the reads of the next end within 54 cycles at every
+size, and the calculator then needs the 30 cycles above. A Pdelay_Resp_Follow_Up
+body is written to its port one cycle after its read, and a Pdelay_Resp body
+is taken from flip-flops as before.
+
+State that another unit reads in every cycle stays in flip-flops: the
+published meanLinkDelay, neighborRateRatio and asCapable, the status fields,
+the TX request words that a port reads while a request waits, and every
+deadline and exchange flag that the timer service compares in every cycle. So
+do the identities that a sequencer job compares in the cycle it takes its
+item: the sourcePortIdentity of the Pdelay_Resp for the Pdelay_Resp_Follow_Up
+and the sequenceId and requestingPortIdentity of the last answered request for
+``REQ_REPEAT``.
+
+A port reset clears the port's exchanges, window, results and blocks (through
+the valid bits of its state records for the window, the reference exchange and
+a queued divide) and keeps the registers and counters. The register defaults suit real-time intervals, so
 you must write ``PD_INTERVAL`` and ``PD_TIMEOUT`` when you run compressed
 intervals.
 

@@ -31,6 +31,7 @@ rtl/atw_pdelay_seq.v
 rtl/atw_pdelay_store.v
 rtl/atw_pdelay_calc.v
 rtl/atw_pdelay_select.v
+rtl/atw_pdelay_mem.v
 rtl/atw_pdelay_regs.v
 rtl/atw_sync.v
 rtl/atw_sync_regs.v

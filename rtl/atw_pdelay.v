@@ -76,9 +76,7 @@ module atw_pdelay #(
     localparam CNT_OUTLIER = 7;
     localparam NUM_WORK = 1;
     localparam NUM_KINDS = NUM_WORK + 2;
-    localparam TW = `ATW_TS_W;
-    localparam WW = `ATW_WTS_W;
-    localparam CW = 48;
+    localparam RECORD_W = 256;
 
     // Configuration
     wire                  cfg_enable;
@@ -107,15 +105,18 @@ module atw_pdelay #(
     wire                  timer_req;
 
     // Sequencer to calculator
+    wire                  exchange_write;
+    wire [       IXW-1:0] exchange_write_port;
+    wire [           1:0] exchange_write_index;
+    wire [  RECORD_W-1:0] exchange_write_data;
+    wire [      4*NP-1:0] exchange_valid;
+    wire                  body_read;
+    wire [       IXW-1:0] body_read_port;
+    wire                  body_read_grant;
+    wire [  RECORD_W-1:0] body_read_data;
     wire [        NP-1:0] done_pend;
     wire                  done_take;
     wire [       IXW-1:0] done_take_port;
-    wire [     NP*TW-1:0] done_t1;
-    wire [     NP*WW-1:0] done_t2;
-    wire [     NP*CW-1:0] done_t2_corr;
-    wire [     NP*WW-1:0] done_t3;
-    wire [     NP*CW-1:0] done_t3_corr;
-    wire [     NP*TW-1:0] done_t4;
 
     // Results, status and events
     wire [        NP-1:0] delay_valid;
@@ -194,107 +195,115 @@ module atw_pdelay #(
     atw_pdelay_seq #(
         .NUM_PORTS   (NP),
         .NUM_CNT     (NUM_CNT),
-        .PORT_INDEX_W(IXW)
+        .PORT_INDEX_W(IXW),
+        .WORD_W      (RECORD_W)
     ) u_seq (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .port_rst        (port_rst),
-        .port_epoch      (port_epoch),
-        .cfg_clock_id    (cfg_clock_id),
-        .cfg_enable      (cfg_enable),
-        .cfg_interval    (cfg_interval),
-        .cfg_log_interval(cfg_log_interval),
-        .cfg_timeout     (cfg_timeout),
-        .cfg_allowed_lost(cfg_allowed_lost),
-        .cfg_multi_limit (cfg_multi_limit),
-        .cfg_pause       (cfg_pause),
-        .cfg_delay_thresh(cfg_delay_thresh),
-        .cfg_one_step    (cfg_one_step),
-        .interval_write  (interval_write),
-        .s_item_valid    (item_valid),
-        .s_item_kind     (item_kind),
-        .s_item_port     (item_port),
-        .s_item_desc     (item_desc),
-        .s_item_rec      (item_rec),
-        .timer_req       (timer_req),
-        .m_resp_valid    (resp_valid),
-        .m_resp_data     (resp_data),
-        .m_resp_ready    (resp_ready),
-        .m_rfu_valid     (rfu_valid),
-        .m_rfu_data      (rfu_data),
-        .m_rfu_ready     (rfu_ready),
-        .m_body_valid    (body_valid),
-        .m_body_port     (body_port),
-        .m_body_data     (body_data),
-        .m_body_ready    (body_ready),
-        .m_req_valid     (req_valid),
-        .m_req_data      (req_data),
-        .m_req_ready     (req_ready),
-        .done_pend       (done_pend),
-        .done_take       (done_take),
-        .done_take_port  (done_take_port),
-        .done_t1         (done_t1),
-        .done_t2         (done_t2),
-        .done_t2_corr    (done_t2_corr),
-        .done_t3         (done_t3),
-        .done_t3_corr    (done_t3_corr),
-        .done_t4         (done_t4),
-        .delay_valid     (delay_valid),
-        .nrr_valid       (nrr_valid),
-        .delay_value     (link_delay),
-        .as_capable      (as_capable),
-        .port_health     (port_health),
-        .count_inc       (seq_count_inc),
-        .irq_as_capable  (irq_as_capable),
-        .irq_multi_resp  (irq_multi_resp)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .port_rst            (port_rst),
+        .port_epoch          (port_epoch),
+        .cfg_clock_id        (cfg_clock_id),
+        .cfg_enable          (cfg_enable),
+        .cfg_interval        (cfg_interval),
+        .cfg_log_interval    (cfg_log_interval),
+        .cfg_timeout         (cfg_timeout),
+        .cfg_allowed_lost    (cfg_allowed_lost),
+        .cfg_multi_limit     (cfg_multi_limit),
+        .cfg_pause           (cfg_pause),
+        .cfg_delay_thresh    (cfg_delay_thresh),
+        .cfg_one_step        (cfg_one_step),
+        .interval_write      (interval_write),
+        .s_item_valid        (item_valid),
+        .s_item_kind         (item_kind),
+        .s_item_port         (item_port),
+        .s_item_desc         (item_desc),
+        .s_item_rec          (item_rec),
+        .timer_req           (timer_req),
+        .m_resp_valid        (resp_valid),
+        .m_resp_data         (resp_data),
+        .m_resp_ready        (resp_ready),
+        .m_rfu_valid         (rfu_valid),
+        .m_rfu_data          (rfu_data),
+        .m_rfu_ready         (rfu_ready),
+        .m_body_valid        (body_valid),
+        .m_body_port         (body_port),
+        .m_body_data         (body_data),
+        .m_body_ready        (body_ready),
+        .m_req_valid         (req_valid),
+        .m_req_data          (req_data),
+        .m_req_ready         (req_ready),
+        .exchange_write      (exchange_write),
+        .exchange_write_port (exchange_write_port),
+        .exchange_write_index(exchange_write_index),
+        .exchange_write_data (exchange_write_data),
+        .exchange_valid      (exchange_valid),
+        .body_read           (body_read),
+        .body_read_port      (body_read_port),
+        .body_read_grant     (body_read_grant),
+        .body_read_data      (body_read_data),
+        .done_pend           (done_pend),
+        .done_take           (done_take),
+        .done_take_port      (done_take_port),
+        .delay_valid         (delay_valid),
+        .nrr_valid           (nrr_valid),
+        .delay_value         (link_delay),
+        .as_capable          (as_capable),
+        .port_health         (port_health),
+        .count_inc           (seq_count_inc),
+        .irq_as_capable      (irq_as_capable),
+        .irq_multi_resp      (irq_multi_resp)
     );
 
     atw_pdelay_calc #(
         .NUM_PORTS   (NP),
-        .PORT_INDEX_W(IXW)
+        .PORT_INDEX_W(IXW),
+        .WORD_W      (RECORD_W)
     ) u_calc (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .port_rst         (port_rst),
-        .port_epoch       (port_epoch),
-        .cfg_nrr_window   (cfg_nrr_window),
-        .cfg_gate         (cfg_gate),
-        .cfg_gate_limit   (cfg_gate_limit),
-        .cfg_select_min   (cfg_select_min),
-        .cfg_select_window(cfg_select_window),
-        .select_write     (select_write),
-        .done_pend        (done_pend),
-        .done_take        (done_take),
-        .done_take_port   (done_take_port),
-        .done_t1          (done_t1),
-        .done_t2          (done_t2),
-        .done_t2_corr     (done_t2_corr),
-        .done_t3          (done_t3),
-        .done_t3_corr     (done_t3_corr),
-        .done_t4          (done_t4),
-        .mul_req_valid    (mul_req_valid),
-        .mul_req_ready    (mul_req_ready),
-        .mul_req_a        (mul_req_a),
-        .mul_req_b        (mul_req_b),
-        .mul_req_tag      (mul_req_tag),
-        .mul_rsp_valid    (mul_rsp_valid),
-        .mul_rsp_product  (mul_rsp_product),
-        .mul_rsp_tag      (mul_rsp_tag),
-        .div_req_valid    (div_req_valid),
-        .div_req_ready    (div_req_ready),
-        .div_req_num      (div_req_num),
-        .div_req_den      (div_req_den),
-        .div_req_tag      (div_req_tag),
-        .div_rsp_valid    (div_rsp_valid),
-        .div_rsp_quot     (div_rsp_quot),
-        .div_rsp_ovf      (div_rsp_ovf),
-        .div_rsp_tag      (div_rsp_tag),
-        .delay_valid      (delay_valid),
-        .nrr_valid        (nrr_valid),
-        .delay_value      (link_delay),
-        .nrr_value        (nrr),
-        .gate_count       (gate_count),
-        .outlier_inc      (outlier_inc)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .port_rst            (port_rst),
+        .port_epoch          (port_epoch),
+        .cfg_nrr_window      (cfg_nrr_window),
+        .cfg_gate            (cfg_gate),
+        .cfg_gate_limit      (cfg_gate_limit),
+        .cfg_select_min      (cfg_select_min),
+        .cfg_select_window   (cfg_select_window),
+        .select_write        (select_write),
+        .exchange_write      (exchange_write),
+        .exchange_write_port (exchange_write_port),
+        .exchange_write_index(exchange_write_index),
+        .exchange_write_data (exchange_write_data),
+        .exchange_valid      (exchange_valid),
+        .body_read           (body_read),
+        .body_read_port      (body_read_port),
+        .body_read_grant     (body_read_grant),
+        .body_read_data      (body_read_data),
+        .done_pend           (done_pend),
+        .done_take           (done_take),
+        .done_take_port      (done_take_port),
+        .mul_req_valid       (mul_req_valid),
+        .mul_req_ready       (mul_req_ready),
+        .mul_req_a           (mul_req_a),
+        .mul_req_b           (mul_req_b),
+        .mul_req_tag         (mul_req_tag),
+        .mul_rsp_valid       (mul_rsp_valid),
+        .mul_rsp_product     (mul_rsp_product),
+        .mul_rsp_tag         (mul_rsp_tag),
+        .div_req_valid       (div_req_valid),
+        .div_req_ready       (div_req_ready),
+        .div_req_num         (div_req_num),
+        .div_req_den         (div_req_den),
+        .div_req_tag         (div_req_tag),
+        .div_rsp_valid       (div_rsp_valid),
+        .div_rsp_quot        (div_rsp_quot),
+        .div_rsp_ovf         (div_rsp_ovf),
+        .div_rsp_tag         (div_rsp_tag),
+        .delay_valid         (delay_valid),
+        .nrr_valid           (nrr_valid),
+        .delay_value         (link_delay),
+        .nrr_value           (nrr),
+        .gate_count          (gate_count),
+        .outlier_inc         (outlier_inc)
     );
 
     // Merge counter events and status

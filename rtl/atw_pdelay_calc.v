@@ -4,7 +4,8 @@
 
 module atw_pdelay_calc #(
     parameter NUM_PORTS    = 4,
-    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter WORD_W       = 256
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -18,16 +19,23 @@ module atw_pdelay_calc #(
     input wire [ 2:0] cfg_select_window,
     input wire        select_write,
 
+    // Exchange words from the initiator
+    input wire                    exchange_write,
+    input wire [PORT_INDEX_W-1:0] exchange_write_port,
+    input wire [             1:0] exchange_write_index,
+    input wire [      WORD_W-1:0] exchange_write_data,
+    input wire [ 4*NUM_PORTS-1:0] exchange_valid,
+
+    // Follow_Up body read of the responder
+    input  wire                    body_read,
+    input  wire [PORT_INDEX_W-1:0] body_read_port,
+    output wire                    body_read_grant,
+    output wire [      WORD_W-1:0] body_read_data,
+
     // Completed exchanges
-    input  wire [           NUM_PORTS-1:0] done_pend,
-    output wire                            done_take,
-    output wire [        PORT_INDEX_W-1:0] done_take_port,
-    input  wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t1,
-    input  wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t2,
-    input  wire [        NUM_PORTS*48-1:0] done_t2_corr,
-    input  wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t3,
-    input  wire [        NUM_PORTS*48-1:0] done_t3_corr,
-    input  wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t4,
+    input  wire [   NUM_PORTS-1:0] done_pend,
+    output wire                    done_take,
+    output wire [PORT_INDEX_W-1:0] done_take_port,
 
     // Shared multiplier and divider
     output wire                        mul_req_valid,
@@ -68,6 +76,8 @@ module atw_pdelay_calc #(
     localparam RW = `ATW_RATE_W;
     localparam CW = 48;
     localparam XW = `ATW_PARTS_W;
+    localparam WINDOW_W = 7 * 48 + 6;
+    localparam REFERENCE_W = TW + WW + CW + 9;
 
     // Calculator states
     localparam [4:0] C_IDLE = 5'd0;
@@ -89,6 +99,7 @@ module atw_pdelay_calc #(
     localparam [4:0] C_NRR_CORR = 5'd16;
     localparam [4:0] C_NRR_FIT = 5'd17;
     localparam [4:0] C_DIV_REQ = 5'd18;
+    localparam [4:0] C_FETCH = 5'd19;
 
     reg         [                 4:0] state_reg;
     reg         [                 4:0] state_next;
@@ -108,6 +119,8 @@ module atw_pdelay_calc #(
     reg         [              WW-1:0] t3_next;
     reg         [              CW-1:0] t3_corr_reg;
     reg         [              CW-1:0] t3_corr_next;
+    reg                                two_step_reg;
+    reg                                two_step_next;
     reg         [              TW-1:0] t4_reg;
     reg         [              TW-1:0] t4_next;
     reg         [              XW-1:0] parts_a_reg;
@@ -162,8 +175,29 @@ module atw_pdelay_calc #(
     wire                               push_valid;
     wire                               sel_valid;
     wire signed [              IW-1:0] sel_value;
-    wire        [              NP-1:0] select_clear;
     wire                               rate_fit;
+    wire                               divide_load;
+    wire                               divide_written;
+    wire        [    PORT_INDEX_W-1:0] divide_written_port;
+    wire                               divide_read;
+    wire        [    PORT_INDEX_W-1:0] divide_read_port;
+    wire                               divide_read_grant;
+    wire                               divide_read_valid;
+    wire        [               127:0] divide_read_data;
+
+    // Records of the job port
+    wire                               job_start;
+    wire                               job_end;
+    wire                               exchange_return;
+    wire        [                 1:0] exchange_return_index;
+    wire        [          WORD_W-1:0] exchange_data;
+    wire                               mem_ready;
+    wire        [        WINDOW_W-1:0] window;
+    wire                               window_current;
+    wire        [        WINDOW_W-1:0] window_next;
+    wire        [     REFERENCE_W-1:0] reference;
+    wire                               reference_load;
+    wire        [     REFERENCE_W-1:0] reference_next;
 
     // State of the job port
     wire                               job_held;
@@ -229,29 +263,79 @@ module atw_pdelay_calc #(
         port_wide[PORT_INDEX_W-1:0] = port_reg;
     end
 
-    assign done_take      = (state_reg == C_IDLE) && pend_any;
-    assign done_take_port = pend_pick;
+    // Take the exchange once its words are read, unless a port reset dropped it
+    assign done_take      = (state_reg == C_FETCH) && mem_ready && done_pend[port_reg];
+    assign done_take_port = port_reg;
     assign job_live       = (epoch_reg == epoch_of(port_reg)) && !port_rst[port_reg];
     assign gate_limit     = {{(IW - 48) {1'b0}}, cfg_gate, 16'd0};
 
+    // Read the records as the job starts, write back as it ends
+    assign job_start      = (state_reg == C_IDLE) && pend_any;
+    assign job_end        = (state_reg != C_IDLE) && (state_next == C_IDLE);
+
+    atw_pdelay_mem #(
+        .NUM_PORTS   (NP),
+        .PORT_INDEX_W(PORT_INDEX_W),
+        .WINDOW_W    (WINDOW_W),
+        .REFERENCE_W (REFERENCE_W),
+        .WORD_W      (WORD_W)
+    ) u_mem (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .port_rst             (port_rst),
+        .port_epoch           (port_epoch),
+        .select_write         (select_write),
+        .exchange_write       (exchange_write),
+        .exchange_write_port  (exchange_write_port),
+        .exchange_write_index (exchange_write_index),
+        .exchange_write_data  (exchange_write_data),
+        .exchange_valid       (exchange_valid),
+        .body_read            (body_read),
+        .body_read_port       (body_read_port),
+        .body_read_grant      (body_read_grant),
+        .body_read_data       (body_read_data),
+        .job_start            (job_start),
+        .job_start_port       (pend_pick),
+        .job_end              (job_end),
+        .mem_ready            (mem_ready),
+        .exchange_return      (exchange_return),
+        .exchange_return_index(exchange_return_index),
+        .exchange_data        (exchange_data),
+        .window_load          (push_valid),
+        .window_next          (window_next),
+        .window               (window),
+        .window_current       (window_current),
+        .reference_load       (reference_load),
+        .reference_next       (reference_next),
+        .reference            (reference),
+        .divide_load          (divide_load),
+        .divide_next          ({ivl_b_reg[55:8], diff_reg[46:0], 33'd0}),
+        .divide_written       (divide_written),
+        .divide_written_port  (divide_written_port),
+        .divide_read          (divide_read),
+        .divide_read_port     (divide_read_port),
+        .divide_read_grant    (divide_read_grant),
+        .divide_read_valid    (divide_read_valid),
+        .divide_read_data     (divide_read_data)
+    );
+
     // Window selector ahead of the gate
-    assign push_valid     = (state_reg == C_SEL_PUSH);
-    assign select_clear   = port_rst | {NP{select_write}};
+    assign push_valid = (state_reg == C_SEL_PUSH);
 
     atw_pdelay_select #(
-        .NUM_PORTS   (NP),
-        .PORT_INDEX_W(PORT_INDEX_W)
+        .WINDOW_W(WINDOW_W)
     ) u_select (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .port_clear(select_clear),
-        .cfg_min   (cfg_select_min),
-        .cfg_window(cfg_select_window),
-        .push_valid(push_valid),
-        .push_port (port_reg),
-        .push_value(mean_reg),
-        .sel_valid (sel_valid),
-        .sel_value (sel_value)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg_min       (cfg_select_min),
+        .cfg_window    (cfg_select_window),
+        .push_valid    (push_valid),
+        .push_value    (mean_reg),
+        .window        (window),
+        .window_current(window_current),
+        .window_next   (window_next),
+        .sel_valid     (sel_valid),
+        .sel_value     (sel_value)
     );
 
     // Sequence one exchange
@@ -265,6 +349,7 @@ module atw_pdelay_calc #(
         t3_next         = t3_reg;
         t3_corr_next    = t3_corr_reg;
         t4_next         = t4_reg;
+        two_step_next   = two_step_reg;
         parts_a_next    = parts_a_reg;
         parts_b_next    = parts_b_reg;
         sec_ns_a_next   = sec_ns_a_reg;
@@ -289,18 +374,42 @@ module atw_pdelay_calc #(
             mul_valid_next = 1'b0;
         end
 
+        // Unpack the exchange words, a one-step responder gives t3 from t2
+        if (exchange_return) begin
+            case (exchange_return_index)
+                2'd0: begin
+                    t1_next = exchange_data[TW-1:0];
+                end
+                2'd1: begin
+                    t4_next       = exchange_data[TW-1:0];
+                    t2_next       = exchange_data[TW+:WW];
+                    two_step_next = exchange_data[TW+WW+CW];
+                    t2_corr_next  = exchange_data[TW+WW+CW] ? exchange_data[TW+WW+:CW] : {CW{1'b0}};
+                    t3_next       = exchange_data[TW+:WW];
+                    t3_corr_next  = exchange_data[TW+WW+:CW];
+                end
+                default: begin
+                    if (two_step_reg) begin
+                        t3_next      = exchange_data[WW-1:0];
+                        t3_corr_next = exchange_data[WW+:CW];
+                    end
+                end
+            endcase
+        end
+
         case (state_reg)
             C_IDLE: begin
                 if (pend_any) begin
-                    port_next    = pend_pick;
-                    epoch_next   = epoch_of(pend_pick);
-                    t1_next      = done_t1[pend_pick*TW+:TW];
-                    t2_next      = done_t2[pend_pick*WW+:WW];
-                    t2_corr_next = done_t2_corr[pend_pick*CW+:CW];
-                    t3_next      = done_t3[pend_pick*WW+:WW];
-                    t3_corr_next = done_t3_corr[pend_pick*CW+:CW];
-                    t4_next      = done_t4[pend_pick*TW+:TW];
-                    state_next   = C_PARTS;
+                    port_next  = pend_pick;
+                    epoch_next = epoch_of(pend_pick);
+                    state_next = C_FETCH;
+                end
+            end
+
+            // Wait for the exchange words and the result record
+            C_FETCH: begin
+                if (mem_ready) begin
+                    state_next = done_pend[port_reg] ? C_PARTS : C_IDLE;
                 end
             end
 
@@ -461,51 +570,61 @@ module atw_pdelay_calc #(
         && ((diff_reg[IW-1:46] == 18'd0) || (&diff_reg[IW-1:46]));
 
     // Queue epsilon = (dt3 - dt4) x 2^41 / dt4 with dt4 taken in 2^-8 ns
+    assign divide_load = (state_reg == C_DIV_REQ) && job_live && rate_fit;
+
     atw_pdelay_store #(
         .NUM_PORTS   (NP),
-        .PORT_INDEX_W(PORT_INDEX_W)
+        .PORT_INDEX_W(PORT_INDEX_W),
+        .REFERENCE_W (REFERENCE_W)
     ) u_store (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .port_rst       (port_rst),
-        .port_epoch     (port_epoch),
-        .cfg_nrr_window (cfg_nrr_window),
-        .cfg_gate_limit (cfg_gate_limit),
-        .job_port       (port_reg),
-        .job_gate       ((state_reg == C_GATE) && job_live),
-        .job_reject     (reject_reg),
-        .job_spread_far (spread_far_reg),
-        .job_chosen     (chosen_reg),
-        .job_ref_step   (state_reg == C_NRR_PARTS),
-        .job_t3         (t3_reg),
-        .job_t3_corr    (t3_corr_reg),
-        .job_t4         (t4_reg),
-        .job_div        ((state_reg == C_DIV_REQ) && job_live && rate_fit),
-        .job_div_num    ({diff_reg[46:0], 33'd0}),
-        .job_div_den    (ivl_b_reg[55:8]),
-        .job_held       (job_held),
-        .job_delay_valid(job_delay_valid),
-        .job_delay      (job_delay),
-        .job_nrr        (job_nrr),
-        .job_ref_valid  (job_ref_valid),
-        .job_ref_t3     (job_ref_t3),
-        .job_ref_t3_corr(job_ref_t3_corr),
-        .job_ref_t4     (job_ref_t4),
-        .div_req_valid  (div_req_valid),
-        .div_req_ready  (div_req_ready),
-        .div_req_num    (div_req_num),
-        .div_req_den    (div_req_den),
-        .div_req_tag    (div_req_tag),
-        .div_rsp_valid  (div_rsp_valid),
-        .div_rsp_quot   (div_rsp_quot),
-        .div_rsp_ovf    (div_rsp_ovf),
-        .div_rsp_tag    (div_rsp_tag),
-        .delay_valid    (delay_valid),
-        .nrr_valid      (nrr_valid),
-        .delay_value    (delay_value),
-        .nrr_value      (nrr_value),
-        .gate_count     (gate_count),
-        .outlier_inc    (outlier_inc)
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .port_rst           (port_rst),
+        .port_epoch         (port_epoch),
+        .cfg_nrr_window     (cfg_nrr_window),
+        .cfg_gate_limit     (cfg_gate_limit),
+        .job_port           (port_reg),
+        .job_gate           ((state_reg == C_GATE) && job_live),
+        .job_reject         (reject_reg),
+        .job_spread_far     (spread_far_reg),
+        .job_chosen         (chosen_reg),
+        .job_ref_step       (state_reg == C_NRR_PARTS),
+        .job_t3             (t3_reg),
+        .job_t3_corr        (t3_corr_reg),
+        .job_t4             (t4_reg),
+        .divide_written     (divide_written),
+        .divide_written_port(divide_written_port),
+        .divide_read        (divide_read),
+        .divide_read_port   (divide_read_port),
+        .divide_read_grant  (divide_read_grant),
+        .divide_read_valid  (divide_read_valid),
+        .divide_read_data   (divide_read_data),
+        .job_held           (job_held),
+        .job_delay_valid    (job_delay_valid),
+        .job_delay          (job_delay),
+        .job_nrr            (job_nrr),
+        .job_ref_valid      (job_ref_valid),
+        .job_ref_t3         (job_ref_t3),
+        .job_ref_t3_corr    (job_ref_t3_corr),
+        .job_ref_t4         (job_ref_t4),
+        .reference          (reference),
+        .reference_load     (reference_load),
+        .reference_next     (reference_next),
+        .div_req_valid      (div_req_valid),
+        .div_req_ready      (div_req_ready),
+        .div_req_num        (div_req_num),
+        .div_req_den        (div_req_den),
+        .div_req_tag        (div_req_tag),
+        .div_rsp_valid      (div_rsp_valid),
+        .div_rsp_quot       (div_rsp_quot),
+        .div_rsp_ovf        (div_rsp_ovf),
+        .div_rsp_tag        (div_rsp_tag),
+        .delay_valid        (delay_valid),
+        .nrr_valid          (nrr_valid),
+        .delay_value        (delay_value),
+        .nrr_value          (nrr_value),
+        .gate_count         (gate_count),
+        .outlier_inc        (outlier_inc)
     );
 
     // Control registers
@@ -531,6 +650,7 @@ module atw_pdelay_calc #(
         t3_reg         <= t3_next;
         t3_corr_reg    <= t3_corr_next;
         t4_reg         <= t4_next;
+        two_step_reg   <= two_step_next;
         parts_a_reg    <= parts_a_next;
         parts_b_reg    <= parts_b_next;
         sec_ns_a_reg   <= sec_ns_a_next;

@@ -5,7 +5,8 @@
 module atw_pdelay_init #(
     parameter NUM_PORTS    = 4,
     parameter NUM_CNT      = 10,
-    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter WORD_W       = 256
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -48,16 +49,17 @@ module atw_pdelay_init #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_req_data,
     input  wire [             NUM_PORTS-1:0] m_req_ready,
 
+    // Exchange words to the record memory
+    output reg                     exchange_write,
+    output wire [PORT_INDEX_W-1:0] exchange_write_port,
+    output reg  [             1:0] exchange_write_index,
+    output reg  [      WORD_W-1:0] exchange_write_data,
+    output wire [ 3*NUM_PORTS-1:0] exchange_valid,
+
     // Completed exchanges for the calculator
-    output wire [           NUM_PORTS-1:0] done_pend,
-    input  wire                            done_take,
-    input  wire [        PORT_INDEX_W-1:0] done_take_port,
-    output wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t1,
-    output wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t2,
-    output wire [        NUM_PORTS*48-1:0] done_t2_corr,
-    output wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t3,
-    output wire [        NUM_PORTS*48-1:0] done_t3_corr,
-    output wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t4,
+    output wire [   NUM_PORTS-1:0] done_pend,
+    input  wire                    done_take,
+    input  wire [PORT_INDEX_W-1:0] done_take_port,
 
     // Published results
     input wire [           NUM_PORTS-1:0] delay_valid,
@@ -109,18 +111,6 @@ module atw_pdelay_init #(
     reg  [            15:0] ex_seq_next     [0:NP-1];
     reg  [             3:0] ex_slot_reg     [0:NP-1];
     reg  [             3:0] ex_slot_next    [0:NP-1];
-    reg  [          TW-1:0] t1_reg          [0:NP-1];
-    reg  [          TW-1:0] t1_next         [0:NP-1];
-    reg  [          TW-1:0] t4_reg          [0:NP-1];
-    reg  [          TW-1:0] t4_next         [0:NP-1];
-    reg  [          WW-1:0] t2_reg          [0:NP-1];
-    reg  [          WW-1:0] t2_next         [0:NP-1];
-    reg  [          CW-1:0] t2_corr_reg     [0:NP-1];
-    reg  [          CW-1:0] t2_corr_next    [0:NP-1];
-    reg  [          WW-1:0] t3_reg          [0:NP-1];
-    reg  [          WW-1:0] t3_next         [0:NP-1];
-    reg  [          CW-1:0] t3_corr_reg     [0:NP-1];
-    reg  [          CW-1:0] t3_corr_next    [0:NP-1];
     reg  [         IDW-1:0] resp_id_reg     [0:NP-1];
     reg  [         IDW-1:0] resp_id_next    [0:NP-1];
 
@@ -159,6 +149,10 @@ module atw_pdelay_init #(
     reg                     irq_capable_reg;
     reg                     irq_multi_reg;
     reg                     irq_multi_next;
+
+    // Accepted Pdelay_Resp and Pdelay_Resp_Follow_Up
+    reg                     resp_take;
+    reg                     fu_take;
 
     // Timer scan
     reg  [          NP-1:0] timeout_due;
@@ -245,6 +239,8 @@ module atw_pdelay_init #(
 
         count_next     = {NP * NUM_CNT{1'b0}};
         irq_multi_next = 1'b0;
+        resp_take      = 1'b0;
+        fu_take        = 1'b0;
         ex_open_next   = ex_open_reg;
         ex_done_next   = ex_done_reg;
         have_t1_next   = have_t1_reg;
@@ -259,12 +255,6 @@ module atw_pdelay_init #(
         for (p = 0; p < NP; p = p + 1) begin
             ex_seq_next[p]     = ex_seq_reg[p];
             ex_slot_next[p]    = ex_slot_reg[p];
-            t1_next[p]         = t1_reg[p];
-            t2_next[p]         = t2_reg[p];
-            t2_corr_next[p]    = t2_corr_reg[p];
-            t3_next[p]         = t3_reg[p];
-            t3_corr_next[p]    = t3_corr_reg[p];
-            t4_next[p]         = t4_reg[p];
             resp_id_next[p]    = resp_id_reg[p];
             lost_next[p]       = lost_reg[p];
             multi_next[p]      = multi_reg[p];
@@ -287,7 +277,6 @@ module atw_pdelay_init #(
 
             // Take t1 from the record
             if (rec_hit[p]) begin
-                t1_next[p]      = rec_ts;
                 have_t1_next[p] = 1'b1;
                 complete        = have_resp_reg[p] && have_fu_reg[p];
             end
@@ -310,18 +299,11 @@ module atw_pdelay_init #(
                                 pause_at_next[p] = now_reg + cfg_pause;
                             end
                         end else if (ex_open_reg[p] && id_match) begin
+                            resp_take         = 1'b1;
                             have_resp_next[p] = 1'b1;
-                            t4_next[p]        = desc_ts;
-                            t2_next[p]        = desc_body_ts;
                             resp_id_next[p]   = desc_src_id;
                             two_step_next[p]  = desc_two_step;
-                            if (desc_two_step) begin
-                                t2_corr_next[p] = desc_corr;
-                            end else begin
-                                // Rebuild t3 of a one-step responder from t2 and the turnaround
-                                t2_corr_next[p] = {CW{1'b0}};
-                                t3_next[p]      = desc_body_ts;
-                                t3_corr_next[p] = desc_corr;
+                            if (!desc_two_step) begin
                                 have_fu_next[p] = 1'b1;
                                 complete        = have_t1_reg[p];
                             end
@@ -332,9 +314,8 @@ module atw_pdelay_init #(
                         count_next[p*NUM_CNT+CNT_RX_RESP_FU] = 1'b1;
                         if (ex_open_reg[p] && id_match && have_resp_reg[p] && two_step_reg[p]
                             && !have_fu_reg[p] && (desc_src_id == resp_id_reg[p])) begin
+                            fu_take         = 1'b1;
                             have_fu_next[p] = 1'b1;
-                            t3_next[p]      = desc_body_ts;
-                            t3_corr_next[p] = desc_corr;
                             complete        = have_t1_reg[p];
                         end
                     end
@@ -411,6 +392,34 @@ module atw_pdelay_init #(
         end
     end
 
+    // Write the times of an item into the exchange record of its port. The
+    // words of an exchange are written only while it is open, so they never
+    // change while the calculator reads them.
+    always @(*) begin
+        exchange_write       = 1'b0;
+        exchange_write_index = 2'd0;
+        exchange_write_data  = {WORD_W{1'b0}};
+
+        if (|rec_hit) begin
+            exchange_write              = 1'b1;
+            exchange_write_data[TW-1:0] = rec_ts;
+        end
+
+        if (resp_take) begin
+            exchange_write                  = 1'b1;
+            exchange_write_index            = 2'd1;
+            exchange_write_data[TW+WW+CW:0] = {desc_two_step, desc_corr, desc_body_ts, desc_ts};
+        end
+
+        if (fu_take) begin
+            exchange_write                 = 1'b1;
+            exchange_write_index           = 2'd2;
+            exchange_write_data[WW+CW-1:0] = {desc_corr, desc_body_ts};
+        end
+    end
+
+    assign exchange_write_port = item_port;
+
     // Decide asCapable
     always @(*) begin : capable_decide
         integer p;
@@ -484,12 +493,6 @@ module atw_pdelay_init #(
         integer p;
 
         for (p = 0; p < NP; p = p + 1) begin
-            t1_reg[p]        <= t1_next[p];
-            t2_reg[p]        <= t2_next[p];
-            t2_corr_reg[p]   <= t2_corr_next[p];
-            t3_reg[p]        <= t3_next[p];
-            t3_corr_reg[p]   <= t3_corr_next[p];
-            t4_reg[p]        <= t4_next[p];
             resp_id_reg[p]   <= resp_id_next[p];
             req_epoch_reg[p] <= req_epoch_next[p];
             req_log_reg[p]   <= req_log_next[p];
@@ -521,12 +524,10 @@ module atw_pdelay_init #(
                 .word        (m_req_data[g*QW+:QW])
             );
 
-            assign done_t1[g*TW+:TW] = t1_reg[g];
-            assign done_t2[g*WW+:WW] = t2_reg[g];
-            assign done_t2_corr[g*CW+:CW] = t2_corr_reg[g];
-            assign done_t3[g*WW+:WW] = t3_reg[g];
-            assign done_t3_corr[g*CW+:CW] = t3_corr_reg[g];
-            assign done_t4[g*TW+:TW] = t4_reg[g];
+            // A one-step exchange has no Pdelay_Resp_Follow_Up word
+            assign exchange_valid[g*3+:3] = {
+                have_fu_reg[g] && two_step_reg[g], have_resp_reg[g], have_t1_reg[g]
+            };
             assign port_health[g*24+:24] = {
                 multi_reg[g], lost_reg[g], 3'd0, paused_reg[g], blocked_reg[g], 3'd0
             };

@@ -5,7 +5,8 @@
 module atw_pdelay_resp #(
     parameter NUM_PORTS    = 4,
     parameter NUM_CNT      = 10,
-    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter WORD_W       = 256
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -36,6 +37,15 @@ module atw_pdelay_resp #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_rfu_data,
     input  wire [             NUM_PORTS-1:0] m_rfu_ready,
 
+    // Follow_Up word to the record memory and its read for the body
+    output reg                     rfu_write,
+    output reg  [      WORD_W-1:0] rfu_write_data,
+    output wire [   NUM_PORTS-1:0] rfu_word_valid,
+    output wire                    body_read,
+    output wire [PORT_INDEX_W-1:0] body_read_port,
+    input  wire                    body_read_grant,
+    input  wire [      WORD_W-1:0] body_read_data,
+
     // Bodies to the ports
     output wire                   m_body_valid,
     output wire [`ATW_PORT_W-1:0] m_body_port,
@@ -62,61 +72,65 @@ module atw_pdelay_resp #(
     localparam CNT_REQ_REPEAT = 9;
 
     // Pdelay_Resp per port
-    reg  [          NP-1:0] rsp_wait_reg;
-    reg  [          NP-1:0] rsp_wait_next;
-    reg  [          NP-1:0] rsp_answered_reg;
-    reg  [          NP-1:0] rsp_answered_next;
-    reg  [          NP-1:0] rsp_one_step_reg;
-    reg  [          NP-1:0] rsp_one_step_next;
-    reg  [            15:0] rsp_seq_reg       [0:NP-1];
-    reg  [            15:0] rsp_seq_next      [0:NP-1];
-    reg  [             3:0] rsp_slot_reg      [0:NP-1];
-    reg  [             3:0] rsp_slot_next     [0:NP-1];
-    reg  [         IDW-1:0] rsp_req_id_reg    [0:NP-1];
-    reg  [         IDW-1:0] rsp_req_id_next   [0:NP-1];
-    reg  [          TW-1:0] rsp_ts_reg        [0:NP-1];
-    reg  [          TW-1:0] rsp_ts_next       [0:NP-1];
-    reg  [          EW-1:0] rsp_epoch_reg     [0:NP-1];
-    reg  [          EW-1:0] rsp_epoch_next    [0:NP-1];
+    reg  [           NP-1:0] rsp_wait_reg;
+    reg  [           NP-1:0] rsp_wait_next;
+    reg  [           NP-1:0] rsp_answered_reg;
+    reg  [           NP-1:0] rsp_answered_next;
+    reg  [           NP-1:0] rsp_one_step_reg;
+    reg  [           NP-1:0] rsp_one_step_next;
+    reg  [             15:0] rsp_seq_reg       [0:NP-1];
+    reg  [             15:0] rsp_seq_next      [0:NP-1];
+    reg  [              3:0] rsp_slot_reg      [0:NP-1];
+    reg  [              3:0] rsp_slot_next     [0:NP-1];
+    reg  [          IDW-1:0] rsp_req_id_reg    [0:NP-1];
+    reg  [          IDW-1:0] rsp_req_id_next   [0:NP-1];
+    reg  [           TW-1:0] rsp_ts_reg        [0:NP-1];
+    reg  [           TW-1:0] rsp_ts_next       [0:NP-1];
+    reg  [           EW-1:0] rsp_epoch_reg     [0:NP-1];
+    reg  [           EW-1:0] rsp_epoch_next    [0:NP-1];
 
     // Pdelay_Resp_Follow_Up per port
-    reg  [            15:0] rfu_seq_reg       [0:NP-1];
-    reg  [            15:0] rfu_seq_next      [0:NP-1];
-    reg  [             3:0] rfu_slot_reg      [0:NP-1];
-    reg  [             3:0] rfu_slot_next     [0:NP-1];
-    reg  [         IDW-1:0] rfu_req_id_reg    [0:NP-1];
-    reg  [         IDW-1:0] rfu_req_id_next   [0:NP-1];
-    reg  [          TW-1:0] rfu_ts_reg        [0:NP-1];
-    reg  [          TW-1:0] rfu_ts_next       [0:NP-1];
-    reg  [          EW-1:0] rfu_epoch_reg     [0:NP-1];
-    reg  [          EW-1:0] rfu_epoch_next    [0:NP-1];
+    reg  [             15:0] rfu_seq_reg       [0:NP-1];
+    reg  [             15:0] rfu_seq_next      [0:NP-1];
+    reg  [              3:0] rfu_slot_reg      [0:NP-1];
+    reg  [              3:0] rfu_slot_next     [0:NP-1];
+    reg  [           NP-1:0] rfu_word_reg;
+    reg  [           NP-1:0] rfu_word_next;
+    reg  [           EW-1:0] rfu_epoch_reg     [0:NP-1];
+    reg  [           EW-1:0] rfu_epoch_next    [0:NP-1];
 
     // Request valid flags and events
-    reg  [          NP-1:0] resp_valid_reg;
-    reg  [          NP-1:0] resp_valid_next;
-    reg  [          NP-1:0] rfu_valid_reg;
-    reg  [          NP-1:0] rfu_valid_next;
-    reg  [  NP*NUM_CNT-1:0] count_reg;
-    reg  [  NP*NUM_CNT-1:0] count_next;
+    reg  [           NP-1:0] resp_valid_reg;
+    reg  [           NP-1:0] resp_valid_next;
+    reg  [           NP-1:0] rfu_valid_reg;
+    reg  [           NP-1:0] rfu_valid_next;
+    reg  [   NP*NUM_CNT-1:0] count_reg;
+    reg  [   NP*NUM_CNT-1:0] count_next;
 
     // Bodies still to be written, Pdelay_Resp first
-    reg  [        2*NP-1:0] body_due_reg;
-    reg  [        2*NP-1:0] body_due_next;
-    wire                    body_busy;
-    wire                    body_found;
-    wire [$clog2(2*NP)-1:0] body_pick;
+    reg  [         2*NP-1:0] body_due_reg;
+    reg  [         2*NP-1:0] body_due_next;
+    wire                     body_busy;
+    wire                     body_found;
+    wire [ $clog2(2*NP)-1:0] body_pick;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [$clog2(2*NP)-1:0] body_entry;
+    wire [ $clog2(2*NP)-1:0] body_entry;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [          PW-1:0] body_port;
-    wire                    body_rfu;
-    wire [       NP*WW-1:0] resp_body_all;
-    wire [       NP*WW-1:0] rfu_body_all;
-    wire [       NP*64-1:0] resp_corr_all;
-    wire [       NP*64-1:0] rfu_corr_all;
-    wire [          PW-1:0] stage_port;
-    reg  [ `ATW_BODY_W-1:0] body;
-    reg  [            63:0] body_corr;
+    wire [           PW-1:0] body_port;
+    wire                     body_rfu;
+    wire [        NP*WW-1:0] resp_body_all;
+    wire [        NP*64-1:0] resp_corr_all;
+    wire [           PW-1:0] stage_port;
+    wire                     resp_load;
+    reg                      fetch_reg;
+    reg  [           PW-1:0] fetch_port_reg;
+    wire [           TW-1:0] fetch_ts;
+    wire [          IDW-1:0] fetch_req_id;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [WORD_W-IDW-TW-1:0] body_read_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [  `ATW_BODY_W-1:0] body;
+    reg  [             63:0] body_corr;
 
     // Next state of every port
     always @(*) begin : port_next
@@ -126,6 +140,7 @@ module atw_pdelay_resp #(
         reg     one_step_rec;
 
         count_next        = {NP * NUM_CNT{1'b0}};
+        rfu_word_next     = rfu_word_reg;
         rsp_wait_next     = rsp_wait_reg;
         rsp_answered_next = rsp_answered_reg;
         rsp_one_step_next = rsp_one_step_reg;
@@ -133,8 +148,8 @@ module atw_pdelay_resp #(
         rfu_valid_next    = rfu_valid_reg;
         body_due_next     = body_due_reg;
 
-        // Hand the picked body to the writer
-        if (body_found && !body_busy) begin
+        // Hand the picked body to the writer, a Follow_Up body once its read is granted
+        if (resp_load || body_read_grant) begin
             body_due_next[body_pick] = 1'b0;
         end
 
@@ -146,8 +161,6 @@ module atw_pdelay_resp #(
             rsp_epoch_next[p] = rsp_epoch_reg[p];
             rfu_seq_next[p] = rfu_seq_reg[p];
             rfu_slot_next[p] = rfu_slot_reg[p];
-            rfu_req_id_next[p] = rfu_req_id_reg[p];
-            rfu_ts_next[p] = rfu_ts_reg[p];
             rfu_epoch_next[p] = rfu_epoch_reg[p];
 
             item_here = (item_port == p[PORT_INDEX_W-1:0]);
@@ -175,9 +188,8 @@ module atw_pdelay_resp #(
                         body_due_next[NP+p] = 1'b1;
                         rfu_seq_next[p]     = rsp_seq_reg[p];
                         rfu_slot_next[p]    = rsp_slot_reg[p];
-                        rfu_req_id_next[p]  = rsp_req_id_reg[p];
-                        rfu_ts_next[p]      = rec_ts;
                         rfu_epoch_next[p]   = item_epoch;
+                        rfu_word_next[p]    = 1'b1;
                     end
                 end else if (!one_step_rec) begin
                     count_next[p*NUM_CNT+CNT_REC_MISMATCH] = 1'b1;
@@ -212,8 +224,19 @@ module atw_pdelay_resp #(
                 rfu_valid_next[p]    = 1'b0;
                 body_due_next[p]     = 1'b0;
                 body_due_next[NP+p]  = 1'b0;
+                rfu_word_next[p]     = 1'b0;
             end
         end
+    end
+
+    // Write the Follow_Up word of the port whose record came. Kept apart from
+    // the port state, which waits on the grant of the body read.
+    always @(*) begin
+        rfu_write = rec_take && rec_live && rec_is_resp && !init_rec_hit[item_port]
+            && (rec_slot == rsp_slot_reg[item_port]) && (rec_seq == rsp_seq_reg[item_port])
+            && rsp_wait_reg[item_port] && !rfu_valid_reg[item_port];
+        rfu_write_data = {WORD_W{1'b0}};
+        rfu_write_data[IDW+TW-1:0] = {rsp_req_id_reg[item_port], rec_ts};
     end
 
     // Control registers
@@ -228,6 +251,8 @@ module atw_pdelay_resp #(
             rfu_valid_reg    <= {NP{1'b0}};
             body_due_reg     <= {2 * NP{1'b0}};
             count_reg        <= {NP * NUM_CNT{1'b0}};
+            rfu_word_reg     <= {NP{1'b0}};
+            fetch_reg        <= 1'b0;
             for (p = 0; p < NP; p = p + 1) begin
                 rsp_slot_reg[p] <= 4'd0;
             end
@@ -239,6 +264,8 @@ module atw_pdelay_resp #(
             rfu_valid_reg    <= rfu_valid_next;
             body_due_reg     <= body_due_next;
             count_reg        <= count_next;
+            rfu_word_reg     <= rfu_word_next;
+            fetch_reg        <= body_read_grant;
             for (p = 0; p < NP; p = p + 1) begin
                 rsp_slot_reg[p] <= rsp_slot_next[p];
             end
@@ -256,8 +283,6 @@ module atw_pdelay_resp #(
             rsp_epoch_reg[p]  <= rsp_epoch_next[p];
             rfu_seq_reg[p]    <= rfu_seq_next[p];
             rfu_slot_reg[p]   <= rfu_slot_next[p];
-            rfu_req_id_reg[p] <= rfu_req_id_next[p];
-            rfu_ts_reg[p]     <= rfu_ts_next[p];
             rfu_epoch_reg[p]  <= rfu_epoch_next[p];
         end
     end
@@ -267,17 +292,13 @@ module atw_pdelay_resp #(
     generate
         for (g = 0; g < NP; g = g + 1) begin : g_port
             wire [TW-1:0] rsp_ts;
-            wire [TW-1:0] rfu_ts;
             wire [WW-1:0] rsp_body_ts;
-            wire [WW-1:0] rfu_body_ts;
             wire [  15:0] rsp_flags;
             wire [  63:0] rsp_corr;
             wire [TW-1:0] rsp_ref;
 
             assign rsp_ts = rsp_ts_reg[g];
-            assign rfu_ts = rfu_ts_reg[g];
             assign rsp_body_ts = {rsp_ts[`ATW_TS_SEC], 2'b00, rsp_ts[`ATW_TS_NS]};
-            assign rfu_body_ts = {rfu_ts[`ATW_TS_SEC], 2'b00, rfu_ts[`ATW_TS_NS]};
 
             // The editor adds departure - REF, so REF is t2 without its fraction
             assign rsp_flags = rsp_one_step_reg[g] ? 16'd0 : (16'd1 << `ATW_FLAG_TWO_STEP);
@@ -286,9 +307,7 @@ module atw_pdelay_resp #(
                 {rsp_ts[`ATW_TS_SEC], rsp_ts[`ATW_TS_NS], 16'd0} : {TW{1'b0}};
 
             assign resp_body_all[g*WW+:WW] = rsp_body_ts;
-            assign rfu_body_all[g*WW+:WW] = rfu_body_ts;
             assign resp_corr_all[g*64+:64] = rsp_corr;
-            assign rfu_corr_all[g*64+:64] = {48'd0, rfu_ts[`ATW_TS_FRAC]};
 
             atw_pdelay_txreq u_resp_word (
                 .msg_type    (`ATW_MSG_PDELAY_RESP),
@@ -318,7 +337,9 @@ module atw_pdelay_resp #(
         end
     endgenerate
 
-    // Write each response body from the fields held while its request waits
+    // Write each response body while its request waits. A Pdelay_Resp body
+    // comes from the flops, a Follow_Up body from its word in the record
+    // memory one cycle after the read is granted.
     atw_pick_lowest #(
         .N(2 * NP)
     ) u_body_pick (
@@ -327,15 +348,27 @@ module atw_pdelay_resp #(
         .index  (body_pick)
     );
 
-    assign body_rfu   = ({{(32 - $clog2(2 * NP)) {1'b0}}, body_pick} >= NP);
-    assign body_entry = body_rfu ? body_pick - NP[$clog2(2*NP)-1:0] : body_pick;
-    assign body_port  = body_entry[PW-1:0];
+    assign body_rfu                 = ({{(32 - $clog2(2 * NP)) {1'b0}}, body_pick} >= NP);
+    assign body_entry               = body_rfu ? body_pick - NP[$clog2(2*NP)-1:0] : body_pick;
+    assign body_port                = body_entry[PW-1:0];
+
+    assign resp_load                = body_found && !body_rfu && !body_busy && !fetch_reg;
+    assign body_read                = body_found && body_rfu && !body_busy && !fetch_reg;
+    assign body_read_port           = body_port;
+    assign {fetch_req_id, fetch_ts} = body_read_data[IDW+TW-1:0];
+    assign body_read_unused         = body_read_data[WORD_W-1:IDW+TW];
+
+    always @(posedge clk) begin
+        if (body_read_grant) begin
+            fetch_port_reg <= body_port;
+        end
+    end
 
     always @(*) begin
         body = {`ATW_BODY_W{1'b0}};
-        if (body_rfu) begin
-            body[159:0] = {rfu_req_id_reg[body_port], rfu_body_all[body_port*WW+:WW]};
-            body_corr   = rfu_corr_all[body_port*64+:64];
+        if (fetch_reg) begin
+            body[159:0] = {fetch_req_id, fetch_ts[`ATW_TS_SEC], 2'b00, fetch_ts[`ATW_TS_NS]};
+            body_corr   = {48'd0, fetch_ts[`ATW_TS_FRAC]};
         end else begin
             body[159:0] = {rsp_req_id_reg[body_port], resp_body_all[body_port*WW+:WW]};
             body_corr   = resp_corr_all[body_port*64+:64];
@@ -348,9 +381,9 @@ module atw_pdelay_resp #(
         .clk            (clk),
         .rst_n          (rst_n),
         .port_rst       (port_rst),
-        .load           (body_found && !body_busy),
-        .load_port      (body_port),
-        .load_line      (body_rfu ? LINE_RFU : LINE_RESP),
+        .load           (resp_load || (fetch_reg && rfu_word_reg[fetch_port_reg])),
+        .load_port      (fetch_reg ? fetch_port_reg : body_port),
+        .load_line      (fetch_reg ? LINE_RFU : LINE_RESP),
         .load_origin_now(1'b0),
         .load_body      (body),
         .load_corr      (body_corr),
@@ -361,9 +394,10 @@ module atw_pdelay_resp #(
         .m_ready        (m_body_ready)
     );
 
-    assign m_body_port  = {{(`ATW_PORT_W - PW) {1'b0}}, stage_port};
-    assign m_resp_valid = resp_valid_reg;
-    assign m_rfu_valid  = rfu_valid_reg;
-    assign count_inc    = count_reg;
+    assign m_body_port    = {{(`ATW_PORT_W - PW) {1'b0}}, stage_port};
+    assign m_resp_valid   = resp_valid_reg;
+    assign m_rfu_valid    = rfu_valid_reg;
+    assign rfu_word_valid = rfu_word_reg;
+    assign count_inc      = count_reg;
 
 endmodule

@@ -5,7 +5,8 @@
 module atw_pdelay_seq #(
     parameter NUM_PORTS    = 4,
     parameter NUM_CNT      = 10,
-    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter WORD_W       = 256
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -50,16 +51,21 @@ module atw_pdelay_seq #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_req_data,
     input  wire [             NUM_PORTS-1:0] m_req_ready,
 
+    // Exchange words to the record memory
+    output wire                    exchange_write,
+    output wire [PORT_INDEX_W-1:0] exchange_write_port,
+    output wire [             1:0] exchange_write_index,
+    output wire [      WORD_W-1:0] exchange_write_data,
+    output wire [ 4*NUM_PORTS-1:0] exchange_valid,
+    output wire                    body_read,
+    output wire [PORT_INDEX_W-1:0] body_read_port,
+    input  wire                    body_read_grant,
+    input  wire [      WORD_W-1:0] body_read_data,
+
     // Completed exchanges for the calculator
-    output wire [           NUM_PORTS-1:0] done_pend,
-    input  wire                            done_take,
-    input  wire [        PORT_INDEX_W-1:0] done_take_port,
-    output wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t1,
-    output wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t2,
-    output wire [        NUM_PORTS*48-1:0] done_t2_corr,
-    output wire [NUM_PORTS*`ATW_WTS_W-1:0] done_t3,
-    output wire [        NUM_PORTS*48-1:0] done_t3_corr,
-    output wire [ NUM_PORTS*`ATW_TS_W-1:0] done_t4,
+    output wire [   NUM_PORTS-1:0] done_pend,
+    input  wire                    done_take,
+    input  wire [PORT_INDEX_W-1:0] done_take_port,
 
     // Published results
     input wire [           NUM_PORTS-1:0] delay_valid,
@@ -115,6 +121,13 @@ module atw_pdelay_seq #(
 
     // Initiator and responder
     wire [           NP-1:0] init_rec_hit;
+    wire                     init_write;
+    wire [              1:0] init_write_index;
+    wire [       WORD_W-1:0] init_write_data;
+    wire [         3*NP-1:0] init_valid;
+    wire                     rfu_write;
+    wire [       WORD_W-1:0] rfu_write_data;
+    wire [           NP-1:0] rfu_word_valid;
     wire [   NP*NUM_CNT-1:0] init_count_inc;
     wire [   NP*NUM_CNT-1:0] resp_count_inc;
 
@@ -153,97 +166,117 @@ module atw_pdelay_seq #(
     atw_pdelay_init #(
         .NUM_PORTS   (NP),
         .NUM_CNT     (NUM_CNT),
-        .PORT_INDEX_W(PORT_INDEX_W)
+        .PORT_INDEX_W(PORT_INDEX_W),
+        .WORD_W      (WORD_W)
     ) u_init (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .port_rst        (port_rst),
-        .port_epoch      (port_epoch),
-        .cfg_enable      (cfg_enable),
-        .cfg_interval    (cfg_interval),
-        .cfg_log_interval(cfg_log_interval),
-        .cfg_timeout     (cfg_timeout),
-        .cfg_allowed_lost(cfg_allowed_lost),
-        .cfg_multi_limit (cfg_multi_limit),
-        .cfg_pause       (cfg_pause),
-        .cfg_delay_thresh(cfg_delay_thresh),
-        .interval_write  (interval_write),
-        .item_port       (s_item_port),
-        .timer_item      (timer_item),
-        .timer_req       (timer_req),
-        .rec_take        (rec_take),
-        .rec_live        (rec_live),
-        .rec_is_req      (rec_is_req),
-        .rec_slot        (rec_handle[`ATW_H_SLOT]),
-        .rec_seq         (s_item_rec[`ATW_R_SEQ]),
-        .rec_ts          (rec_ts),
-        .rec_hit         (init_rec_hit),
-        .desc_take       (desc_take),
-        .desc_type       (desc_type),
-        .desc_seq        (desc_seq),
-        .desc_two_step   (desc_flags[`ATW_FLAG_TWO_STEP]),
-        .desc_corr       (desc_corr[47:0]),
-        .desc_src_id     (desc_src_id),
-        .desc_own_id     (desc_body_id == own_id),
-        .desc_ts         (desc_ts),
-        .desc_body_ts    (desc_body_ts),
-        .m_req_valid     (m_req_valid),
-        .m_req_data      (m_req_data),
-        .m_req_ready     (m_req_ready),
-        .done_pend       (done_pend),
-        .done_take       (done_take),
-        .done_take_port  (done_take_port),
-        .done_t1         (done_t1),
-        .done_t2         (done_t2),
-        .done_t2_corr    (done_t2_corr),
-        .done_t3         (done_t3),
-        .done_t3_corr    (done_t3_corr),
-        .done_t4         (done_t4),
-        .delay_valid     (delay_valid),
-        .nrr_valid       (nrr_valid),
-        .delay_value     (delay_value),
-        .as_capable      (as_capable),
-        .port_health     (port_health),
-        .count_inc       (init_count_inc),
-        .irq_as_capable  (irq_as_capable),
-        .irq_multi_resp  (irq_multi_resp)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .port_rst            (port_rst),
+        .port_epoch          (port_epoch),
+        .cfg_enable          (cfg_enable),
+        .cfg_interval        (cfg_interval),
+        .cfg_log_interval    (cfg_log_interval),
+        .cfg_timeout         (cfg_timeout),
+        .cfg_allowed_lost    (cfg_allowed_lost),
+        .cfg_multi_limit     (cfg_multi_limit),
+        .cfg_pause           (cfg_pause),
+        .cfg_delay_thresh    (cfg_delay_thresh),
+        .interval_write      (interval_write),
+        .item_port           (s_item_port),
+        .timer_item          (timer_item),
+        .timer_req           (timer_req),
+        .rec_take            (rec_take),
+        .rec_live            (rec_live),
+        .rec_is_req          (rec_is_req),
+        .rec_slot            (rec_handle[`ATW_H_SLOT]),
+        .rec_seq             (s_item_rec[`ATW_R_SEQ]),
+        .rec_ts              (rec_ts),
+        .rec_hit             (init_rec_hit),
+        .desc_take           (desc_take),
+        .desc_type           (desc_type),
+        .desc_seq            (desc_seq),
+        .desc_two_step       (desc_flags[`ATW_FLAG_TWO_STEP]),
+        .desc_corr           (desc_corr[47:0]),
+        .desc_src_id         (desc_src_id),
+        .desc_own_id         (desc_body_id == own_id),
+        .desc_ts             (desc_ts),
+        .desc_body_ts        (desc_body_ts),
+        .m_req_valid         (m_req_valid),
+        .m_req_data          (m_req_data),
+        .m_req_ready         (m_req_ready),
+        .exchange_write      (init_write),
+        .exchange_write_port (exchange_write_port),
+        .exchange_write_index(init_write_index),
+        .exchange_write_data (init_write_data),
+        .exchange_valid      (init_valid),
+        .done_pend           (done_pend),
+        .done_take           (done_take),
+        .done_take_port      (done_take_port),
+        .delay_valid         (delay_valid),
+        .nrr_valid           (nrr_valid),
+        .delay_value         (delay_value),
+        .as_capable          (as_capable),
+        .port_health         (port_health),
+        .count_inc           (init_count_inc),
+        .irq_as_capable      (irq_as_capable),
+        .irq_multi_resp      (irq_multi_resp)
     );
 
     atw_pdelay_resp #(
         .NUM_PORTS   (NP),
         .NUM_CNT     (NUM_CNT),
-        .PORT_INDEX_W(PORT_INDEX_W)
+        .PORT_INDEX_W(PORT_INDEX_W),
+        .WORD_W      (WORD_W)
     ) u_resp (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .port_rst    (port_rst),
-        .cfg_one_step(cfg_one_step),
-        .item_port   (s_item_port),
-        .item_epoch  (item_epoch),
-        .rec_take    (rec_take),
-        .rec_live    (rec_live),
-        .rec_is_resp (rec_is_resp),
-        .rec_slot    (rec_handle[`ATW_H_SLOT]),
-        .rec_seq     (s_item_rec[`ATW_R_SEQ]),
-        .rec_ts      (rec_ts),
-        .init_rec_hit(init_rec_hit),
-        .desc_take   (desc_take),
-        .desc_type   (desc_type),
-        .desc_seq    (desc_seq),
-        .desc_src_id (desc_src_id),
-        .desc_ts     (desc_ts),
-        .m_resp_valid(m_resp_valid),
-        .m_resp_data (m_resp_data),
-        .m_resp_ready(m_resp_ready),
-        .m_rfu_valid (m_rfu_valid),
-        .m_rfu_data  (m_rfu_data),
-        .m_rfu_ready (m_rfu_ready),
-        .m_body_valid(m_body_valid),
-        .m_body_port (m_body_port),
-        .m_body_data (m_body_data),
-        .m_body_ready(m_body_ready),
-        .count_inc   (resp_count_inc)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_rst       (port_rst),
+        .cfg_one_step   (cfg_one_step),
+        .item_port      (s_item_port),
+        .item_epoch     (item_epoch),
+        .rec_take       (rec_take),
+        .rec_live       (rec_live),
+        .rec_is_resp    (rec_is_resp),
+        .rec_slot       (rec_handle[`ATW_H_SLOT]),
+        .rec_seq        (s_item_rec[`ATW_R_SEQ]),
+        .rec_ts         (rec_ts),
+        .init_rec_hit   (init_rec_hit),
+        .desc_take      (desc_take),
+        .desc_type      (desc_type),
+        .desc_seq       (desc_seq),
+        .desc_src_id    (desc_src_id),
+        .desc_ts        (desc_ts),
+        .m_resp_valid   (m_resp_valid),
+        .m_resp_data    (m_resp_data),
+        .m_resp_ready   (m_resp_ready),
+        .m_rfu_valid    (m_rfu_valid),
+        .m_rfu_data     (m_rfu_data),
+        .m_rfu_ready    (m_rfu_ready),
+        .rfu_write      (rfu_write),
+        .rfu_write_data (rfu_write_data),
+        .rfu_word_valid (rfu_word_valid),
+        .body_read      (body_read),
+        .body_read_port (body_read_port),
+        .body_read_grant(body_read_grant),
+        .body_read_data (body_read_data),
+        .m_body_valid   (m_body_valid),
+        .m_body_port    (m_body_port),
+        .m_body_data    (m_body_data),
+        .m_body_ready   (m_body_ready),
+        .count_inc      (resp_count_inc)
     );
+
+    // One item writes at most one word, a record goes to one side only
+    assign exchange_write       = init_write || rfu_write;
+    assign exchange_write_index = rfu_write ? 2'd3 : init_write_index;
+    assign exchange_write_data  = rfu_write ? rfu_write_data : init_write_data;
+
+    genvar g;
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_valid
+            assign exchange_valid[g*4+:4] = {rfu_word_valid[g], init_valid[g*3+:3]};
+        end
+    endgenerate
 
     // Each counter event comes from one side only
     assign count_inc = init_count_inc | resp_count_inc;

@@ -4,7 +4,8 @@
 
 module atw_pdelay_store #(
     parameter NUM_PORTS    = 4,
-    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter REFERENCE_W  = 231
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -24,9 +25,6 @@ module atw_pdelay_store #(
     input  wire [  `ATW_WTS_W-1:0] job_t3,
     input  wire [            47:0] job_t3_corr,
     input  wire [   `ATW_TS_W-1:0] job_t4,
-    input  wire                    job_div,
-    input  wire [`ATW_DIV_N_W-1:0] job_div_num,
-    input  wire [`ATW_DIV_D_W-1:0] job_div_den,
     output wire                    job_held,
     output wire                    job_delay_valid,
     output wire [  `ATW_IVL_W-1:0] job_delay,
@@ -35,6 +33,20 @@ module atw_pdelay_store #(
     output wire [  `ATW_WTS_W-1:0] job_ref_t3,
     output wire [            47:0] job_ref_t3_corr,
     output wire [   `ATW_TS_W-1:0] job_ref_t4,
+
+    // Reference exchange in the working register
+    input  wire [REFERENCE_W-1:0] reference,
+    output reg                    reference_load,
+    output reg  [REFERENCE_W-1:0] reference_next,
+
+    // Divide queue, operands in the record memory
+    input  wire                    divide_written,
+    input  wire [PORT_INDEX_W-1:0] divide_written_port,
+    output wire                    divide_read,
+    output wire [PORT_INDEX_W-1:0] divide_read_port,
+    input  wire                    divide_read_grant,
+    input  wire                    divide_read_valid,
+    input  wire [           127:0] divide_read_data,
 
     // Shared divider
     output wire                        div_req_valid,
@@ -76,16 +88,6 @@ module atw_pdelay_store #(
     reg  [              RW-1:0] nrr_next         [0:NP-1];
     reg  [                 7:0] gate_count_reg   [0:NP-1];
     reg  [                 7:0] gate_count_next  [0:NP-1];
-    reg  [              NP-1:0] ref_valid_reg;
-    reg  [              NP-1:0] ref_valid_next;
-    reg  [                 7:0] ref_count_reg    [0:NP-1];
-    reg  [                 7:0] ref_count_next   [0:NP-1];
-    reg  [              WW-1:0] ref_t3_reg       [0:NP-1];
-    reg  [              WW-1:0] ref_t3_next      [0:NP-1];
-    reg  [              CW-1:0] ref_t3_corr_reg  [0:NP-1];
-    reg  [              CW-1:0] ref_t3_corr_next [0:NP-1];
-    reg  [              TW-1:0] ref_t4_reg       [0:NP-1];
-    reg  [              TW-1:0] ref_t4_next      [0:NP-1];
     reg  [              NP-1:0] outlier_reg;
     reg  [              NP-1:0] outlier_next;
 
@@ -102,16 +104,23 @@ module atw_pdelay_store #(
     reg  [`ATW_ARITH_TAG_W-1:0] div_tag_next;
     reg  [              NP-1:0] div_pend_reg;
     reg  [              NP-1:0] div_pend_next;
-    reg  [    `ATW_DIV_N_W-1:0] div_pend_num_reg [0:NP-1];
-    reg  [    `ATW_DIV_N_W-1:0] div_pend_num_next[0:NP-1];
-    reg  [    `ATW_DIV_D_W-1:0] div_pend_den_reg [0:NP-1];
-    reg  [    `ATW_DIV_D_W-1:0] div_pend_den_next[0:NP-1];
+    reg                         div_fetch_reg;
 
     wire [    PORT_INDEX_W-1:0] div_pick;
     wire                        div_any;
     reg  [              PW-1:0] div_pick_wide;
     wire [    PORT_INDEX_W-1:0] div_port;
     wire                        div_done;
+
+    // Reference exchange of the job port
+    wire [              TW-1:0] ref_t4;
+    wire [              WW-1:0] ref_t3;
+    wire [              CW-1:0] ref_t3_corr;
+    wire [                 7:0] ref_count;
+    wire                        ref_held;
+    reg                         ref_take;
+    reg  [                 7:0] ref_count_next;
+    reg                         ref_held_next;
 
     function automatic [EW-1:0] epoch_of;
         input [PORT_INDEX_W-1:0] index;
@@ -145,14 +154,13 @@ module atw_pdelay_store #(
     assign div_port = div_tag_reg[PORT_INDEX_W-1:0];
     assign div_done = div_busy_reg && div_rsp_valid && (div_rsp_tag == div_tag_reg);
 
-    // Publish, keep the rate reference and queue the divides
+    // Publish and queue the divides
     always @(*) begin : result_next
         integer p;
         reg     here;
 
         delay_valid_next = delay_valid_reg;
         nrr_valid_next   = nrr_valid_reg;
-        ref_valid_next   = ref_valid_reg;
         outlier_next     = {NP{1'b0}};
         div_pend_next    = div_pend_reg;
         div_valid_next   = div_valid_reg;
@@ -161,34 +169,31 @@ module atw_pdelay_store #(
         div_den_next     = div_den_reg;
         div_tag_next     = div_tag_reg;
 
-        // Issue one queued divide at a time
+        // Issue one queued divide at a time, its operands a cycle after the read
         if (div_valid_reg && div_req_ready) begin
             div_valid_next = 1'b0;
         end
-        if (!div_busy_reg && div_any) begin
-            div_valid_next = 1'b1;
-            div_busy_next  = 1'b1;
-            div_num_next   = div_pend_num_reg[div_pick];
-            div_den_next   = div_pend_den_reg[div_pick];
-            div_tag_next   = {1'b1, epoch_of(div_pick), div_pick_wide};
+        if (divide_read_grant) begin
+            div_busy_next = 1'b1;
+            div_tag_next  = {1'b1, epoch_of(div_pick), div_pick_wide};
+        end
+        // Drop a divide whose port was reset since it was queued
+        if (div_fetch_reg) begin
+            div_valid_next               = divide_read_valid;
+            div_busy_next                = divide_read_valid;
+            {div_den_next, div_num_next} = divide_read_data;
         end
         if (div_done) begin
             div_busy_next = 1'b0;
         end
 
         for (p = 0; p < NP; p = p + 1) begin
-            here                 = (job_port == p[PORT_INDEX_W-1:0]);
-            delay_next[p]        = delay_reg[p];
-            nrr_next[p]          = nrr_reg[p];
-            gate_count_next[p]   = gate_count_reg[p];
-            ref_count_next[p]    = ref_count_reg[p];
-            ref_t3_next[p]       = ref_t3_reg[p];
-            ref_t3_corr_next[p]  = ref_t3_corr_reg[p];
-            ref_t4_next[p]       = ref_t4_reg[p];
-            div_pend_num_next[p] = div_pend_num_reg[p];
-            div_pend_den_next[p] = div_pend_den_reg[p];
+            here               = (job_port == p[PORT_INDEX_W-1:0]);
+            delay_next[p]      = delay_reg[p];
+            nrr_next[p]        = nrr_reg[p];
+            gate_count_next[p] = gate_count_reg[p];
 
-            if (!div_busy_reg && div_any && (div_pick == p[PORT_INDEX_W-1:0])) begin
+            if (divide_read_grant && (div_pick == p[PORT_INDEX_W-1:0])) begin
                 div_pend_next[p] = 1'b0;
             end
 
@@ -212,46 +217,51 @@ module atw_pdelay_store #(
                     gate_count_next[p]  = 8'd0;
                     delay_next[p]       = job_chosen;
                     delay_valid_next[p] = 1'b1;
-                    if (!job_spread_far && !ref_valid_reg[p]) begin
-                        ref_valid_next[p]   = 1'b1;
-                        ref_count_next[p]   = 8'd0;
-                        ref_t3_next[p]      = job_t3;
-                        ref_t3_corr_next[p] = job_t3_corr;
-                        ref_t4_next[p]      = job_t4;
-                    end
                 end
             end
 
-            // Move the reference once the window is full
-            if (job_ref_step && here) begin
-                ref_count_next[p] = ref_count_reg[p] + 8'd1;
-                if (ref_count_reg[p] + 8'd1 >= cfg_nrr_window) begin
-                    ref_count_next[p]   = 8'd0;
-                    ref_t3_next[p]      = job_t3;
-                    ref_t3_corr_next[p] = job_t3_corr;
-                    ref_t4_next[p]      = job_t4;
-                end
-            end
-
-            // Queue the rate divide
-            if (job_div && here) begin
-                div_pend_next[p]     = 1'b1;
-                div_pend_num_next[p] = job_div_num;
-                div_pend_den_next[p] = job_div_den;
+            // Queue the rate divide once its operands are written
+            if (divide_written && (divide_written_port == p[PORT_INDEX_W-1:0])) begin
+                div_pend_next[p] = 1'b1;
             end
 
             // Clear a port held in reset
             if (port_rst[p]) begin
                 delay_valid_next[p] = 1'b0;
                 nrr_valid_next[p]   = 1'b0;
-                ref_valid_next[p]   = 1'b0;
                 div_pend_next[p]    = 1'b0;
                 delay_next[p]       = {IW{1'b0}};
                 nrr_next[p]         = {RW{1'b0}};
                 gate_count_next[p]  = 8'd0;
-                ref_count_next[p]   = 8'd0;
             end
         end
+    end
+
+    // Keep the first reference, and move it once the window is full
+    assign {ref_held, ref_count, ref_t3_corr, ref_t3, ref_t4} = reference;
+
+    always @(*) begin
+        ref_take       = 1'b0;
+        ref_held_next  = ref_held;
+        ref_count_next = ref_count;
+
+        if (job_gate && !job_held && !job_spread_far && !ref_held) begin
+            ref_take       = 1'b1;
+            ref_held_next  = 1'b1;
+            ref_count_next = 8'd0;
+        end
+
+        if (job_ref_step) begin
+            ref_count_next = ref_count + 8'd1;
+            if (ref_count + 8'd1 >= cfg_nrr_window) begin
+                ref_take       = 1'b1;
+                ref_count_next = 8'd0;
+            end
+        end
+
+        reference_load = ref_take || job_ref_step;
+        reference_next = ref_take ? {ref_held_next, ref_count_next, job_t3_corr, job_t3, job_t4}
+            : {ref_held_next, ref_count_next, ref_t3_corr, ref_t3, ref_t4};
     end
 
     // Control registers
@@ -261,48 +271,37 @@ module atw_pdelay_store #(
         if (!rst_n) begin
             delay_valid_reg <= {NP{1'b0}};
             nrr_valid_reg   <= {NP{1'b0}};
-            ref_valid_reg   <= {NP{1'b0}};
             outlier_reg     <= {NP{1'b0}};
             div_valid_reg   <= 1'b0;
             div_busy_reg    <= 1'b0;
             div_pend_reg    <= {NP{1'b0}};
+            div_fetch_reg   <= 1'b0;
             for (p = 0; p < NP; p = p + 1) begin
                 delay_reg[p]      <= {IW{1'b0}};
                 nrr_reg[p]        <= {RW{1'b0}};
                 gate_count_reg[p] <= 8'd0;
-                ref_count_reg[p]  <= 8'd0;
             end
         end else begin
             delay_valid_reg <= delay_valid_next;
             nrr_valid_reg   <= nrr_valid_next;
-            ref_valid_reg   <= ref_valid_next;
             outlier_reg     <= outlier_next;
             div_valid_reg   <= div_valid_next;
             div_busy_reg    <= div_busy_next;
             div_pend_reg    <= div_pend_next;
+            div_fetch_reg   <= divide_read_grant;
             for (p = 0; p < NP; p = p + 1) begin
                 delay_reg[p]      <= delay_next[p];
                 nrr_reg[p]        <= nrr_next[p];
                 gate_count_reg[p] <= gate_count_next[p];
-                ref_count_reg[p]  <= ref_count_next[p];
             end
         end
     end
 
     // Datapath without reset
     always @(posedge clk) begin : datapath_registers
-        integer p;
-
         div_num_reg <= div_num_next;
         div_den_reg <= div_den_next;
         div_tag_reg <= div_tag_next;
-        for (p = 0; p < NP; p = p + 1) begin
-            ref_t3_reg[p]       <= ref_t3_next[p];
-            ref_t3_corr_reg[p]  <= ref_t3_corr_next[p];
-            ref_t4_reg[p]       <= ref_t4_next[p];
-            div_pend_num_reg[p] <= div_pend_num_next[p];
-            div_pend_den_reg[p] <= div_pend_den_next[p];
-        end
     end
 
     // Read the state of the job port
@@ -310,10 +309,10 @@ module atw_pdelay_store #(
     assign job_delay_valid = delay_valid_reg[job_port];
     assign job_delay       = delay_reg[job_port];
     assign job_nrr         = nrr_valid_reg[job_port] ? nrr_reg[job_port] : {RW{1'b0}};
-    assign job_ref_valid   = ref_valid_reg[job_port];
-    assign job_ref_t3      = ref_t3_reg[job_port];
-    assign job_ref_t3_corr = ref_t3_corr_reg[job_port];
-    assign job_ref_t4      = ref_t4_reg[job_port];
+    assign job_ref_valid   = ref_held;
+    assign job_ref_t3      = ref_t3;
+    assign job_ref_t3_corr = ref_t3_corr;
+    assign job_ref_t4      = ref_t4;
 
     // Drive the outputs
     genvar g;
@@ -325,12 +324,14 @@ module atw_pdelay_store #(
         end
     endgenerate
 
-    assign delay_valid   = delay_valid_reg;
-    assign nrr_valid     = nrr_valid_reg;
-    assign outlier_inc   = outlier_reg;
-    assign div_req_valid = div_valid_reg;
-    assign div_req_num   = div_num_reg;
-    assign div_req_den   = div_den_reg;
-    assign div_req_tag   = div_tag_reg;
+    assign delay_valid      = delay_valid_reg;
+    assign nrr_valid        = nrr_valid_reg;
+    assign outlier_inc      = outlier_reg;
+    assign divide_read      = !div_busy_reg && div_any;
+    assign divide_read_port = div_pick;
+    assign div_req_valid    = div_valid_reg;
+    assign div_req_num      = div_num_reg;
+    assign div_req_den      = div_den_reg;
+    assign div_req_tag      = div_tag_reg;
 
 endmodule

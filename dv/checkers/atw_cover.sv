@@ -37,6 +37,7 @@ module atw_pdelay_calc_reset_cov (
     c_reset_pdelay_calc_nrr_corr: cover property (landing && state == 5'd16);
     c_reset_pdelay_calc_nrr_fit: cover property (landing && state == 5'd17);
     c_reset_pdelay_calc_div_req: cover property (landing && state == 5'd18);
+    c_reset_pdelay_calc_fetch: cover property (landing && state == 5'd19);
 
 endmodule
 
