@@ -1638,10 +1638,10 @@ Word Contents                                 Written by       Read by
 A job of the sequencer writes at most one word, in the cycle it takes its
 item, and has the RAM port first, so the engine still takes one item in every
 cycle and the figures above do not change. The valid bit of words 4 to 7 is
-the exchange or response flag that the same job sets (t1 taken, Pdelay_Resp
-taken, two-step Pdelay_Resp_Follow_Up taken, Follow_Up pending). A job sets it
-only for an item with the current port epoch, and a new request or a port
-reset clears it.
+the flag that the same job sets (t1 taken, Pdelay_Resp taken, two-step
+Pdelay_Resp_Follow_Up taken, Follow_Up word written). A job sets it only for
+an item with the current port epoch. A port reset clears it, and the port's
+next Pdelay_Req clears it for words 4 to 6.
 
 The calculator keeps the selector window and the reference exchange of the
 port it serves in a working register. As a job starts, it reads words 0 to 2
@@ -1668,9 +1668,9 @@ are 6 words, or 3 with the bypass, with one more cycle for the last word. At
 54 cycles (the t1 record, the Pdelay_Resp, the Pdelay_Resp_Follow_Up, the
 Follow_Up word and its body read of each port, and one divide read), so the
 write-back of one job and the reads of the next end within 54 cycles at every
-size, and the calculator then needs the 30 cycles above. A Pdelay_Resp_Follow_Up
-body is written to its port one cycle after its read, and a Pdelay_Resp body
-is taken from flip-flops as before.
+size, and the calculator then needs the 30 cycles above. A
+Pdelay_Resp_Follow_Up body goes to its port one cycle after its read, and a
+Pdelay_Resp body is taken from flip-flops.
 
 State that another unit reads in every cycle stays in flip-flops: the
 published meanLinkDelay, neighborRateRatio and asCapable, the status fields,
@@ -1681,10 +1681,10 @@ item: the sourcePortIdentity of the Pdelay_Resp for the Pdelay_Resp_Follow_Up
 and the sequenceId and requestingPortIdentity of the last answered request for
 ``REQ_REPEAT``.
 
-A port reset clears the port's exchanges, window, results and blocks (through
-the valid bits of its state records for the window, the reference exchange and
-a queued divide) and keeps the registers and counters. The register defaults suit real-time intervals, so
-you must write ``PD_INTERVAL`` and ``PD_TIMEOUT`` when you run compressed
+A port reset clears the port's exchanges, window, results and blocks (the
+window, the reference exchange and a queued divide through the valid bits of
+their state records) and keeps the registers and counters. The register
+defaults suit real-time intervals, so you must write ``PD_INTERVAL`` and ``PD_TIMEOUT`` when you run compressed
 intervals.
 
 Monitor registers
