@@ -185,7 +185,7 @@ module atw_pdelay_calc #(
     wire                               divide_read_valid;
     wire        [               127:0] divide_read_data;
 
-    // Records of the job port
+    // State records of the job port
     wire                               job_start;
     wire                               job_end;
     wire                               exchange_return;

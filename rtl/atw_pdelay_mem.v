@@ -372,7 +372,7 @@ module atw_pdelay_mem #(
         end
     end
 
-    // One memory for every record, a macro at every size
+    // Place every state record in one memory, a macro at every size
     atw_ram_1p #(
         .WIDTH      (DW),
         .DEPTH      (NP << INDEX_W),

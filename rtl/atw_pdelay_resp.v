@@ -37,7 +37,7 @@ module atw_pdelay_resp #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_rfu_data,
     input  wire [             NUM_PORTS-1:0] m_rfu_ready,
 
-    // Follow_Up word to the record memory and its read for the body
+    // Follow_Up word to the state memory and its read for the body
     output reg                     rfu_write,
     output reg  [      WORD_W-1:0] rfu_write_data,
     output wire [   NUM_PORTS-1:0] rfu_word_valid,

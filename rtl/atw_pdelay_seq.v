@@ -51,7 +51,7 @@ module atw_pdelay_seq #(
     output wire [NUM_PORTS*`ATW_TXREQ_W-1:0] m_req_data,
     input  wire [             NUM_PORTS-1:0] m_req_ready,
 
-    // Exchange words to the record memory
+    // Exchange words to the state memory
     output wire                    exchange_write,
     output wire [PORT_INDEX_W-1:0] exchange_write_port,
     output wire [             1:0] exchange_write_index,

@@ -39,7 +39,7 @@ module atw_pdelay_store #(
     output reg                    reference_load,
     output reg  [REFERENCE_W-1:0] reference_next,
 
-    // Divide queue, operands in the record memory
+    // Divide queue, operands in the state memory
     input  wire                    divide_written,
     input  wire [PORT_INDEX_W-1:0] divide_written_port,
     output wire                    divide_read,
