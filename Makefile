@@ -92,7 +92,8 @@ formal-long:
 clean:
 	rm -rf $(BUILD)
 
-# Run every mutant against its test from one schemata build of the tree
+# Run every mutant against its test from one schemata build of the tree, and the
+# miters of the rows marked equivalent
 mutants:
 	@JOBS=$(JOBS) ROWS="$(ROWS)" MUTANTS="$(MUTANTS)" \
 	  scripts/mutants_run.py $(BUILD)

@@ -11,6 +11,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mutants_equiv  # noqa: E402
 import mutants_schemata  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
@@ -18,6 +19,10 @@ TESTS = "dv/tests.list"
 
 # Leave room for the cycle watchdog, which can take far longer than a passing run
 LIMIT_FLOOR = 1800
+
+# Verdicts as the closing line counts them
+VERDICTS = {"killed": "killed", "proved equivalent": "proved equivalent (tool)", "waived": "waived",
+            "survived": "survived", "not run": "not run", "baseline fails": "baseline fails"}
 
 
 def rows():
@@ -30,7 +35,10 @@ def rows():
 
 
 def waivers():
-    """Rows that may survive: "equivalent: why" or "waived: why" in the eighth column."""
+    """Rows that may survive: "equivalent: what the proof shows" or "waived: why" in the eighth column.
+
+    An equivalent row counts only when its miter in dv/mutants/equiv proves it.
+    """
     found = {}
     with open(TABLE) as handle:
         for line in handle:
@@ -181,8 +189,12 @@ def main():
     listed = test_lines()
     waived = waivers()
     if sum(1 for kind, _ in waived.values() if kind == "waived") > 2:
-        print("mutants: more than two rows are waived", flush=True)
+        print("mutants: FAILED, more than two rows are waived", flush=True)
         return 1
+    for ident, (kind, _) in sorted(waived.items(), key=lambda item: int(item[0])):
+        if kind == "equivalent" and mutants_equiv.harness(ident) is None:
+            print(f"mutants: row {ident} is marked equivalent but has no {mutants_equiv.EQUIV}/row_{ident}.sby",
+                  flush=True)
     table = list(rows())
     chosen = os.environ.get("ROWS", "").split()
     if chosen:
@@ -209,7 +221,11 @@ def main():
 
     # Take a pass of make test on the same build as the baseline, else build
     # and run the test on the unmutated copy
-    tests = sorted({test for row in table for test in row[4].split(",") if test in listed})
+    # A row with a miter is proved instead of run
+    proofs = [row for row in table if mutants_equiv.harness(row[0]) is not None]
+    proved_ids = {row[0] for row in proofs}
+    tests = sorted({test for row in table if row[0] not in proved_ids
+                    for test in row[4].split(",") if test in listed})
     baseline = {}
     sources = newest_source()
     for test in tests:
@@ -232,6 +248,10 @@ def main():
     runnable = []
     for row in table:
         ident, names = row[0], row[4].split(",")
+        if ident in proved_ids:
+            if not isinstance(placed.get(ident), tuple):
+                results[ident] = ("not run", f"not placed in the copy: {placed.get(ident)}", 0.0)
+            continue
         missing = [test for test in names if test not in listed]
         broken = [test for test in names if test in listed and baseline[test][0] == "BUILD"]
         failing = [test for test in names if test in listed and baseline[test][0] == "FAIL"]
@@ -251,9 +271,11 @@ def main():
 
     def report(row, result):
         ident, path, test = row[0], row[1], row[4]
+        if ident in proved_ids:
+            test = "miter"
         verdict, detail, took = result
-        if verdict == "survived" and ident in waived:
-            verdict, detail = waived[ident][0], f"survived, {waived[ident][1]}"
+        if verdict == "survived" and ident in waived and waived[ident][0] == "waived":
+            verdict, detail = "waived", f"survived, {waived[ident][1]}"
         results[ident] = (verdict, detail, took)
         unit = os.path.basename(path)[len("atw_"):-len(".v")]
         print(f"mutant {ident} {unit} {test}: {verdict} ({detail}; {took:.0f} s)", flush=True)
@@ -275,6 +297,9 @@ def main():
     pending = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:
         futures = {}
+        for row in proofs:
+            if row[0] not in results:
+                futures[pool.submit(mutants_equiv.prove, root, row, out)] = (row, None)
         for row, test in runnable:
             config, plusargs = listed[test]
             limit = int(max(LIMIT_FLOOR, 3 * baseline[test][1]))
@@ -282,23 +307,36 @@ def main():
             pending.setdefault(row[0], {})
         for future in concurrent.futures.as_completed(futures):
             row, test = futures[future]
+            if test is None:
+                report(row, future.result())
+                continue
             pending[row[0]][test] = future.result()
             if len(pending[row[0]]) == len(row[4].split(",")):
                 report(row, combine(pending[row[0]]))
 
-    # Summarize
-    counts = {}
+    # Summarize, every verdict of the runner in a fixed order
+    counts = {verdict: 0 for verdict in VERDICTS}
     for verdict, _, _ in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
-    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    summary = ", ".join(f"{count} {VERDICTS.get(verdict, verdict)}" for verdict, count in counts.items()
+                        if count or verdict in ("killed", "proved equivalent", "waived", "survived"))
     finished = time.time()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    print(f"mutants: {summary} of {len(table)} rows; build and baseline {built - started:.0f} s, "
-          f"rows {finished - built:.0f} s, total {finished - started:.0f} s with JOBS={jobs}, "
-          f"{usage.ru_utime + usage.ru_stime:.0f} s of CPU", flush=True)
-    good = sum(1 for verdict, _, _ in results.values()
-               if verdict in ("killed", "equivalent", "waived"))
-    return 0 if table and good == len(table) else 1
+    print(f"mutants: {summary} of {len(table)} rows", flush=True)
+    print(f"mutants: build and baseline {built - started:.0f} s, rows {finished - built:.0f} s, "
+          f"total {finished - started:.0f} s with JOBS={jobs}, {usage.ru_utime + usage.ru_stime:.0f} s of CPU",
+          flush=True)
+    bad = [ident for ident, (verdict, _, _) in sorted(results.items(), key=lambda item: int(item[0]))
+           if verdict not in ("killed", "proved equivalent", "waived")]
+    if counts["waived"] > 2:
+        print(f"mutants: FAILED, {counts['waived']} rows waived, at most two may be", flush=True)
+        return 1
+    if bad or not table:
+        print(f"mutants: FAILED, rows neither killed, proved equivalent nor waived: {' '.join(bad)}",
+              flush=True)
+        return 1
+    print("mutants: passed", flush=True)
+    return 0
 
 
 if __name__ == "__main__":
