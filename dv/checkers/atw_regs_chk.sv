@@ -45,6 +45,8 @@ module atw_regs_chk (
     // One bus pulse per accepted access, none for a partial write
     assert property (reg_valid |=> !reg_valid)
         else $error("atw_regs: reg_valid longer than one cycle");
+    assert property (reg_valid |-> $past(rst_n && s_apb_psel && !s_apb_penable && !(s_apb_pwrite && s_apb_pstrb != 4'hF)))
+        else $error("atw_regs: reg_valid without an accepted setup cycle");
     assert property (s_apb_psel && !s_apb_penable && !(s_apb_pwrite && s_apb_pstrb != 4'hF) |=> reg_valid && reg_write == $past(s_apb_pwrite))
         else $error("atw_regs: access not issued on the register bus");
     assert property (s_apb_psel && !s_apb_penable && s_apb_pwrite && s_apb_pstrb != 4'hF |=> !reg_valid ##2 s_apb_pslverr)
