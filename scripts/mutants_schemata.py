@@ -183,7 +183,10 @@ def assignment(masked):
 
 
 def place(text, start, end, inserted, ident):
-    """Wrap the smallest balanced part of a statement that holds the change."""
+    """Wrap the smallest balanced part of a statement that holds the change.
+
+    Return the new text, the kind of part and where the part was in the old text.
+    """
     masked = mask_comments(text)
     mutated = text[:start] + inserted + text[end:]
     delta = len(inserted) - (end - start)
@@ -198,11 +201,11 @@ def place(text, start, end, inserted, ident):
             original = text[opened:closed + 1]
             changed = mutated[opened:closed + 1 + delta]
             wrapped = f"({select} ? ({changed}) : ({original}))"
-            return text[:opened] + wrapped + text[closed + 1:], kind
+            return text[:opened] + wrapped + text[closed + 1:], kind, (opened, closed + 1)
         original = text[opened + 1:closed]
         changed = mutated[opened + 1:closed + delta]
         wrapped = f"{select} ? ({changed}) : ({original})"
-        return text[:opened + 1] + wrapped + text[closed:], kind
+        return text[:opened + 1] + wrapped + text[closed:], kind, (opened + 1, closed)
 
     # Wrap the whole right-hand side of an assignment
     operator = assignment(masked)
@@ -217,7 +220,7 @@ def place(text, start, end, inserted, ident):
     original = text[rhs:ends[0]]
     changed = mutated[rhs:ends[0] + delta]
     wrapped = f"{select} ? ({changed}) : ({original})"
-    return text[:rhs] + wrapped + text[ends[0]:], "rhs"
+    return text[:rhs] + wrapped + text[ends[0]:], "rhs", (rhs, ends[0])
 
 
 def add_declaration(lines):
@@ -261,21 +264,37 @@ def build_copy(source, target, table):
     for name, rows in edits.items():
         with open(os.path.join(source, name)) as handle:
             lines = handle.readlines()
+        statements = {}
+        for row in rows:
+            statements.setdefault((row[2], row[3]), []).append(row)
         taken = []
-        for ident, index, first, last, start, end, inserted in sorted(rows, key=lambda row: -row[1]):
+        for first, last in sorted(statements, key=lambda span: -span[0]):
+            group = statements[(first, last)]
             if any(first <= other_last and other_first <= last for other_first, other_last in taken):
-                placed[ident] = "statement already holds another row"
+                for row in group:
+                    placed[row[0]] = "statement overlaps another that holds a row"
                 continue
-            offset = sum(len(line) for line in lines[first:index])
             text = "".join(lines[first:last + 1])
-            try:
-                wrapped, how = place(text, offset + start, offset + end, inserted, ident)
-            except PlacementError as error:
-                placed[ident] = str(error)
-                continue
-            lines[first:last + 1] = [wrapped]
-            taken.append((first, last))
-            placed[ident] = (name, index + 1, how)
+
+            # Several rows of one statement go in from its end, each in a part left of the others
+            limit = len(text)
+            done = False
+            for ident, index, _, _, start, end, inserted in sorted(
+                    group, key=lambda row: -(sum(len(line) for line in lines[first:row[1]]) + row[4])):
+                offset = sum(len(line) for line in lines[first:index])
+                try:
+                    wrapped, how, (begin, finish) = place(text, offset + start, offset + end, inserted, ident)
+                except PlacementError as error:
+                    placed[ident] = str(error)
+                    continue
+                if finish > limit:
+                    placed[ident] = "statement already holds another row in the same part"
+                    continue
+                text, limit, done = wrapped, begin, True
+                placed[ident] = (name, index + 1, how)
+            if done:
+                lines[first:last + 1] = [text]
+                taken.append((first, last))
         if taken:
             lines = add_declaration(lines)
         with open(os.path.join(target, name), "w") as handle:

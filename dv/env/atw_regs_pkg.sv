@@ -147,6 +147,7 @@ package atw_regs_pkg;
   localparam logic [15:0] PD_LOG_INTERVAL = `ATW_WIN_PDELAY + 16'h008;
   localparam logic [15:0] PD_TIMEOUT      = `ATW_WIN_PDELAY + 16'h00C;
   localparam logic [15:0] PD_NRR_WINDOW   = `ATW_WIN_PDELAY + 16'h010;
+  localparam logic [15:0] PD_DELAY_THRESH = `ATW_WIN_PDELAY + 16'h020;
   localparam logic [15:0] PD_GATE         = `ATW_WIN_PDELAY + 16'h024;
   localparam logic [15:0] PD_GATE_LIMIT   = `ATW_WIN_PDELAY + 16'h028;
   localparam logic [15:0] PD_SELECT       = `ATW_WIN_PDELAY + 16'h02C;

@@ -298,6 +298,22 @@ module tb_top;
     if (status[0] !== 1'b1) inst[i].error($sformatf("port %0d not asCapable", p));
   endtask
 
+  // Write PD_DELAY_THRESH and compare asCapable of ports 0 and 1 with the link delays of the model
+  task automatic check_delay_thresh(int thresh_ns);
+    logic [31:0] status;
+    apb_write(0, PD_DELAY_THRESH, 32'(thresh_ns));
+    wait_cycles(0, 4);
+    for (int p = 0; p < 2; p++) begin
+      apb_read(0, PD_STATUS(p), status);
+      $display("pdelay: PD_DELAY_THRESH %0d ns, port %0d link %0.1f ns, asCapable %0d", thresh_ns, p,
+               link[p].mean_ns, status[0]);
+      if (status[0] !== (link[p].mean_ns <= real'(thresh_ns))) begin
+        inst[0].error($sformatf("port %0d asCapable %0d with a %0.1f ns link and PD_DELAY_THRESH %0d ns",
+                                p, status[0], link[p].mean_ns, thresh_ns));
+      end
+    end
+  endtask
+
   // Grandmaster, count instances, link partner, all links up at 1 Gb/s
   task automatic build_line(int count, real mean_ns);
     gm = new("gm", 64'h00_1B_19_FF_FE_00_00_A0);
@@ -534,6 +550,10 @@ module tb_top;
     for (int p = 0; p < 2; p++) check_pdelay_registers(0, p);
     wait_ns(3.3 * PDELAY_NS);
     for (int p = 0; p < 2; p++) check_pdelay_registers(0, p);
+
+    // Put the meanLinkDelay threshold between the two links, then back above both
+    check_delay_thresh(200);
+    check_delay_thresh(800);
     if (gm.pd_checked == 0 || partner.pd_checked == 0) begin
       failures++;
       $display("ERROR: DUT responder answered no exchange completely (gm %0d, partner %0d)",
