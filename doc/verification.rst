@@ -1527,22 +1527,30 @@ bmca_external 73   PASS   All eight ``PORT_ROLE`` values matched within 50
 Mutants
 -------
 
-The table dv/mutants/mutants.tsv holds 110 one-line faults in the RTL. Rows
-1 to 50 were drawn by scripts/mutants_draw.py, half of them in control logic,
-and rows 51 to 122 were placed by hand on protocol logic, so that every unit
-has at least two rows and one for every 250 lines of its RTL. They are
-deliberate test bugs and never reach rtl/. Each row gives the file, the line,
-the old and the new text and the test that must catch the fault. A row can
-name several tests separated by commas (``relay,sync``), and the fault is
-killed when any of them fails.
+The table dv/mutants/mutants.tsv holds 115 one-line faults in the RTL. They are
+deliberate test bugs and never reach rtl/. Each row gives its id, the file,
+the line, the kind (control or data), the test that must catch the fault, the
+old and the new text, and two optional columns: a waiver or the equivalence
+proof, and the origin of the row when it was carried or brought back. A row
+can name several tests separated by commas (``relay,sync``), and the fault is
+killed when any of them fails. Ids 8, 12, 22, 28 and 82 to 89 are not in use.
 
-Rows 90 to 122 were chosen by hand in the peer delay, sync, BMCA, servo and
-monitor engines: sequenceId and sourcePortIdentity matches, off-by-one limits
-of lost and multiple responses, the neighborRateRatio window, correction and
-rateRatio operands, epoch checks, the data-set comparison order,
-stepsRemoved, pathTrace, the step threshold and clamp of the servo and the
-persistence and threshold of the monitor. Each names the cheapest test that
-kills it, and together they take about 90 s of CPU.
+========== ================================================================
+Rows       Origin
+========== ================================================================
+1 to 30    Drawn by scripts/mutants_draw.py, half in control logic
+31 to 34   Drawn with ``scripts/mutants_draw.py --add 4``
+35 to 46   Placed by hand on the TX body memory and the descriptor store
+47 to 50   Drawn with ``--add 4 --unit tsu_store``
+51 to 81   Placed by hand on protocol logic of units with too few rows
+90 to 122  Placed by hand in the peer delay, sync, BMCA, servo and monitor
+           engines
+123 to 126 Rows 8, 12, 22 and 28 of the first draw, brought back
+127        Placed by hand on the meanLinkDelay threshold of asCapable
+========== ================================================================
+
+Running the table
+~~~~~~~~~~~~~~~~~
 
 ``make mutants`` runs every row on the builds of ``make test``. The script
 scripts/mutants_schemata.py writes a copy of rtl/ into ``$(BUILD)/src/rtl``
@@ -1556,11 +1564,14 @@ Each module that holds a row reads ``atw_mutant`` from ``+MUTANT=<id>`` and
 takes 0 when the plusarg is absent, so the copy behaves as the design unless a
 row is selected. A replication is wrapped together with its concatenation,
 because its count can be zero at some sizes, and so is a part-select whose
-index is a macro, because the macro can expand to a range. The line is found by its text
-with white space ignored, at the copy nearest to the row's line number, so
-formatting and edits elsewhere in the file do not lose it. When the file no
-longer holds the line, the other files of the same family (for example
-rtl/atw_pdelay_*.v after a split) are searched, and exactly one must hold it.
+index is a macro, because the macro can expand to a range. The line is found
+by its text with white space ignored, at the copy nearest to the row's line
+number, so formatting and edits elsewhere in the file do not lose it. When
+the file no longer holds the line, the other files of the same family (for
+example rtl/atw_pdelay_*.v after a split) are searched, and exactly one must
+hold it. One statement can hold several rows when each change lies in its own
+part of the statement (rows 93 and 127 share the asCapable condition). Rows
+whose parts overlap are reported as not placed.
 
 scripts/run_tests.sh builds every testbench from this copy, so ``make test``
 and ``make mutants`` share one build of tb_top per size and one of each unit
@@ -1577,88 +1588,210 @@ loaded machine although the test passes in 17 s. ``ROWS="3 17"`` selects rows
 and ``MUTANTS=unit`` keeps the rows whose tests are all unit testbenches. The
 runner prints one line per row with its id, unit, tests, verdict and run time.
 
-================ ============================================================
-Verdict          Meaning
-================ ============================================================
-killed           The test fails. The line names the cause, which is a check
-                 of the test, an assertion or the cycle watchdog
-survived         The test passes with the fault in place
-equivalent       The test passes, and the eighth column of the row reads
-                 ``equivalent:`` followed by the argument that no test can
-                 tell the fault from the design
-waived           The test passes, and the eighth column of the row reads
-                 ``waived:`` followed by the reason the fault may stay
-baseline fails   The test does not pass with ``+MUTANT=0``, so the row shows
-                 nothing
-not run          The row cannot be placed in the copy, its test has no line
-                 in dv/tests.list, the build failed or the wall-clock limit
-                 ran out. None of these is a kill
-================ ============================================================
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row whose eighth column reads ``equivalent:`` must have a miter in
+dv/mutants/equiv: ``row_<id>.sv`` and ``row_<id>.sby``. ``make mutants`` runs
+the miter instead of the test (scripts/mutants_equiv.py, in
+``$(BUILD)/mutants/equiv/row_<id>``). It writes the mutated unit from the
+row's old and new text at run time, with the module renamed
+``<module>_mutant``, so no mutated RTL is committed. The harness instantiates
+the original as ``gold`` and the mutated copy as ``gate`` side by side on the
+same inputs, assumes reset in the first cycle, and asserts in every later
+cycle that each output the interface specification defines is equal, with
+immediate assertions of one expression each.
+
+The two copies start in the same state. The runner lists every register of
+the unit with Yosys and follows the fan-out of the registers that the harness
+names as reached by the fault (``// unequal: <register>``). Each register
+outside that fan-out is tied to its twin with ``equiv_add``, and
+``equiv_simple`` proves all of them equal by induction on the shared inputs
+before ``equiv_remove`` merges the copies. ``equiv_status -assert`` stops the
+proof when one of them cannot be proved. The registers inside the fan-out
+and not named in the harness are asserted equal there, and SymbiYosys proves
+them together with the outputs by k-induction at depth 3 (smtbmc with Yices),
+so the proof is unbounded. The miter reads the RAM wrappers with
+``ATW_RAM_FLOPS``, so the stores are flip-flop arrays, and undefined bits are
+set to zero in both copies.
+
+==== ============== ===================================== =====================================
+Row  Unit           Outputs compared                      State the fault reaches
+==== ============== ===================================== =====================================
+1    port_rx        Every output, ``m_mac_rx_ts`` only    ``mac_ts_reg``
+                    with ``m_mac_rx_valid`` and
+                    ``m_mac_rx_sof``
+26   tsu            Every output                          ``handle_reg``, the record store,
+                                                          the drop counter and the read data
+==== ============== ===================================== =====================================
+
+The row 26 harness also proves that no frame is in flight in the TX
+timestamp path until the first ``tx_sof`` after a reset, and that the two
+``handle_reg`` copies are equal after it. A copy of row 1 with the sof bit
+replaced by the eof bit, which is not equivalent, does not pass the same
+harness (SymbiYosys reports UNKNOWN, which the runner counts as survived).
+
+Verdicts and rules
+~~~~~~~~~~~~~~~~~~
+
+================= ============================================================
+Verdict           Meaning
+================= ============================================================
+killed            The test fails. The line names the cause, which is a check
+                  of the test, an assertion or the cycle watchdog
+proved equivalent The row's miter passes
+waived            The test passes, and the eighth column of the row reads
+                  ``waived:`` followed by the reason the fault may stay
+survived          The test passes with the fault in place, or the row's miter
+                  does not pass
+baseline fails    The test does not pass with ``+MUTANT=0``, so the row shows
+                  nothing
+not run           The row cannot be placed in the copy, its test has no line
+                  in dv/tests.list, the build failed or the wall-clock limit
+                  ran out. None of these is a kill
+================= ============================================================
 
 The table is committed before any run. A row leaves it only if it does not
 build or its line is gone, and later draws only add rows
-(``scripts/mutants_draw.py --add``). A survivor gets a new test or is shown
-equivalent, and at most two survivors are waived, each with a reason. The
-runner stops when more than two rows are waived. ``make mutants`` exits with
-status 0 only when every row is killed, equivalent or waived.
+(``scripts/mutants_draw.py --add``). A survivor gets a new test or is proved
+equivalent by a tool, and at most two rows are waived, each with a reason. The
+runner stops at once when more than two rows are waived. It closes with the
+count of each verdict over the rows it ran, for example::
 
-The first complete run of ``make mutants`` had one test per row. Its baseline
-passed for all 10 tests, 13 rows were killed and 16 survived, and row 7 ran
-into the wall-clock limit, which was 10 minutes then. Run again by hand, row 7
-ends at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then
-run again from the same schemata binaries with its id and another test, and
-the table named that test as well. Because the first test had let each of
-these faults survive, every such row now names only the second test, the one
-that killed it, so ``relay``, ``pdelay`` and ``passthrough`` no longer run
-for those rows. Rows 13 and 27, which only ``relay`` kills, stay on it. In
-the six-core ``.ci/run`` of the present tree every one of the 110 rows ran
-with its own test, and 106 were killed and 4 are equivalent, in 317 s of
-CPU.
+   mutants: 113 killed, 2 proved equivalent (tool), 0 waived, 0 survived of 115 rows
+
+followed by the wall time and the CPU time of the run. ``make mutants`` exits
+with status 0 only when every row is killed, proved equivalent or waived and
+no more than two are waived.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+``git log -p dv/mutants/mutants.tsv`` shows these changes. No row has had its
+old or new text rewritten.
+
+- The change that built each test configuration once and ran every row by its
+  text removed rows 8, 12, 22 and 28 and drew rows 31 to 34 with ``--add 4``,
+  so four rows were in effect drawn again. Rows 8 and 28 had lost their lines
+  in the rewrites of the peer delay and sync engines on the shared engine
+  front end. The lines of rows 12 and 22 were still in the design. Verible
+  had put the two lines of the servo window select on one line, and the
+  ``count_up`` function of row 22 had moved to rtl/atw_pdelay_seq.v, where
+  the runner of that time did not look. Rows 7, 16 and 19 moved from
+  ``servo_acquire`` to ``io_out``, ``mon`` and ``gate`` in the same change.
+- Later changes gave rows a second test and then kept only the test that
+  kills each row (``relay``, ``pdelay`` and ``passthrough`` were dropped from
+  eleven rows), moved row 105 from ``resets`` to ``sync`` and row 19 from
+  ``gate`` to ``gate_large``, and carried rows 17 and 33 to their new lines.
+- The rows of the descriptor store and of the timestamp store were numbered
+  35 to 38 on their own branches, beside rows 35 to 42 of the TX body memory,
+  and were numbered 43 to 46 and 47 to 50 when they were merged.
+- Row 19 was waived from the change that added the waiver column until
+  ``gate_large`` killed it. Rows 1, 21, 26 and 32 were marked equivalent in
+  the same change, on written arguments only.
+
+Rows 8, 12, 22 and 28 came back as rows 123 to 126 with their original
+faults. Rows 12 and 22 are on their own text in its present place. Rows 8 and
+28 are on the lines that now do their jobs, and the ninth column of each row
+says where it came from.
+
+==== ======== ================================ ================================ ==================
+Row  First    First line                       Present line                     Killed by
+==== ======== ================================ ================================ ==================
+123  8        rtl/atw_pdelay.v:353, ``rec_take rtl/atw_pdelay.v:187,            ``pdelay``
+              = (state_reg == S_IDLE) &&       ``.m_item_ready (1'b1)`` made    (assertion)
+              rec_grant_valid`` with ``!=``    ``1'b0``
+124  12       rtl/atw_servo_dom.v:133, window  rtl/atw_servo_dom.v:146, the     ``servo``
+              select 3 with ``!=``             same select on one line
+125  22       rtl/atw_pdelay.v:284,            rtl/atw_pdelay_init.v:178, the   ``two_responders``
+              ``count_up`` with ``-``          same function
+126  28       rtl/atw_sync.v:300, ``value =    rtl/atw_sync_seq.v:252,          ``sync``
+              dom*NP + port`` with ``-``       ``dp_index`` of the relay
+                                               entries with ``-``
+==== ======== ================================ ================================ ==================
+
+The peer delay engine now takes an item from the engine front end in every
+cycle, so the idle test of row 8 is the constant ``m_item_ready`` of its front
+end, and the same fault makes it 0. The fault of row 28 gives another entry to
+every port but 0, so relayed Follow_Ups go missing.
+
+Rows 1, 21, 26 and 32 no longer rest on a written argument. Rows 1 and 26 are
+proved equivalent by their miters. Row 21 was not equivalent: it issues a read
+strobe on the register bus in the first cycle after reset, and the register
+bus checker now asserts that every ``reg_valid`` follows an accepted setup
+cycle, so the ``regs`` unit test kills it. Row 32 was not equivalent either:
+for a period of whole seconds the split ends one cycle early, which can change
+``REALIGNS`` when a clock step lands in that cycle, and it hands the
+generator 10^9 ns with one second less. The generator checker
+(dv/checkers/atw_io_gen_chk.sv) now asserts that the nanoseconds of a period
+handed over are below one second, so ``io_out``, whose 1PPS output has a
+period of 1 s, kills it.
+
+Row 127 scales the asCapable threshold by 2^15 instead of 2^16, which halves
+it. The ``pdelay`` test now writes ``PD_DELAY_THRESH`` 200 ns, between its
+two links of 120 and 350 ns, and then 800 ns, and compares asCapable of both
+ports with the link delays of its model each time.
+
+Results of the table
+~~~~~~~~~~~~~~~~~~~~
+
+``make mutants BUILD=<folder> JOBS=2`` of the present table, on a shared
+machine and with every build made again from the schemata copy, closed
+with::
+
+   mutants: 113 killed, 2 proved equivalent (tool), 0 waived, 0 survived of 115 rows
+
+It took 2,379 s of CPU in 36 min 30 s of wall time: 1,631 s for the 14
+builds, 356 s for the baselines of the 25 tests, and 392 s for the 113 rows
+and the two miters (row 1 in 61 s and row 26 in 11 s of wall time). In CI the
+builds and baselines come from ``make test``, so only the last part counts
+there. Before the rows came back, the two-core ``.ci/run`` took 313 s of CPU
+for 110 rows.
 
 ==== ============= ======================= ===================================
 Row  Unit          Test                    Result
 ==== ============= ======================= ===================================
-1    port_rx       passthrough             equivalent
+1    port_rx       miter                   proved equivalent
 2    crc32_16      passthrough             killed
 3    sync_regs     sync                    killed
 4    sync_offset   offset                  killed
 5    bmca          bmca                    killed (assertion)
 6    port_tx       pdelay_flood            killed
-7    io            io_out                  killed (cycle watchdog)
+7    io            io_out                  killed
 9    pdelay_regs   pdelay_select           killed
 10   clk           clk                     killed
 11   edit_calc     edit                    killed (assertion)
 13   tx_build      relay                   killed
 14   tsu_tx        edit                    killed
 15   tsu           tsu                     killed
-16   mon           mon                     killed (cycle watchdog)
+16   mon           mon                     killed
 17   servo_dom     servo                   killed
 18   rx_parse      corpus                  killed
 19   io            gate_large              killed
 20   pdelay_regs   pdelay_select           killed
-21   regs          passthrough             equivalent
+21   regs          regs                    killed (assertion)
 23   port_tx       pdelay_flood            killed
 24   fifo          passthrough             killed (assertion)
 25   sync_offset   offset                  killed
-26   tsu           passthrough             equivalent
+26   tsu           miter                   proved equivalent
 27   tx_build      relay                   killed (assertion)
 29   clk_dom       clk                     killed
 30   bmca_regs     bmca                    killed
 31   pdelay_select pdelay_select           killed
-32   io            io_out                  equivalent
+32   io            io_out                  killed (assertion)
 33   servo_dom     servo                   killed
 34   bmca_regs     bmca                    killed
-35   tx_store      relay                   killed
-36   tx_store      relay                   killed
+35   tx_store      relay                   killed (assertion)
+36   tx_store      relay                   killed (assertion)
 37   tx_stage      relay                   killed
-38   tx_stage      relay                   killed
+38   tx_stage      relay                   killed (assertion)
 39   tx_build      edit                    killed
 40   port_tx       relay                   killed
 41   pdelay_resp   pdelay                  killed
-42   bmca_tx       bmca                    killed
-43   desc_store    desc                    killed
-44   desc_store    desc                    killed
-45   desc_store    desc                    killed
+42   bmca_tx       bmca                    killed (assertion)
+43   desc_store    desc                    killed (assertion)
+44   desc_store    desc                    killed (assertion)
+45   desc_store    desc                    killed (assertion)
 46   desc_store    desc                    killed
 47   tsu_store     tsu                     killed (assertion)
 48   tsu_store     tsu                     killed (assertion)
@@ -1695,11 +1828,71 @@ Row  Unit          Test                    Result
 79   port_rx       corpus                  killed
 80   trace         trace                   killed (assertion)
 81   clk           clk                     killed
+90   pdelay_init   two_responders          killed
+91   pdelay_init   two_responders          killed
+92   pdelay_init   two_responders          killed
+93   pdelay_init   two_responders          killed
+94   pdelay_seq    pdelay_outlier          killed
+95   pdelay_resp   pdelay_resp_timing      killed
+96   pdelay_store  pdelay_outlier          killed
+97   pdelay_calc   pdelay_outlier          killed
+98   sync_seq      sync                    killed
+99   sync_seq      sync                    killed
+100  sync_seq      sync                    killed
+101  sync_calc     sync                    killed
+102  sync_calc     sync                    killed
+103  sync_calc     sync                    killed
+104  sync_relay    sync                    killed
+105  sync_seq      sync                    killed
+106  sync_calc     sync                    killed
+107  bmca_qual     bmca                    killed
+108  bmca_qual     bmca                    killed
+109  bmca_qual     bmca                    killed
+110  bmca_cmp      bmca                    killed
+111  bmca_rx       bmca                    killed
+112  bmca_cmp      bmca                    killed
+113  bmca_tx       bmca                    killed
+114  servo         servo                   killed
+115  servo         servo                   killed
+116  servo_dom     servo                   killed
+117  servo         servo                   killed (assertion)
+118  mon           mon                     killed
+119  mon           mon                     killed
+120  servo         servo                   killed
+121  sync_seq      sync                    killed
+122  servo_dom     servo                   killed
+123  pdelay        pdelay                  killed (assertion)
+124  servo_dom     servo                   killed
+125  pdelay_init   two_responders          killed
+126  sync_seq      sync                    killed
+127  pdelay_init   pdelay                  killed
 ==== ============= ======================= ===================================
+
+Earlier runs
+~~~~~~~~~~~~
+
+The first complete run of ``make mutants`` had one test per row. Its baseline
+passed for all 10 tests, 13 rows were killed and 16 survived, and row 7 ran
+into the wall-clock limit, which was 10 minutes then. Run again by hand, row 7
+ended at the cycle watchdog of ``io_out`` after 709 s. Each survivor was then
+run again from the same schemata binaries with its id and another test, and
+the table named that test as well. Because the first test had let each of
+these faults survive, every such row now names only the second test, the one
+that killed it, so ``relay``, ``pdelay`` and ``passthrough`` no longer run
+for those rows. Rows 13 and 27, which only ``relay`` kills, stay on it.
+
+Rows 90 to 122 were chosen by hand in the peer delay, sync, BMCA, servo and
+monitor engines: sequenceId and sourcePortIdentity matches, off-by-one limits
+of lost and multiple responses, the neighborRateRatio window, correction and
+rateRatio operands, epoch checks, the data-set comparison order,
+stepsRemoved, pathTrace, the step threshold and clamp of the servo and the
+persistence and threshold of the monitor. Each names the cheapest test that
+kills it, and together they take about 90 s of CPU.
 
 Rows 35 to 46 were placed by hand on the lines of the TX body memory and the
 descriptor store when those were added, each with an operator of the drawing
-script's list, rather than drawn by ``scripts/mutants_draw.py``. Rows 47 to 50 were drawn from rtl/atw_tsu_store.v alone with
+script's list, rather than drawn by ``scripts/mutants_draw.py``. Rows 47 to
+50 were drawn from rtl/atw_tsu_store.v alone with
 ``scripts/mutants_draw.py --add 4 --unit tsu_store`` when the store was added,
 and ``make mutants ROWS="47 48 49 50"`` killed all four. Row 48 (a fetch
 allowed in a push cycle) survived the first version of the tsu test, which
@@ -1727,9 +1920,9 @@ under ``+STOP_ON_ERROR``. ``make mutants ROWS="51 52 ... 81"`` then killed all
 
 Row 19 changes the gate index of a register access only at 8 ports, where
 the index is 4 bits wide, and the copy equals the design at 2 and 4 ports. It
-was waived while no gate test ran at 8 ports. ``make mutants ROWS=19`` then
-killed it with ``gate_large``, whose first gate had no first start after its
-alignment.
+was waived while no gate test ran at 8 ports. ``gate_large`` kills it, also
+in the run above, because its first gate has no first start after its
+alignment, so the row needs no waiver.
 
 Formal proofs
 -------------
