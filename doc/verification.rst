@@ -243,6 +243,18 @@ PathTrace store          Bound checker ``atw_trace_chk``: a slot named by a
                          port reset is never refused (the unit test
                          overfills the store on purpose and turns this last
                          property off with ``+TRACE_OVERFILL``)
+Register bus             Bound checker ``atw_regs_chk``: APB4 responses only
+                         in the access phase and exactly three cycles after
+                         setup, one ``reg_valid`` pulse for every accepted
+                         access and none for a partial write, every
+                         ``reg_valid`` one cycle after an accepted setup
+                         cycle, and ``CLOCK_ID`` unchanged once set
+Timing I/O               Bound checkers ``atw_io_chk`` and
+                         ``atw_io_gen_chk``: gate strobes last one cycle, a
+                         divide request is held until taken and never
+                         divides by zero, no event enters a full FIFO, and a
+                         period handed to a start generator has its
+                         nanoseconds below one second
 ======================== =====================================================
 
 Tests
@@ -254,8 +266,10 @@ Test            Stimulus                                                     Pas
 passthrough     Random frames on PHY RX and MAC TX of ports 0 and 1, first   No check fails, at least 10 ingress
                 at 1 Gb/s, then at 100 Mb/s                                  timestamps and 40 MAC frames per port
 pdelay          Grandmaster at +100 ppm on port 0 (120 ns), partner at       ``MEAN_LINK_DELAY`` and ``NRR`` of both
-                -100 ppm on port 1 (350 ns), both initiating                 ports equal the model within one LSB,
-                                                                             asCapable set, responder checks pass
+                -100 ppm on port 1 (350 ns), both initiating, then           ports equal the model within one LSB,
+                ``PD_DELAY_THRESH`` 200 ns and 800 ns                        asCapable set, responder checks pass,
+                                                                             asCapable of each port set exactly
+                                                                             when its link is within the threshold
 relay           Two-step relay port 0 to port 1, then duplicates,            At least 20 relayed Follow_Ups checked,
                 Follow_Ups after the next Sync, FCS errors and truncation    none fails
 servo_acquire   Grandmaster near 1.7e9 s, instance from reset                Servo locked within 300 Syncs, then

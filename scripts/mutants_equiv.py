@@ -23,7 +23,7 @@ def harness(ident):
 
 def mutated_copy(root, row, folder):
     """Write the unit file with the row's fault and the module renamed <module>_mutant."""
-    ident, path, number, _, _, old, new = row
+    _, path, number, _, _, old, new = row
     rtl = os.path.join(root, "rtl")
     name, index = mutants_schemata.locate(rtl, path, number, old)
     with open(os.path.join(rtl, name)) as handle:
@@ -37,10 +37,6 @@ def mutated_copy(root, row, folder):
     with open(target, "w") as handle:
         handle.write(text)
     return name, index + 1, target
-
-
-def number(value):
-    return value if isinstance(value, int) else int(value, 2)
 
 
 def shared_state(folder, script_lines, top, unequal):
@@ -161,7 +157,7 @@ def prove(root, row, out, limit=1800):
     try:
         with open(os.path.join(folder, "state_equal.svh"), "w") as handle:
             handle.write("")
-        shared, asserted = shared_state(folder, [line.strip() for line in script], top, unequal)
+        shared, asserted = shared_state(folder, [entry.strip() for entry in script], top, unequal)
     except RuntimeError as error:
         return "not run", f"proof: {error}", time.time() - started
 
