@@ -1755,12 +1755,12 @@ with::
 
    mutants: 113 killed, 2 proved equivalent (tool), 0 waived, 0 survived of 115 rows
 
-It took 2,379 s of CPU in 36 min 30 s of wall time: 1,631 s for the 14
-builds, 356 s for the baselines of the 25 tests, and 392 s for the 113 rows
-and the two miters (row 1 in 61 s and row 26 in 11 s of wall time). In CI the
-builds and baselines come from ``make test``, so only the last part counts
-there. Before the rows came back, the two-core ``.ci/run`` took 313 s of CPU
-for 110 rows.
+It took 2,379 s of CPU in 36 min 30 s of wall time. The 14 builds took
+1,631 s, the baselines of the 25 tests 356 s, and the 113 rows and the two
+miters 392 s. The miters took 61 s (row 1) and 11 s (row 26) of wall time,
+and 38 s of CPU together when run alone. In CI the builds and baselines come
+from ``make test``, so only the last part counts there. Before the rows came
+back, the two-core ``.ci/run`` took 313 s of CPU for 110 rows.
 
 ==== ============= ======================= ===================================
 Row  Unit          Test                    Result
