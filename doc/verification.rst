@@ -1705,9 +1705,9 @@ old or new text rewritten.
   the same change, on written arguments only.
 
 Rows 8, 12, 22 and 28 came back as rows 123 to 126 with their original
-faults. Rows 12 and 22 are on their own text in its present place. Rows 8 and
-28 are on the lines that now do their jobs, and the ninth column of each row
-says where it came from.
+faults. Rows 12 and 22 keep their own text, at the place it has now. Rows 8
+and 28 are on the lines that now do their jobs, and the ninth column of each
+row says where it came from.
 
 ==== ======== ================================ ================================ ==================
 Row  First    First line                       Present line                     Killed by
