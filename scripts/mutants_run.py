@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every mutant of the table from one schemata build."""
+"""Run every mutant of the table from one schemata build, and the miters of the equivalent rows."""
 import concurrent.futures
 import os
 import re
@@ -219,11 +219,12 @@ def main():
         else:
             print(f"mutants: row {ident} NOT PLACED: {where}", flush=True)
 
-    # Take a pass of make test on the same build as the baseline, else build
-    # and run the test on the unmutated copy
-    # A row with a miter is proved instead of run
+    # Prove a row with a miter instead of running its test
     proofs = [row for row in table if mutants_equiv.harness(row[0]) is not None]
     proved_ids = {row[0] for row in proofs}
+
+    # Take a pass of make test on the same build as the baseline, else build
+    # and run the test on the unmutated copy
     tests = sorted({test for row in table if row[0] not in proved_ids
                     for test in row[4].split(",") if test in listed})
     baseline = {}
