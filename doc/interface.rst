@@ -1759,8 +1759,8 @@ two cycles, belongs to the cycle as well. In the cycle of a start:
   in sixteenths of the cycle (0 for a start in the 1 ns gap),
 - ``periodic_out[k]`` goes high, and goes low in the cycle to which
   *S* + ``OUT_WIDTH`` belongs (by the same rule, or the first cycle after it has
-  passed). ``OUT_WIDTH`` must be below the period and below 10^9, and at least
-  25 ns.
+  passed). ``OUT_WIDTH`` must be below 10^9, at least 25 ns and at least 25 ns
+  below the period, so that an edge and the next never fall in one cycle.
 
 A generator is aligned before it runs. Alignment takes the domain time *T*\
 :sub:`0` (nanoseconds, fraction dropped) and, when *T*\ :sub:`0` is past the
@@ -1768,17 +1768,68 @@ base, divides *T*\ :sub:`0` - base, as an 80-bit count of nanoseconds, by the
 period through the shared divider. With *r* the remainder, the first start is
 *T*\ :sub:`0` + (period - *r*), or *T*\ :sub:`0` + period when *r* is 0, moved
 on by whole periods until it is at least 8192 ns after *T*\ :sub:`0`. When the
-base is still ahead, the first start is the base itself. One alignment engine
+base is at least 8192 ns ahead of *T*\ :sub:`0`, the first start is the base
+itself. A base less than 8192 ns ahead is treated as a start already passed,
+so the first start is the first one of the grid at least 8192 ns after
+*T*\ :sub:`0`. One alignment engine
 serves every generator in turn (lowest index first) and takes at most 80 cycles
 plus the divide, so a base of 0 on the PTP timescale (about 1.7 x 10^9 s) works
-with any cycle time.
+with any cycle time. This includes its two waits for the edge-time datapath
+described below, one for the first start and one for the fall of the first
+pulse of a periodic output.
 
 A generator is aligned again when it is enabled, when any of its settings is
 written, when its domain clock is stepped (the step epoch changes), and when a
-start is found to be already past. Alignment after a step also ends a pulse in
-progress. No start between the event and the new alignment is produced, and the
-first start after it is at least 8192 ns after the time taken, unless it is the
-base itself.
+start is found to be already past. Disabling the generator, writing a setting or
+a step of its domain also ends a pulse in progress. No start between the event
+and the new alignment is produced, and the first start after it is at least
+8192 ns after the time taken.
+
+Edge times
+^^^^^^^^^^
+
+Each generator holds the time of its next edge and compares it with the domain
+time in every cycle. A periodic output also holds the edge after that, so the
+fall of a pulse is ready when the pulse starts. The sums that produce these
+times are made by one edge-time datapath that every generator shares. It adds
+the period to a gate's last start, and the width after a rise or the period
+less the width after a fall to an output's last edge, carrying whole seconds.
+
+A generator compares only the low bits of its next edge: nanoseconds modulo
+512 and the fraction in 2^-5 ns, against *T*\ :sub:`c-2` + 25 ns in the same
+form. Because 10^9 is a multiple of 512, this difference is exact, seconds
+rollover included, while the edge is less than 256 ns from
+*T*\ :sub:`c-2` + 25 ns. The generator uses it only once the edge is known to
+be near, that is less than 270 ns ahead of the domain time. The datapath
+checks every generator's next edge in its slot and marks it near from then
+on. An edge that follows the edge before it by less than 243 ns is near as
+soon as it becomes the next edge. Any other edge is at least 267 ns ahead
+when it becomes the next edge, and its slot comes round before it is due.
+
+The datapath visits ``NUM_PORTS`` + 5 slots in turn, one per cycle: one for each
+generator, periodic outputs first, and the last for the alignment engine. A
+generator asks for a sum when it holds no next edge (a gate, after each start)
+or no edge after it (an output, after each edge). It waits at most
+``NUM_PORTS`` + 4 cycles for its slot, and the new time is held 5 cycles after
+the slot, so the worst-case wait for a sum is ``NUM_PORTS`` + 9 cycles (11, 13
+and 17 cycles at 2, 4 and 8 ports). An output whose next edge passes before the
+sum arrives takes the sum as its next edge and asks for one more. The near
+check of a generator is made in each of its slots, every ``NUM_PORTS`` + 5
+cycles, and its result is used 2 cycles after the slot.
+
+Every edge is asked for as soon as the edge one period before it has passed:
+the edge before it for a gate, the edge two before it for an output. That edge
+passes while it is 24 ns to 37.5 ns ahead of the domain time, so the new edge
+has at least one period less 13.5 ns (986.5 ns) of domain time to its window.
+The start rule needs an effective increment of at most 13.5 ns, the window and
+its slack, because a faster domain leaves starts between the windows, which are
+then found to be past. At that increment 986.5 ns is at least 73 cycles, more
+than two waits and the two cycles of the compare (36 cycles at 8 ports), so
+every edge is in place before its window. The near check sees an edge at least
+once while it is 267 ns to 91 ns ahead (13 cycles of at most 13.5 ns), and its
+result is in place while the edge is still more than 37.5 ns ahead. The start
+rule, the phase and the pulse edges above therefore hold unchanged at up to 8
+ports. The event inputs below do not use the datapath.
 
 Event inputs
 ^^^^^^^^^^^^

@@ -1731,6 +1731,19 @@ was waived while no gate test ran at 8 ports. ``make mutants ROWS=19`` then
 killed it with ``gate_large``, whose first gate had no first start after its
 alignment.
 
+Row 32 moved with the split of a period into seconds and nanoseconds, which
+the shared edge-time datapath of the timing I/O now does for every sum as a
+division by 10^9 in steps. The fault no longer has an equivalent form there:
+a sum of exactly 10^9 ns keeps 10^9 in the nanoseconds, which the bound
+checker of the datapath rejects. Rows 701 to 704 are faults in the visiting
+order and the wait of that datapath: the engine slot wrapping to slot 1, so
+that periodic output 0 is never visited (701), an output asking for its next
+edge only once its present one has passed (702), the alignment engine taking
+a generator's slot (703) and the engine's slot reading the operands of
+generator 0 (704). ``make mutants ROWS="7 19 32 75 701 702 703 704"`` killed
+all eight: row 19 with ``gate_large``, row 75 with ``io_event`` and the others
+with ``io_out``, rows 32 and 701 by the bound checker of the datapath.
+
 Formal proofs
 -------------
 

@@ -66,6 +66,7 @@ module atw_io #(
     localparam NSW = `ATW_NS_W;
     localparam TAGW = `ATW_ARITH_TAG_W;
     localparam NUMW = `ATW_DIV_N_W;
+    localparam EDGE_W = SECW + NSW;
     localparam EVW = 2 + 1 + 2 + EW + `ATW_TS_W;
     localparam LVLW = $clog2(FIFO_DEPTH + 1);
 
@@ -94,14 +95,16 @@ module atw_io #(
 
     // Alignment engine steps
     localparam [3:0] ENG_IDLE = 4'd0;
-    localparam [3:0] ENG_SPLIT = 4'd1;
-    localparam [3:0] ENG_DIFF = 4'd2;
-    localparam [3:0] ENG_MUL = 4'd3;
-    localparam [3:0] ENG_DIV = 4'd4;
-    localparam [3:0] ENG_WAIT = 4'd5;
-    localparam [3:0] ENG_MARGIN = 4'd6;
-    localparam [3:0] ENG_CARRY = 4'd7;
-    localparam [3:0] ENG_ARM = 4'd8;
+    localparam [3:0] ENG_DIFF = 4'd1;
+    localparam [3:0] ENG_MUL = 4'd2;
+    localparam [3:0] ENG_DIV = 4'd3;
+    localparam [3:0] ENG_WAIT = 4'd4;
+    localparam [3:0] ENG_MARGIN = 4'd5;
+    localparam [3:0] ENG_ADD = 4'd6;
+    localparam [3:0] ENG_ADD_WAIT = 4'd7;
+    localparam [3:0] ENG_FALL = 4'd8;
+    localparam [3:0] ENG_FALL_WAIT = 4'd9;
+    localparam [3:0] ENG_ARM = 4'd10;
 
     // Register decode
     wire reg_in_window = ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_IO);
@@ -129,7 +132,12 @@ module atw_io #(
     wire [NGEN*SECW-1:0] gen_base_sec;
     wire [NGEN*NSW-1:0] gen_base_ns;
     wire [NGEN*34-1:0] gen_period;
+    wire [NGEN*NSW-1:0] gen_width;
     wire [NGEN-1:0] gen_armed;
+    wire [NGEN-1:0] gen_stop;
+    wire [NGEN-1:0] gen_need;
+    wire [NGEN*EDGE_W-1:0] gen_head_time;
+    wire [NGEN-1:0] gen_head_rise;
     wire [NGEN-1:0] gen_disarm;
     wire [NGEN-1:0] gen_start;
     // Periodic outputs have no phase output
@@ -152,18 +160,14 @@ module atw_io #(
     reg [EW-1:0] eng_epoch_next;
     reg [SECW-1:0] eng_sec_reg;
     reg [SECW-1:0] eng_sec_next;
-    reg [35:0] eng_ns_reg;
-    reg [35:0] eng_ns_next;
+    reg [NSW-1:0] eng_ns_reg;
+    reg [NSW-1:0] eng_ns_next;
     reg [SECW-1:0] eng_base_sec_reg;
     reg [SECW-1:0] eng_base_sec_next;
     reg [NSW-1:0] eng_base_ns_reg;
     reg [NSW-1:0] eng_base_ns_next;
     reg [33:0] eng_period_reg;
     reg [33:0] eng_period_next;
-    reg [4:0] eng_period_sec_reg;
-    reg [4:0] eng_period_sec_next;
-    reg [33:0] eng_rest_reg;
-    reg [33:0] eng_rest_next;
     reg [SECW:0] eng_dsec_reg;
     reg [SECW:0] eng_dsec_next;
     reg [NSW:0] eng_dns_reg;
@@ -176,6 +180,16 @@ module atw_io #(
     reg [35:0] eng_gap_next;
     reg [31:0] realigns_reg;
     reg eng_arm;
+
+    // Shared edge-time datapath
+    wire eng_taken;
+    wire edge_valid;
+    wire edge_engine;
+    wire [GW-1:0] edge_gen;
+    wire [EDGE_W-1:0] edge_time;
+    wire eng_request = (eng_state_reg == ENG_ADD) || (eng_state_reg == ENG_FALL);
+    wire eng_out = ({{(32 - GW) {1'b0}}, eng_gen_reg} < NOUT);
+    wire eng_result = edge_valid && edge_engine;
 
     genvar g;
     integer          pick_index;
@@ -200,56 +214,53 @@ module atw_io #(
     wire [NSW-1:0] pick_ns = dom_time[pick_dom*TW+`ATW_FRAC_W+:NSW];
     wire [EW-1:0] eng_epoch_now = dom_step_epoch[eng_dom_reg*EW+:EW];
     wire [SECW:0] dsec_now = {1'b0, eng_sec_reg} - {1'b0, eng_base_sec_reg};
-    wire [NSW:0] dns_now = {1'b0, eng_ns_reg[NSW-1:0]} - {1'b0, eng_base_ns_reg};
+    wire [NSW:0] dns_now = {1'b0, eng_ns_reg} - {1'b0, eng_base_ns_reg};
     wire base_ahead = dsec_now[SECW] || ((dsec_now == {(SECW + 1) {1'b0}}) && dns_now[NSW]);
+
+    // A base less than the margin ahead is treated as passed, so every
+    // first start but a base well ahead is at least 8192 ns after the time
+    // taken. Its distance is below two seconds when it is that close.
+    wire dsec_zero = (dsec_now == {(SECW + 1) {1'b0}});
+    wire dsec_minus = (dsec_now == {(SECW + 1) {1'b1}});
+    wire [31:0] dns_signed = {{(32 - NSW - 1) {dns_now[NSW]}}, dns_now};
+    wire [31:0] ahead_ns = dsec_zero ? (32'd0 - dns_signed) : (ONE_SECOND_NS - dns_signed);
+    wire base_close = (dsec_zero || dsec_minus) && (ahead_ns < MARGIN_NS[31:0]);
     wire [NUMW-1:0] dsec_wide = {{(NUMW - SECW - 1) {1'b0}}, eng_dsec_reg};
     wire [NUMW-1:0] dns_wide = {{(NUMW - NSW - 1) {eng_dns_reg[NSW]}}, eng_dns_reg};
     wire [NUMW-1:0] acc_doubled = {eng_acc_reg[NUMW-2:0], 1'b0};
+    wire arm_allowed = !dirty_reg[eng_gen_reg] && gen_enable[eng_gen_reg] &&
+                       (eng_epoch_now == eng_epoch_reg);
 
     // Run one alignment at a time
     always @(*) begin
-        eng_state_next      = eng_state_reg;
-        eng_gen_next        = eng_gen_reg;
-        eng_dom_next        = eng_dom_reg;
-        eng_epoch_next      = eng_epoch_reg;
-        eng_sec_next        = eng_sec_reg;
-        eng_ns_next         = eng_ns_reg;
-        eng_base_sec_next   = eng_base_sec_reg;
-        eng_base_ns_next    = eng_base_ns_reg;
-        eng_period_next     = eng_period_reg;
-        eng_period_sec_next = eng_period_sec_reg;
-        eng_rest_next       = eng_rest_reg;
-        eng_dsec_next       = eng_dsec_reg;
-        eng_dns_next        = eng_dns_reg;
-        eng_acc_next        = eng_acc_reg;
-        eng_bit_next        = eng_bit_reg;
-        eng_gap_next        = eng_gap_reg;
-        eng_arm             = 1'b0;
+        eng_state_next    = eng_state_reg;
+        eng_gen_next      = eng_gen_reg;
+        eng_dom_next      = eng_dom_reg;
+        eng_epoch_next    = eng_epoch_reg;
+        eng_sec_next      = eng_sec_reg;
+        eng_ns_next       = eng_ns_reg;
+        eng_base_sec_next = eng_base_sec_reg;
+        eng_base_ns_next  = eng_base_ns_reg;
+        eng_period_next   = eng_period_reg;
+        eng_dsec_next     = eng_dsec_reg;
+        eng_dns_next      = eng_dns_reg;
+        eng_acc_next      = eng_acc_reg;
+        eng_bit_next      = eng_bit_reg;
+        eng_gap_next      = eng_gap_reg;
+        eng_arm           = 1'b0;
 
         case (eng_state_reg)
             ENG_IDLE: begin
                 if (pick_valid) begin
-                    eng_gen_next        = pick_gen;
-                    eng_dom_next        = pick_dom;
-                    eng_epoch_next      = dom_step_epoch[pick_dom*EW+:EW];
-                    eng_sec_next        = pick_sec;
-                    eng_ns_next         = {6'd0, pick_ns};
-                    eng_base_sec_next   = gen_base_sec[pick_gen*SECW+:SECW];
-                    eng_base_ns_next    = gen_base_ns[pick_gen*NSW+:NSW];
-                    eng_period_next     = gen_period[pick_gen*34+:34];
-                    eng_rest_next       = gen_period[pick_gen*34+:34];
-                    eng_period_sec_next = 5'd0;
-                    eng_state_next      = ENG_SPLIT;
-                end
-            end
-
-            // Split the period into seconds and nanoseconds
-            ENG_SPLIT: begin
-                if (eng_rest_reg >= {2'b00, ONE_SECOND_NS}) begin
-                    eng_rest_next       = eng_rest_reg - {2'b00, ONE_SECOND_NS};
-                    eng_period_sec_next = eng_period_sec_reg + 5'd1;
-                end else begin
-                    eng_state_next = ENG_DIFF;
+                    eng_gen_next      = pick_gen;
+                    eng_dom_next      = pick_dom;
+                    eng_epoch_next    = dom_step_epoch[pick_dom*EW+:EW];
+                    eng_sec_next      = pick_sec;
+                    eng_ns_next       = pick_ns;
+                    eng_base_sec_next = gen_base_sec[pick_gen*SECW+:SECW];
+                    eng_base_ns_next  = gen_base_ns[pick_gen*NSW+:NSW];
+                    eng_period_next   = gen_period[pick_gen*34+:34];
+                    eng_state_next    = ENG_DIFF;
                 end
             end
 
@@ -259,10 +270,13 @@ module atw_io #(
                 eng_dns_next  = dns_now;
                 eng_acc_next  = {NUMW{1'b0}};
                 eng_bit_next  = 5'd29;
-                if (base_ahead) begin
+                if (base_ahead && !base_close) begin
                     eng_sec_next   = eng_base_sec_reg;
-                    eng_ns_next    = {6'd0, eng_base_ns_reg};
-                    eng_state_next = ENG_ARM;
+                    eng_ns_next    = eng_base_ns_reg;
+                    eng_state_next = eng_out ? ENG_FALL : ENG_ARM;
+                end else if (base_ahead) begin
+                    eng_gap_next   = {4'd0, ahead_ns};
+                    eng_state_next = ENG_MARGIN;
                 end else begin
                     eng_state_next = ENG_MUL;
                 end
@@ -296,24 +310,42 @@ module atw_io #(
                 if (eng_gap_reg < MARGIN_NS) begin
                     eng_gap_next = eng_gap_reg + {2'b00, eng_period_reg};
                 end else begin
-                    eng_ns_next    = eng_ns_reg + eng_gap_reg;
-                    eng_state_next = ENG_CARRY;
+                    eng_state_next = ENG_ADD;
                 end
             end
 
-            ENG_CARRY: begin
-                if (eng_ns_reg >= {4'd0, ONE_SECOND_NS}) begin
-                    eng_ns_next  = eng_ns_reg - {4'd0, ONE_SECOND_NS};
-                    eng_sec_next = eng_sec_reg + {{(SECW - 1) {1'b0}}, 1'b1};
-                end else begin
-                    eng_state_next = ENG_ARM;
+            // Add the gap to the time taken in the shared datapath
+            ENG_ADD: begin
+                if (eng_taken) begin
+                    eng_state_next = ENG_ADD_WAIT;
+                end
+            end
+
+            ENG_ADD_WAIT: begin
+                if (eng_result) begin
+                    eng_sec_next   = edge_time[EDGE_W-1:NSW];
+                    eng_ns_next    = edge_time[NSW-1:0];
+                    eng_state_next = eng_out ? ENG_FALL : ENG_ARM;
+                end
+            end
+
+            // A periodic output arms with the fall of its first pulse
+            ENG_FALL: begin
+                if (eng_taken) begin
+                    eng_state_next = ENG_FALL_WAIT;
                 end
             end
 
             // Arm unless the clock stepped or the setting changed meanwhile
+            ENG_FALL_WAIT: begin
+                if (eng_result) begin
+                    eng_arm        = arm_allowed;
+                    eng_state_next = ENG_IDLE;
+                end
+            end
+
             ENG_ARM: begin
-                eng_arm        = !dirty_reg[eng_gen_reg] && gen_enable[eng_gen_reg] &&
-                                 (eng_epoch_now == eng_epoch_reg);
+                eng_arm        = arm_allowed;
                 eng_state_next = ENG_IDLE;
             end
 
@@ -363,19 +395,66 @@ module atw_io #(
     end
 
     always @(posedge clk) begin
-        eng_sec_reg        <= eng_sec_next;
-        eng_ns_reg         <= eng_ns_next;
-        eng_base_sec_reg   <= eng_base_sec_next;
-        eng_base_ns_reg    <= eng_base_ns_next;
-        eng_period_reg     <= eng_period_next;
-        eng_period_sec_reg <= eng_period_sec_next;
-        eng_rest_reg       <= eng_rest_next;
-        eng_dsec_reg       <= eng_dsec_next;
-        eng_dns_reg        <= eng_dns_next;
-        eng_acc_reg        <= eng_acc_next;
-        eng_bit_reg        <= eng_bit_next;
-        eng_gap_reg        <= eng_gap_next;
+        eng_sec_reg      <= eng_sec_next;
+        eng_ns_reg       <= eng_ns_next;
+        eng_base_sec_reg <= eng_base_sec_next;
+        eng_base_ns_reg  <= eng_base_ns_next;
+        eng_period_reg   <= eng_period_next;
+        eng_dsec_reg     <= eng_dsec_next;
+        eng_dns_reg      <= eng_dns_next;
+        eng_acc_reg      <= eng_acc_next;
+        eng_bit_reg      <= eng_bit_next;
+        eng_gap_reg      <= eng_gap_next;
     end
+
+    // Phase reference of each domain, T + 25 ns in 2^-5 ns rounded up,
+    // modulo 512 ns
+    wire [ND*14-1:0] phase_base;
+    wire [ NGEN-1:0] gen_near;
+    wire             edge_close;
+
+    generate
+        for (g = 0; g < ND; g = g + 1) begin : g_phase
+            wire [            8:0] ns_low = dom_time[g*TW+`ATW_FRAC_W+:9];
+            wire [`ATW_FRAC_W-1:0] frac = dom_time[g*TW+:`ATW_FRAC_W];
+            reg  [           13:0] base_reg;
+
+            always @(posedge clk) begin
+                base_reg <= {ns_low + 9'd25, frac[31:27]} + {13'd0, (frac[26:0] != 27'd0)};
+            end
+
+            assign phase_base[g*14+:14] = base_reg;
+        end
+    endgenerate
+
+    atw_io_edge #(
+        .NUM_GEN    (NGEN),
+        .NUM_OUT    (NOUT),
+        .NUM_DOMAINS(ND)
+    ) u_edge (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .dom_time     (dom_time),
+        .gen_need     (gen_need),
+        .gen_stop     (gen_stop),
+        .gen_head_time(gen_head_time),
+        .gen_head_rise(gen_head_rise),
+        .gen_period   (gen_period),
+        .gen_width    (gen_width),
+        .gen_dom      (gen_dom),
+        .eng_request  (eng_request),
+        .eng_gen      (eng_gen_reg),
+        .eng_time     ({eng_sec_reg, eng_ns_reg}),
+        .eng_add_width(eng_state_reg == ENG_FALL),
+        .eng_gap      (eng_gap_reg),
+        .eng_taken    (eng_taken),
+        .result_valid (edge_valid),
+        .result_engine(edge_engine),
+        .result_gen   (edge_gen),
+        .result_time  (edge_time),
+        .result_close (edge_close),
+        .near_valid   (gen_near)
+    );
 
     // Generators: periodic outputs first, then one gate per port
     generate
@@ -437,27 +516,33 @@ module atw_io #(
             assign gen_base_sec[g*SECW+:SECW] = base_sec_reg;
             assign gen_base_ns[g*NSW+:NSW]    = base_ns_reg;
             assign gen_period[g*34+:34]       = period_reg;
+            assign gen_width[g*NSW+:NSW]      = width_reg;
 
             atw_io_gen #(
                 .PULSE(IS_OUT)
             ) u_gen (
-                .clk           (clk),
-                .rst_n         (rst_n),
-                .enable        (gen_enable[g]),
-                .disarm        (gen_disarm[g]),
-                .time_now      (dom_time[dom_reg*TW+:TW]),
-                .epoch_now     (dom_step_epoch[dom_reg*EW+:EW]),
-                .width_ns      (width_reg),
-                .arm_valid     (arm_valid[g]),
-                .arm_sec       (eng_sec_reg),
-                .arm_ns        (eng_ns_reg[NSW-1:0]),
-                .arm_period_sec(eng_period_sec_reg),
-                .arm_period_ns (eng_rest_reg[NSW-1:0]),
-                .arm_epoch     (eng_epoch_reg),
-                .armed         (gen_armed[g]),
-                .start         (gen_start[g]),
-                .phase         (gen_phase[g*4+:4]),
-                .level         (gen_level[g])
+                .clk       (clk),
+                .rst_n     (rst_n),
+                .enable    (gen_enable[g]),
+                .disarm    (gen_disarm[g]),
+                .epoch_now (dom_step_epoch[dom_reg*EW+:EW]),
+                .phase_base(phase_base[dom_reg*14+:14]),
+                .near_valid(gen_near[g]),
+                .arm_valid (arm_valid[g]),
+                .arm_start ({eng_sec_reg, eng_ns_reg}),
+                .arm_fall  (edge_time),
+                .arm_epoch (eng_epoch_reg),
+                .edge_valid(edge_valid && !edge_engine && (edge_gen == g)),
+                .edge_time (edge_time),
+                .edge_close(edge_close),
+                .armed     (gen_armed[g]),
+                .stop      (gen_stop[g]),
+                .need      (gen_need[g]),
+                .head_time (gen_head_time[g*EDGE_W+:EDGE_W]),
+                .head_rise (gen_head_rise[g]),
+                .start     (gen_start[g]),
+                .phase     (gen_phase[g*4+:4]),
+                .level     (gen_level[g])
             );
 
             // Read mux, outputs show their period and width, gates their start count

@@ -173,14 +173,16 @@ module atw_io_reset_cov (
     endclocking
 
     c_reset_io_idle: cover property (landing && state == 4'd0);
-    c_reset_io_split: cover property (landing && state == 4'd1);
-    c_reset_io_diff: cover property (landing && state == 4'd2);
-    c_reset_io_mul: cover property (landing && state == 4'd3);
-    c_reset_io_div: cover property (landing && state == 4'd4);
-    c_reset_io_wait: cover property (landing && state == 4'd5);
-    c_reset_io_margin: cover property (landing && state == 4'd6);
-    c_reset_io_carry: cover property (landing && state == 4'd7);
-    c_reset_io_arm: cover property (landing && state == 4'd8);
+    c_reset_io_diff: cover property (landing && state == 4'd1);
+    c_reset_io_mul: cover property (landing && state == 4'd2);
+    c_reset_io_div: cover property (landing && state == 4'd3);
+    c_reset_io_wait: cover property (landing && state == 4'd4);
+    c_reset_io_margin: cover property (landing && state == 4'd5);
+    c_reset_io_add: cover property (landing && state == 4'd6);
+    c_reset_io_add_wait: cover property (landing && state == 4'd7);
+    c_reset_io_fall: cover property (landing && state == 4'd8);
+    c_reset_io_fall_wait: cover property (landing && state == 4'd9);
+    c_reset_io_arm: cover property (landing && state == 4'd10);
 
 endmodule
 

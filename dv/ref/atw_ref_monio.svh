@@ -100,12 +100,13 @@
     return base + n * step;
   endfunction
 
-  // Whole nanoseconds of t0 are used, as the alignment drops the fraction
+  // Whole nanoseconds of t0 are used, as the alignment drops the fraction.
+  // A base less than the guard ahead counts as passed.
   function automatic atw_fine_t atw_io_first_start(atw_fine_t base, longint period, atw_fine_t t0);
     atw_fine_t whole;
     atw_fine_t first;
     whole = atw_floor_div(t0, ATW_FINE_PER_NS) * ATW_FINE_PER_NS;
-    if (base > whole) return base;
+    if (base >= whole + atw_fine_t'(ATW_IO_GUARD_NS) * ATW_FINE_PER_NS) return base;
     first = atw_io_next_start(base, period, whole + 1);
     if (first < whole + atw_fine_t'(ATW_IO_GUARD_NS) * ATW_FINE_PER_NS) begin
       first = atw_io_next_start(base, period, whole + atw_fine_t'(ATW_IO_GUARD_NS) * ATW_FINE_PER_NS);
