@@ -569,7 +569,7 @@ Offset      Name           Access Reset    Fields
                                            SLEW_AMOUNT
 +0x34       SLEW_RATE      RW     2^26     Largest slew per cycle, 2^-32 ns
 +0x38       SLEW_AMOUNT    RW     0        Signed ns to slew; reads the whole
-                                           ns still to slew (rounded down)
+                                           ns not yet scheduled (rounded down)
 +0x3C       STEP_STATUS    RO     0        [3:0] step epoch, [31:16] steps
                                            (saturating)
 =========== ============== ====== ======== ====================================
@@ -578,12 +578,18 @@ Clock behaviour
 ~~~~~~~~~~~~~~~
 
 Every cycle the LocalClock adds ``LOCAL_INC`` and each domain clock adds its
-effective increment, which is ``INC`` + ``ADJ`` + the slew of the cycle. A
+effective increment, which is ``INC`` + ``ADJ`` + the slew step it holds. A
 seconds rollover is exact: nanoseconds wrap from 999 999 999 to 0 and carry
 into seconds in the same cycle. A write to ``INC`` or a servo frequency
-command changes the increment from the second cycle after it, and a slew
-command from the third. A domain reset does not stop the domain clock, and
-while a domain is in reset its clock ignores servo commands.
+command changes the increment from the second cycle after it. A domain reset
+does not stop the domain clock, and while a domain is in reset its clock
+ignores servo commands.
+
+The step and slew logic is one unit shared by the domain clocks. It visits
+one domain per cycle in turn, over four slots (two when ``NUM_DOMAINS`` is 1
+or 2), so each domain has its slot every fourth (or second) cycle. The
+LocalClock is never stepped or slewed and has no slot. A step or load starts
+in its domain's slot, and a slew step is chosen in it.
 
 A step adds a signed offset to the clock. The offset is in the offset-sample
 format, so SET (or the servo value) holds signed seconds and nanoseconds in
@@ -591,23 +597,36 @@ format, so SET (or the servo value) holds signed seconds and nanoseconds in
 10^9 and above are carried into the seconds.
 
 A step or load given in cycle *n* (the cycle of the internal register write
-or of ``cmd_valid``) is shown from cycle *n* + 4 onwards. The value shown is
-exact: a loaded clock runs as if it had held SET in cycle *n* + 1, and a
-stepped clock is ahead by exactly the offset of the value it would otherwise
-show. The step epoch advances and ``irq_event`` bit 11 pulses in cycle
-*n* + 4. The broadcast, the time-of-day outputs and the step epoch always
-change in the same cycle.
+or of ``cmd_valid``) starts in the first slot of its domain at or after cycle
+*n*, in cycle *n* + *w*. The wait *w* is at most three cycles (one with two
+slots). The step is shown from cycle *n* + *w* + 4 onwards. The value shown
+is exact: a loaded clock runs as if it had held SET in cycle *n* + *w* + 1,
+and a stepped clock is ahead by exactly the offset of the value it would
+otherwise show. The step epoch advances and ``irq_event`` bit 11 pulses in
+cycle *n* + *w* + 4. The broadcast, the time-of-day outputs and the step epoch
+always change in the same cycle.
 
-One step or load is in progress per domain at a time. A servo step or load
-is dropped and counted in ``STEP_DROPPED`` when an APB step or load of the
-same domain arrives in the same cycle, or when one is already in progress. An
-APB step or load that finds one in progress waits and starts when it ends.
+One step or load is in progress per domain at a time, from its command
+until it is shown, its wait for the slot included. A servo step or load is
+dropped and counted in ``STEP_DROPPED`` when an APB step or load of the same
+domain arrives in the same cycle, or when one is already in progress. An APB
+step or load that finds one in progress waits and starts in the first slot
+after it ends, so it waits at most three cycles (one) more than the one in
+progress. Commands of different domains never delay each other.
 
 A slew of ``SLEW_AMOUNT`` nanoseconds is spread over as many cycles as it
-needs. Each cycle takes at most ``SLEW_RATE`` x 2^-32 ns of it when it runs
-forward, and at most the smaller of ``SLEW_RATE`` and half of ``INC`` when it
-runs back, so domain time never goes backwards. A new slew replaces the one
-in progress, and a step or load cancels it in the cycle it takes effect.
+needs. In each slot of its domain the unit chooses the step that the domain
+adds in each of the next four cycles (two with two slots): a quarter (half) of
+what is left, at most ``SLEW_RATE`` x 2^-32 ns when it runs forward, and at
+most the smaller of ``SLEW_RATE`` and half of ``INC`` when it runs back, with
+the values of ``SLEW_RATE`` and ``INC`` in the slot. Domain time therefore
+never goes backwards. The amount left is reduced by the whole visit's share
+when the step is chosen, so ``SLEW_AMOUNT`` reads the whole nanoseconds not
+yet scheduled (rounded down), and an amount in whole nanoseconds is taken
+exactly. A slew command changes the increment from the fourth to the seventh
+cycle after it (the fourth or fifth with two slots). A new slew replaces the
+one in progress and a step or load cancels it, each in the cycle it takes
+effect, and the step held until then is dropped.
 
 ``SNAPSHOT`` copies the LocalClock and every domain clock in the cycle of the
 internal write, so all snapshot registers hold values of the same instant.

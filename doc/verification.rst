@@ -1744,6 +1744,14 @@ generator 0 (704). ``make mutants ROWS="7 19 32 75 701 702 703 704"`` killed
 all eight: row 19 with ``gate_large``, row 75 with ``io_event`` and the others
 with ``io_out``, rows 32 and 701 by the bound checker of the datapath.
 
+Rows 705 to 708 are faults in the visiting order and the
+wait of the shared step and slew unit of the clocks: slots visited two at a
+time (705), a waiting time command taken before its slot (706), a slew step
+of half the amount left over four cycles (707) and a visit written over a slew
+command of its read cycle (708). ``make mutants ROWS="10 29 74 81 705 706 707
+708"`` killed all eight with the ``clk`` unit test, rows 705 and 707 by the
+bound checker of the unit.
+
 Formal proofs
 -------------
 
@@ -1787,11 +1795,14 @@ atw_arith      Grants one-hot and only to a requester, nothing        3 and 7 mu
                tag and none accepted while one runs, every client
                accepted within ``NUM_MUL`` - 1 or ``NUM_DIV`` x 51
                cycles
-atw_clk_dom    Nanoseconds below 10^9, time rising every cycle        one domain          smtbmc
-               unless the step epoch moves (or the seconds wrap at                        yices,
-               2^48), ``stepped`` exactly with the epoch change, the                      induction
-               slew of each cycle at most ``SLEW_RATE`` forward and                       depth 5
-               the smaller of ``SLEW_RATE`` and half of ``INC`` back
+atw_clk_dom    Nanoseconds below 10^9, time rising every cycle        one domain with     smtbmc
+               unless the step epoch moves (or the seconds wrap at    the shared step     yices,
+               2^48), ``stepped`` exactly with the epoch change, the  and slew unit       induction
+               increment equal to ``INC`` + ``ADJ`` + the held slew   (two slots)         depth 5
+               step, every slew step chosen at most ``SLEW_RATE``
+               forward and the smaller of ``SLEW_RATE`` and half of
+               ``INC`` back (as read in the slot) with the amount
+               left reduced by exactly the steps of the visit
 atw_clk        LocalClock nanoseconds below 10^9 and never falling,   two domains         smtbmc
                domain nanoseconds below 10^9, time-of-day outputs                         yices,
                equal to the broadcast, the step event exactly when                        induction

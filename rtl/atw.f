@@ -21,6 +21,7 @@ rtl/atw_bmca_tx.v
 rtl/atw_bmca.v
 rtl/atw_clk.v
 rtl/atw_clk_dom.v
+rtl/atw_clk_adj.v
 rtl/atw_arith.v
 rtl/atw_mon.v
 rtl/atw_pdelay.v

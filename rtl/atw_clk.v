@@ -188,25 +188,80 @@ module atw_clk #(
         end
     end
 
+    // Shared step and slew unit
+    wire [           ND-1:0] dom_slot;
+    wire [           ND-1:0] dom_in_flight;
+    wire [           ND-1:0] dom_request_valid;
+    wire [           ND-1:0] dom_request_load;
+    wire [        ND*TW-1:0] dom_request_value;
+    wire [           ND-1:0] dom_land_valid;
+    wire [           TW-1:0] land_time;
+    wire [           ND-1:0] dom_slew_valid;
+    wire [             37:0] slew_step;
+    wire [             63:0] slew_left;
+    wire [           ND-1:0] dom_touch;
+    wire [        ND*38-1:0] dom_inc;
+    wire [ND*`ATW_INC_W-1:0] dom_base;
+    wire [        ND*32-1:0] dom_rate;
+    wire [        ND*64-1:0] dom_left;
+
+    atw_clk_adj #(
+        .NUM_DOMAINS(ND)
+    ) u_adj (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .dom_time     (dom_time),
+        .dom_inc      (dom_inc),
+        .dom_base     (dom_base),
+        .dom_rate     (dom_rate),
+        .dom_left     (dom_left),
+        .dom_touch    (dom_touch),
+        .request_valid(dom_request_valid),
+        .request_load (dom_request_load),
+        .request_value(dom_request_value),
+        .slot         (dom_slot),
+        .in_flight    (dom_in_flight),
+        .land_valid   (dom_land_valid),
+        .land_time    (land_time),
+        .slew_valid   (dom_slew_valid),
+        .slew_step    (slew_step),
+        .slew_left    (slew_left)
+    );
+
     // Domain clocks, a domain in reset takes no servo command
     genvar g;
     generate
         for (g = 0; g < ND; g = g + 1) begin : g_dom
             atw_clk_dom u_dom (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .reg_select(access && dom_area && (dom_index == g)),
-                .reg_write (reg_write),
-                .reg_offset(offset[5:0]),
-                .reg_wdata (reg_wdata),
-                .reg_rdata (dom_rdata[g*DW+:DW]),
-                .snapshot  (snapshot),
-                .cmd_valid (cmd_valid && (cmd_dom == g) && !dom_rst[g]),
-                .cmd_op    (cmd_op),
-                .cmd_value (cmd_value),
-                .time_value(dom_time[g*TW+:TW]),
-                .step_epoch(dom_step_epoch[g*EW+:EW]),
-                .stepped   (dom_stepped[g])
+                .clk          (clk),
+                .rst_n        (rst_n),
+                .reg_select   (access && dom_area && (dom_index == g)),
+                .reg_write    (reg_write),
+                .reg_offset   (offset[5:0]),
+                .reg_wdata    (reg_wdata),
+                .reg_rdata    (dom_rdata[g*DW+:DW]),
+                .snapshot     (snapshot),
+                .cmd_valid    (cmd_valid && (cmd_dom == g) && !dom_rst[g]),
+                .cmd_op       (cmd_op),
+                .cmd_value    (cmd_value),
+                .slot         (dom_slot[g]),
+                .in_flight    (dom_in_flight[g]),
+                .request_valid(dom_request_valid[g]),
+                .request_load (dom_request_load[g]),
+                .request_value(dom_request_value[g*TW+:TW]),
+                .land_valid   (dom_land_valid[g]),
+                .land_time    (land_time),
+                .slew_valid   (dom_slew_valid[g]),
+                .slew_step    (slew_step),
+                .slew_left    (slew_left),
+                .touch        (dom_touch[g]),
+                .inc_value    (dom_inc[g*38+:38]),
+                .base_value   (dom_base[g*`ATW_INC_W+:`ATW_INC_W]),
+                .rate_value   (dom_rate[g*32+:32]),
+                .left_value   (dom_left[g*64+:64]),
+                .time_value   (dom_time[g*TW+:TW]),
+                .step_epoch   (dom_step_epoch[g*EW+:EW]),
+                .stepped      (dom_stepped[g])
             );
 
             assign tod_sec[g*`ATW_SEC_W+:`ATW_SEC_W] = dom_time[g*TW+NW+FW+:`ATW_SEC_W];

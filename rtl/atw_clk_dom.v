@@ -19,6 +19,23 @@ module atw_clk_dom (
     input wire [`ATW_CLKOP_W-1:0] cmd_op,
     input wire [ `ATW_TIME_W-1:0] cmd_value,
 
+    // Shared step and slew unit
+    input  wire                   slot,
+    input  wire                   in_flight,
+    output wire                   request_valid,
+    output wire                   request_load,
+    output wire [`ATW_TIME_W-1:0] request_value,
+    input  wire                   land_valid,
+    input  wire [`ATW_TIME_W-1:0] land_time,
+    input  wire                   slew_valid,
+    input  wire [           37:0] slew_step,
+    input  wire [           63:0] slew_left,
+    output wire                   touch,
+    output wire [           37:0] inc_value,
+    output wire [ `ATW_INC_W-1:0] base_value,
+    output wire [           31:0] rate_value,
+    output wire [           63:0] left_value,
+
     output wire [ `ATW_TIME_W-1:0] time_value,
     output wire [`ATW_EPOCH_W-1:0] step_epoch,
     output wire                    stepped
@@ -31,9 +48,8 @@ module atw_clk_dom (
     localparam DW = `ATW_REG_DATA_W;
     localparam EW = `ATW_EPOCH_W;
 
-    // Effective increment {ns[5:0], frac} and its sum over three cycles {ns[7:0], frac}
+    // Effective increment {ns[5:0], frac}
     localparam EIW = 38;
-    localparam AIW = 40;
 
     localparam [NW:0] NS_PER_SEC = 31'd1000000000;
     localparam [`ATW_INC_W-1:0] INC_NOMINAL = `ATW_INC_NOMINAL;
@@ -63,7 +79,7 @@ module atw_clk_dom (
     // Advance a clock value by less than one second
     function [TW-1:0] clock_add;
         input [TW-1:0] value;
-        input [AIW-1:0] increment;
+        input [EIW-1:0] increment;
         reg [  FW:0] frac_sum;
         reg [NW+1:0] ns_base;
         reg [NW-1:0] ns_plain;
@@ -76,7 +92,7 @@ module atw_clk_dom (
             // Form all four nanosecond sums beside the fraction add, so the
             // fraction carry and the wrap only select
             frac_sum = {1'b0, value[`ATW_TIME_FRAC]} + {1'b0, increment[FW-1:0]};
-            ns_base = {2'b00, value[`ATW_TIME_NS]} + {{(NW+2-(AIW-FW)){1'b0}}, increment[AIW-1:FW]};
+            ns_base = {2'b00, value[`ATW_TIME_NS]} + {{(NW+2-(EIW-FW)){1'b0}}, increment[EIW-1:FW]};
             ns_plain = ns_base[NW-1:0];
             ns_plain_carry = ns_base[NW-1:0] + 1'b1;
             ns_wrapped = ns_base - {1'b0, NS_PER_SEC};
@@ -93,13 +109,9 @@ module atw_clk_dom (
 
     // Running clock
     reg [TW-1:0] time_reg;
-    reg [TW-1:0] time_next;
-    reg [TW-1:0] add_base;
-    reg [AIW-1:0] add_increment;
     reg [EW-1:0] epoch_reg;
     reg stepped_reg;
     reg [EIW-1:0] inc_reg;
-    reg [EIW-1:0] inc_next;
 
     // Registers
     reg [4:0] base_ns_reg;
@@ -114,43 +126,17 @@ module atw_clk_dom (
     reg [15:0] step_count_reg;
     reg [TW-1:0] snap_reg;
 
-    // Slew
+    // Slew left and the step held until the next visit
     reg [63:0] slew_left_reg;
-    reg [63:0] slew_left_next;
-    reg [EIW:0] slew_step;
-    reg [63:0] slew_limit_down_wide;
-    reg [63:0] slew_floor_reg;
     reg [EIW-1:0] slew_step_reg;
-    reg [63:0] slew_rate_wide;
 
-    // Step pipeline
-    reg take;
-    reg take_apb;
+    // Time command waiting for the slot, and an APB command behind it
+    reg waiting_reg;
+    reg waiting_apb_reg;
+    reg waiting_load_reg;
+    reg [TW-1:0] servo_value_reg;
     reg apb_pending_reg;
     reg apb_pending_load_reg;
-    reg take_load;
-    reg [TW-1:0] take_value;
-    reg busy_reg;
-    reg stage1_reg;
-    reg stage2_reg;
-    reg stage3_reg;
-    reg load_reg;
-    reg [SW-1:0] operand_sec_reg;
-    reg [NW-1:0] operand_ns_reg;
-    reg [FW-1:0] operand_frac_reg;
-    reg [SW-1:0] sum_sec_reg;
-    reg [NW:0] sum_ns_reg;
-    reg [FW:0] sum_frac_reg;
-    reg [TW-1:0] target_reg;
-    reg [AIW-1:0] spent_reg;
-    reg [AIW-1:0] spent_next;
-    reg [NW+1:0] sum_ns_base;
-    reg [NW+1:0] sum_ns_once;
-    reg [NW+1:0] sum_ns_twice;
-    reg [NW-1:0] sum_ns_stay;
-    reg [SW-1:0] base_sec;
-    reg [NW-1:0] base_ns;
-    reg [FW-1:0] base_frac;
 
     wire apb_write = reg_select && reg_write;
     wire apb_cmd = apb_write && (reg_offset == OFF_CMD);
@@ -159,90 +145,47 @@ module atw_clk_dom (
     wire apb_slew = apb_cmd && (reg_wdata[1:0] == CMD_SLEW);
     wire servo_time = cmd_valid && ((cmd_op == `ATW_CLKOP_STEP) || (cmd_op == `ATW_CLKOP_LOAD));
     wire servo_freq = cmd_valid && (cmd_op == `ATW_CLKOP_FREQ);
+    wire busy = waiting_reg || in_flight;
 
-    // Choose the time command, APB first. An APB command that meets a step
-    // in progress waits in a one-entry slot, which is enough because APB
-    // accesses are at least four cycles apart and a step takes three.
+    // Choose the time command, APB first. One waits for the slot at a time,
+    // and an APB command that meets it waits behind it in a one-entry slot,
+    // which is enough because APB accesses are at least four cycles apart.
+    reg front_valid;
+    reg front_apb;
+    reg front_load;
     always @(*) begin
-        take       = 1'b0;
-        take_apb   = 1'b0;
-        take_load  = 1'b0;
-        take_value = cmd_value;
-        if (!busy_reg) begin
+        front_valid = 1'b0;
+        front_apb   = 1'b0;
+        front_load  = 1'b0;
+        if (waiting_reg) begin
+            front_valid = 1'b1;
+            front_apb   = waiting_apb_reg;
+            front_load  = waiting_load_reg;
+        end else if (!in_flight) begin
             if (apb_pending_reg) begin
-                take       = 1'b1;
-                take_apb   = 1'b1;
-                take_load  = apb_pending_load_reg;
-                take_value = {set_sec_reg, set_ns_reg, set_frac_reg};
+                front_valid = 1'b1;
+                front_apb   = 1'b1;
+                front_load  = apb_pending_load_reg;
             end else if (apb_load || apb_step) begin
-                take       = 1'b1;
-                take_apb   = 1'b1;
-                take_load  = apb_load;
-                take_value = {set_sec_reg, set_ns_reg, set_frac_reg};
+                front_valid = 1'b1;
+                front_apb   = 1'b1;
+                front_load  = apb_load;
             end else if (servo_time) begin
-                take      = 1'b1;
-                take_load = (cmd_op == `ATW_CLKOP_LOAD);
+                front_valid = 1'b1;
+                front_load  = (cmd_op == `ATW_CLKOP_LOAD);
             end
         end
     end
 
-    // A servo time command loses to APB or to a step in progress
-    wire servo_dropped = servo_time && (take_apb || !take);
+    wire front_taken = front_valid && slot;
+    wire front_new = front_valid && !waiting_reg;
 
-    // Add the operand to the clock in two stages, the second forms every
-    // carry and wrap case side by side and selects one
-    always @(*) begin
-        base_sec = load_reg ? {SW{1'b0}} : time_reg[`ATW_TIME_SEC];
-        base_ns = load_reg ? {NW{1'b0}} : time_reg[`ATW_TIME_NS];
-        base_frac = load_reg ? {FW{1'b0}} : time_reg[`ATW_TIME_FRAC];
-        sum_ns_base = {1'b0, sum_ns_reg};
-        sum_ns_once = sum_frac_reg[FW] ? sum_ns_base - {1'b0, NS_PER_SEC} + 1'b1
-                                       : sum_ns_base - {1'b0, NS_PER_SEC};
-        sum_ns_twice = sum_frac_reg[FW] ? sum_ns_base - {NS_PER_SEC, 1'b0} + 1'b1
-                                        : sum_ns_base - {NS_PER_SEC, 1'b0};
-        sum_ns_stay = sum_frac_reg[FW] ? sum_ns_reg[NW-1:0] + 1'b1 : sum_ns_reg[NW-1:0];
-    end
+    // A servo time command loses to APB or to a command in progress
+    wire servo_dropped = servo_time && (busy || apb_pending_reg || apb_load || apb_step);
 
-    // Count the increments spent in the pipeline
-    always @(*) begin
-        spent_next = spent_reg + {{(AIW - EIW) {1'b0}}, inc_reg};
-    end
-
-    // Advance the clock or load the step target, one adder for both
-    always @(*) begin
-        if (stage3_reg) begin
-            add_base      = target_reg;
-            add_increment = spent_next;
-        end else begin
-            add_base      = time_reg;
-            add_increment = {{(AIW - EIW) {1'b0}}, inc_reg};
-        end
-        time_next = clock_add(add_base, add_increment);
-    end
-
-    // Limit the slew of each cycle, the backward limit comes from a register
-    always @(*) begin
-        slew_rate_wide       = {32'd0, slew_rate_reg};
-        slew_limit_down_wide = {28'd0, base_ns_reg, base_frac_reg[FW-1:1]};
-        if (slew_limit_down_wide > slew_rate_wide) begin
-            slew_limit_down_wide = slew_rate_wide;
-        end
-        if ($signed(slew_left_reg) > $signed(slew_rate_wide)) begin
-            slew_step = slew_rate_wide[EIW:0];
-        end else if ($signed(slew_left_reg) < $signed(slew_floor_reg)) begin
-            slew_step = slew_floor_reg[EIW:0];
-        end else begin
-            slew_step = slew_left_reg[EIW:0];
-        end
-        slew_left_next = slew_left_reg - {{(64 - EIW - 1) {slew_step[EIW]}}, slew_step};
-    end
-
-    // Form the increment of the next cycle from the registered slew
-    always @(*) begin
-        inc_next = {1'b0, base_ns_reg, base_frac_reg}
-                 + {{(EIW-32){adj_reg[31]}}, adj_reg}
-                 + slew_step_reg;
-    end
+    // Form the increment of the next cycle from the held slew
+    wire [EIW-1:0] inc_next = {1'b0, base_ns_reg, base_frac_reg} + {{(EIW-32){adj_reg[31]}}, adj_reg}
+                            + slew_step_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -259,86 +202,53 @@ module atw_clk_dom (
             set_sec_reg          <= {SW{1'b0}};
             slew_rate_reg        <= 32'h0400_0000;
             slew_left_reg        <= 64'd0;
-            slew_floor_reg       <= 64'd0;
             slew_step_reg        <= {EIW{1'b0}};
             step_count_reg       <= 16'd0;
             snap_reg             <= {TW{1'b0}};
-            busy_reg             <= 1'b0;
+            waiting_reg          <= 1'b0;
+            waiting_apb_reg      <= 1'b0;
+            waiting_load_reg     <= 1'b0;
             apb_pending_reg      <= 1'b0;
             apb_pending_load_reg <= 1'b0;
-            stage1_reg           <= 1'b0;
-            stage2_reg           <= 1'b0;
-            stage3_reg           <= 1'b0;
-            load_reg             <= 1'b0;
-            operand_sec_reg      <= {SW{1'b0}};
-            operand_ns_reg       <= {NW{1'b0}};
-            operand_frac_reg     <= {FW{1'b0}};
-            sum_sec_reg          <= {SW{1'b0}};
-            sum_ns_reg           <= {(NW + 1) {1'b0}};
-            sum_frac_reg         <= {(FW + 1) {1'b0}};
-            target_reg           <= {TW{1'b0}};
-            spent_reg            <= {AIW{1'b0}};
         end else begin
-            time_reg       <= time_next;
-            inc_reg        <= inc_next;
-            slew_left_reg  <= slew_left_next;
-            slew_floor_reg <= ~slew_limit_down_wide + 64'd1;
-            slew_step_reg  <= slew_step[EIW-1:0];
+            time_reg <= land_valid ? land_time : clock_add(time_reg, inc_reg);
+            inc_reg  <= inc_next;
 
-            // Hold an APB command that found the pipeline busy
-            if (take_apb) begin
+            // Hold a command until the slot, and an APB command behind it
+            if (front_taken) begin
+                waiting_reg <= 1'b0;
+            end else if (front_new) begin
+                waiting_reg      <= 1'b1;
+                waiting_apb_reg  <= front_apb;
+                waiting_load_reg <= front_load;
+            end
+            if (front_new && !waiting_reg && !in_flight && apb_pending_reg) begin
                 apb_pending_reg <= 1'b0;
             end
-            if ((apb_load || apb_step) && (busy_reg || apb_pending_reg)) begin
+            if ((apb_load || apb_step) && (busy || apb_pending_reg)) begin
                 apb_pending_reg      <= 1'b1;
                 apb_pending_load_reg <= apb_load;
             end
 
-            // Accept a time command
-            stage1_reg <= take;
-            if (take) begin
-                busy_reg         <= 1'b1;
-                load_reg         <= take_load;
-                operand_frac_reg <= take_value[`ATW_TIME_FRAC];
-                operand_ns_reg   <= take_value[`ATW_TIME_NS];
-                operand_sec_reg  <= take_value[`ATW_TIME_SEC];
-            end
-
-            // Add the operand limbs to the current clock
-            stage2_reg <= stage1_reg;
-            if (stage1_reg) begin
-                sum_frac_reg <= {1'b0, base_frac} + {1'b0, operand_frac_reg};
-                sum_ns_reg   <= {1'b0, base_ns} + {1'b0, operand_ns_reg};
-                sum_sec_reg  <= base_sec + operand_sec_reg;
-                spent_reg    <= {{(AIW - EIW) {1'b0}}, inc_reg};
-            end
-
-            // Carry into nanoseconds and wrap the seconds
-            stage3_reg <= stage2_reg;
-            if (stage2_reg) begin
-                if (!sum_ns_twice[NW+1]) begin
-                    target_reg <= {
-                        sum_sec_reg + {{(SW - 2) {1'b0}}, 2'd2},
-                        sum_ns_twice[NW-1:0],
-                        sum_frac_reg[FW-1:0]
-                    };
-                end else if (!sum_ns_once[NW+1]) begin
-                    target_reg <= {sum_sec_reg + 1'b1, sum_ns_once[NW-1:0], sum_frac_reg[FW-1:0]};
-                end else begin
-                    target_reg <= {sum_sec_reg, sum_ns_stay, sum_frac_reg[FW-1:0]};
-                end
-                spent_reg <= spent_next;
-            end
-
             // Count the step, the clock takes the target this cycle
-            stepped_reg <= stage3_reg;
-            if (stage3_reg) begin
-                busy_reg      <= 1'b0;
-                epoch_reg     <= epoch_reg + 1'b1;
-                slew_left_reg <= 64'd0;
+            stepped_reg <= land_valid;
+            if (land_valid) begin
+                epoch_reg <= epoch_reg + 1'b1;
                 if (step_count_reg != 16'hFFFF) begin
                     step_count_reg <= step_count_reg + 1'b1;
                 end
+            end
+
+            // A new slew replaces the one in progress, a step cancels it
+            if (apb_slew) begin
+                slew_left_reg <= {slew_amount_reg, 32'd0};
+                slew_step_reg <= {EIW{1'b0}};
+            end else if (land_valid) begin
+                slew_left_reg <= 64'd0;
+                slew_step_reg <= {EIW{1'b0}};
+            end else if (slew_valid) begin
+                slew_left_reg <= slew_left;
+                slew_step_reg <= slew_step;
             end
 
             if (servo_freq) begin
@@ -384,11 +294,13 @@ module atw_clk_dom (
                     end
                 endcase
             end
+        end
+    end
 
-            // A new slew replaces the one in progress
-            if (apb_slew) begin
-                slew_left_reg <= {slew_amount_reg, 32'd0};
-            end
+    // Keep the operand of a servo command that waits for the slot
+    always @(posedge clk) begin
+        if (front_new && !front_apb) begin
+            servo_value_reg <= cmd_value;
         end
     end
 
@@ -456,8 +368,17 @@ module atw_clk_dom (
         endcase
     end
 
+    assign request_valid = front_valid;
+    assign request_load = front_load;
+    assign request_value = front_apb ? {set_sec_reg, set_ns_reg, set_frac_reg} :
+                           (waiting_reg ? servo_value_reg : cmd_value);
+    assign touch = apb_slew || land_valid;
+    assign inc_value = inc_reg;
+    assign base_value = {base_ns_reg, base_frac_reg};
+    assign rate_value = slew_rate_reg;
+    assign left_value = slew_left_reg;
     assign time_value = time_reg;
     assign step_epoch = epoch_reg;
-    assign stepped    = stepped_reg;
+    assign stepped = stepped_reg;
 
 endmodule

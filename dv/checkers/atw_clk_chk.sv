@@ -96,14 +96,17 @@ bind atw_clk atw_clk_chk #(
 module atw_clk_dom_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic [109:0] time_value,
     input logic [  3:0] step_epoch,
     input logic         stepped,
     input logic [ 37:0] inc_reg,
     input logic [  4:0] base_ns_reg,
     input logic [ 31:0] base_frac_reg,
     input logic [ 31:0] adj_reg,
-    input logic [ 31:0] slew_rate_reg
+    input logic [ 37:0] slew_step_reg,
+    input logic         request_valid,
+    input logic         slot,
+    input logic         waiting_reg,
+    input logic         in_flight
 );
 
     default clocking cb @(posedge clk);
@@ -111,59 +114,102 @@ module atw_clk_dom_chk (
 
     default disable iff (!rst_n);
 
-    wire [36:0] base = {base_ns_reg, base_frac_reg};
+    // The increment is INC + ADJ + the held slew step of the cycle before
+    wire [37:0] inc_expected = {1'b0, base_ns_reg, base_frac_reg} + {{6{adj_reg[31]}}, adj_reg} + slew_step_reg;
+    logic [37:0] inc_expected_past;
+    always_ff @(posedge clk) inc_expected_past <= inc_expected;
 
-    // Keep INC, ADJ and SLEW_RATE of the last three cycles
-    logic [36:0] base_history[3];
-    logic [31:0] rate_history[3];
-    logic [31:0] adj_past;
-    logic [ 2:0] run;
-
-    always_ff @(posedge clk) begin
-        base_history <= '{base, base_history[0], base_history[1]};
-        rate_history <= '{slew_rate_reg, rate_history[0], rate_history[1]};
-        adj_past <= adj_reg;
-        run <= !rst_n ? 3'd0 : (run == 3'd4) ? run : run + 3'd1;
-    end
-
-    // Slew of the cycle: the increment less INC and ADJ of the cycle before
-    wire signed [39:0] slew = $signed({2'b00, inc_reg}) - $signed({3'b000, base_history[0]})
-                            - $signed({{8{adj_past[31]}}, adj_past});
-    wire [39:0] rate_forward = {8'd0, rate_history[1]};
-    wire [39:0] half_base = {4'd0, base_history[2][36:1]};
-    wire [39:0] rate_limit = {8'd0, rate_history[2]};
-    wire [39:0] rate_back = (half_base < rate_limit) ? half_base : rate_limit;
-    wire        inc_usable = base_history[0][36:32] >= 5'd2 && base_history[1][36:32] >= 5'd2
-                          && base_history[2][36:32] >= 5'd2;
-
-    // Flags for the property, public so that it samples them and not the
-    // history arrays
-    logic       usable_flag /*verilator public_flat_rd*/;
-    logic       slew_ok     /*verilator public_flat_rd*/;
-
-    assign usable_flag = inc_usable;
-    assign slew_ok = slew <= $signed(rate_forward) && -slew <= $signed(rate_back);
-
-    // A slew takes at most SLEW_RATE forward and the smaller of SLEW_RATE and
-    // half of INC back in each cycle, once INC is at least 2 ns
-    assert property (run == 3'd4 && usable_flag |-> slew_ok)
-        else $error("atw_clk_dom: slew %0d outside +%0d and -%0d", slew, rate_forward, rate_back);
+    assert property ($past(rst_n) |-> inc_reg == inc_expected_past)
+        else $error("atw_clk_dom: increment %h, INC + ADJ + slew %h", inc_reg, inc_expected_past);
 
     // The step epoch moves exactly in the cycle after stepped
     assert property ($past(rst_n) |-> stepped == (step_epoch != $past(step_epoch)))
         else $error("atw_clk_dom: stepped does not match the epoch change");
+
+    // One time command in progress, and a waiting one starts within three
+    // cycles, the wait for the domain's slot
+    assert property (!(waiting_reg && in_flight))
+        else $error("atw_clk_dom: a command waits while one is in flight");
+    int wait_run;
+    always_ff @(posedge clk) wait_run <= (!rst_n || !waiting_reg) ? 0 : wait_run + 1;
+    logic wait_ok /*verilator public_flat_rd*/;
+    assign wait_ok = wait_run < 3;
+    assert property (waiting_reg |-> wait_ok)
+        else $error("atw_clk_dom: time command waited %0d cycles for its slot", wait_run);
+    assert property (waiting_reg |-> request_valid)
+        else $error("atw_clk_dom: waiting command not offered");
 
 endmodule
 
 bind atw_clk_dom atw_clk_dom_chk u_atw_clk_dom_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .time_value   (time_value),
     .step_epoch   (step_epoch),
     .stepped      (stepped),
     .inc_reg      (inc_reg),
     .base_ns_reg  (base_ns_reg),
     .base_frac_reg(base_frac_reg),
     .adj_reg      (adj_reg),
-    .slew_rate_reg(slew_rate_reg)
+    .slew_step_reg(slew_step_reg),
+    .request_valid(request_valid),
+    .slot         (slot),
+    .waiting_reg  (waiting_reg),
+    .in_flight    (in_flight)
+);
+
+// Step and slew unit checker
+
+module atw_clk_adj_chk #(
+    parameter SLOT_SHIFT = 2
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [SLOT_SHIFT-1:0] slot_reg,
+    input logic        read_valid_reg,
+    input logic [63:0] read_left_reg,
+    input logic [31:0] read_rate_reg,
+    input logic [35:0] read_half_reg,
+    input logic [37:0] step_chosen,
+    input logic [63:0] left_chosen
+);
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // Visit the slots in turn
+    assert property ($past(rst_n) |-> slot_reg == $past(slot_reg) + 1'b1)
+        else $error("atw_clk_adj: slot %0d follows slot %0d", slot_reg, $past(slot_reg));
+
+    // A chosen slew step is at most SLEW_RATE forward and the smaller of
+    // SLEW_RATE and half of INC back, and the slots it covers take exactly
+    // that much off the amount left
+    wire signed [63:0] step_wide = {{26{step_chosen[37]}}, step_chosen};
+    wire signed [63:0] rate_wide = {32'd0, read_rate_reg};
+    wire signed [63:0] back_wide = ({28'd0, read_half_reg} < rate_wide) ? {28'd0, read_half_reg} : rate_wide;
+    logic step_ok /*verilator public_flat_rd*/;
+    logic split_ok /*verilator public_flat_rd*/;
+    assign step_ok = step_wide <= rate_wide && -step_wide <= back_wide;
+    assign split_ok = left_chosen == read_left_reg - (step_wide <<< SLOT_SHIFT);
+
+    assert property (read_valid_reg |-> step_ok)
+        else $error("atw_clk_adj: slew step %0d outside +%0d and -%0d", step_wide, rate_wide, back_wide);
+    assert property (read_valid_reg |-> split_ok)
+        else $error("atw_clk_adj: slew left %h after step %0d from %h", left_chosen, step_wide, read_left_reg);
+
+endmodule
+
+bind atw_clk_adj atw_clk_adj_chk #(
+    .SLOT_SHIFT(SLOT_SHIFT)
+) u_atw_clk_adj_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_reg      (slot_reg),
+    .read_valid_reg(read_valid_reg),
+    .read_left_reg (read_left_reg),
+    .read_rate_reg (read_rate_reg),
+    .read_half_reg (read_half_reg),
+    .step_chosen   (step_chosen),
+    .left_chosen   (left_chosen)
 );

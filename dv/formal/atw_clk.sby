@@ -9,7 +9,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -I. atw_clk_dom.v atw_clk.v atw_clk_fv.sv --top atw_clk_fv
+read_slang -I. atw_clk_dom.v atw_clk_adj.v atw_clk.v atw_clk_fv.sv --top atw_clk_fv
 prep -top atw_clk_fv
 flatten
 techmap t:$shiftx
@@ -18,5 +18,6 @@ setundef -anyseq
 [files]
 ../../rtl/atw_defs.vh
 ../../rtl/atw_clk_dom.v
+../../rtl/atw_clk_adj.v
 ../../rtl/atw_clk.v
 atw_clk_fv.sv

@@ -108,13 +108,15 @@ module atw_clk_fv #(
         end
     end
 
-    // Hold the domain pipelines in range, so the checks are inductive. These
-    // name domains 0 and 1, so the harness runs with two domains only.
+    // Hold the shared step pipeline in range, so the checks are inductive.
+    // These name domains 0 and 1, so the harness runs with two domains only.
     always @(*) begin
         if (started_reg) begin
-            assert (dut.g_dom[0].u_dom.target_reg[61:32] < NS_PER_SEC);
+            assert (dut.u_adj.target_reg[61:32] < NS_PER_SEC);
+            assert (!dut.u_adj.first_valid_reg || (dut.u_adj.first_dom_reg < 2'd2));
+            assert (!dut.u_adj.second_valid_reg || (dut.u_adj.second_dom_reg < 2'd2));
+            assert (!dut.u_adj.third_valid_reg || (dut.u_adj.third_dom_reg < 2'd2));
             assert (dut.g_dom[0].u_dom.stepped_reg == (dom_step_epoch[0+:EW] != epoch_past_reg[0+:EW]) || !past_valid_reg);
-            assert (dut.g_dom[1].u_dom.target_reg[61:32] < NS_PER_SEC);
             assert (dut.g_dom[1].u_dom.stepped_reg == (dom_step_epoch[EW+:EW] != epoch_past_reg[EW+:EW]) || !past_valid_reg);
         end
     end

@@ -8,6 +8,9 @@ module tb_clk;
     localparam WATCHDOG = 200000;
     localparam longint NS_PER_SEC = 64'd1000000000;
 
+    // The step and slew unit visits one domain per cycle, four slots in turn
+    localparam int SLOTS = 4;
+
     // One second in 2^-32 ns
     localparam logic [127:0] SECOND = 128'd1000000000 << 32;
 
@@ -96,7 +99,14 @@ module tb_clk;
     logic [31:0] m_amount[ND];
     logic signed [63:0] m_left[ND];
     logic signed [63:0] m_step[ND];
-    logic signed [63:0] m_floor[ND];
+    bit          m_visit[ND];
+    logic signed [63:0] m_visit_left[ND];
+    logic [31:0] m_visit_rate[ND];
+    logic [36:0] m_visit_base[ND];
+    bit          m_wait[ND];
+    bit          m_wait_apb[ND];
+    bit          m_wait_load[ND];
+    logic [TW-1:0] m_wait_value[ND];
     logic [3:0]  m_epoch[ND];
     int          m_steps[ND];
     int          m_dropped[ND];
@@ -229,11 +239,16 @@ module tb_clk;
         logic signed [63:0] slew_step;
         logic signed [63:0] limit_up;
         logic signed [63:0] limit_down;
+        logic signed [63:0] share;
+        bit          slot;
+        bit          pending_before;
+        bit          touch;
+        bit          landing;
         total_t      next_time[ND];
         logic [37:0] next_inc[ND];
         logic signed [63:0] next_left[ND];
         logic signed [63:0] next_step[ND];
-        logic signed [63:0] next_floor[ND];
+        bit          next_visit[ND];
 
         stepped = 0;
 
@@ -304,9 +319,11 @@ module tb_clk;
             servo_time = servo && servo_dom == d && !dom_rst[d] && (servo_op == 2'd1 || servo_op == 2'd2);
 
             // Running clock and a step that lands in the next cycle
+            slot = (cycle % SLOTS) == d;
+            landing = m_apply_cycle[d] == cycle + 1;
             next_time[d] = m_time[d] + total_t'(m_inc[d]);
             if (from_total(next_time[d])[109:62] != from_total(m_time[d])[109:62]) rollovers++;
-            if (m_apply_cycle[d] == cycle + 1) begin
+            if (landing) begin
                 if (m_apply_load[d]) next_time[d] = m_apply_operand[d] + (next_time[d] - m_apply_base[d]);
                 else next_time[d] = next_time[d] + m_apply_operand[d];
                 m_epoch[d] = m_epoch[d] + 1;
@@ -314,34 +331,60 @@ module tb_clk;
                 stepped = 1;
             end
 
-            // Slew of this cycle, taken into the increment one cycle later
-            limit_up = {32'd0, m_rate[d]};
-            limit_down = {28'd0, m_base[d][36:1]};
-            if (limit_down > limit_up) limit_down = limit_up;
-            if (m_left[d] > limit_up) begin
-                slew_step = limit_up;
-            end else if (m_left[d] < m_floor[d]) begin
-                slew_step = m_floor[d];
-                if (-m_floor[d] < limit_up) slew_clamped++;
-            end else begin
-                slew_step = m_left[d];
-            end
+            // The increment takes the slew step held since the last visit
             next_inc[d] = 38'(m_base[d]) + 38'($signed(m_adj[d])) + 38'(m_step[d]);
-            next_step[d] = slew_step;
-            next_floor[d] = -limit_down;
-            next_left[d] = m_left[d] - slew_step;
-            if (m_apply_cycle[d] == cycle + 1) next_left[d] = 0;
+            next_step[d] = m_step[d];
+            next_left[d] = m_left[d];
+
+            // A visit reads the slew in the domain's slot and writes the step
+            // for the next four cycles one cycle later: a quarter of what is
+            // left, at most SLEW_RATE forward and the smaller of SLEW_RATE and
+            // half of INC back
+            touch = landing || (apb_dom && offset == 'h30 && wdata[1:0] == 2'd3);
+            if (m_visit[d] && !touch) begin
+                limit_up = {32'd0, m_visit_rate[d]};
+                limit_down = {28'd0, m_visit_base[d][36:1]};
+                if (limit_down > limit_up) limit_down = limit_up;
+                share = m_visit_left[d] >>> 2;
+                if (share > limit_up) begin
+                    slew_step = limit_up;
+                end else if (share < -limit_down) begin
+                    slew_step = -limit_down;
+                    if (limit_down < limit_up) slew_clamped++;
+                end else begin
+                    slew_step = share;
+                end
+                next_step[d] = slew_step;
+                next_left[d] = m_visit_left[d] - 4 * slew_step;
+            end
+            next_visit[d] = slot && !touch;
+            if (next_visit[d]) begin
+                m_visit_left[d] = m_left[d];
+                m_visit_rate[d] = m_rate[d];
+                m_visit_base[d] = m_base[d];
+            end
+            if (landing) begin
+                next_left[d] = 0;
+                next_step[d] = 0;
+            end
             if (apb_dom && offset == 'h30 && wdata[1:0] == 2'd3) begin
                 next_left[d] = {m_amount[d], 32'd0};
+                next_step[d] = 0;
                 slews_done++;
             end
 
-            // Time commands, APB first, one in flight
+            // Time commands, APB first, one in progress, started in the slot
             take = 0;
             take_apb = 0;
             take_load = 0;
             operand = servo_value;
-            if (m_busy[d] == 0) begin
+            pending_before = m_pending[d];
+            if (m_wait[d]) begin
+                take = 1;
+                take_apb = m_wait_apb[d];
+                take_load = m_wait_load[d];
+                operand = m_wait_value[d];
+            end else if (m_busy[d] == 0) begin
                 if (m_pending[d]) begin
                     take = 1;
                     take_apb = 1;
@@ -355,20 +398,27 @@ module tb_clk;
                     take = 1;
                     take_load = servo_op == 2'd2;
                 end
-            end else if (apb_cmd) begin
-                apb_waited++;
+            end
+            if ((m_wait[d] || m_busy[d] > 0 || pending_before) && apb_cmd) begin
+                if (m_wait[d] || m_busy[d] > 0) apb_waited++;
                 m_pending[d] = 1;
                 m_pending_load[d] = apb_load;
             end
             if (take_apb) operand = m_set[d];
             if (apb_cmd && servo_time) same_cycle++;
             if (servo && servo_dom == d && dom_rst[d]) reset_ignored++;
-            if (servo_time && (take_apb || !take)) begin
+            if (servo_time && (take_apb || m_wait[d] || m_busy[d] > 0)) begin
                 m_dropped[d]++;
                 drops_seen++;
             end
             if (m_busy[d] > 0) m_busy[d]--;
-            if (take) begin
+            if (take && !slot && !m_wait[d]) begin
+                m_wait[d] = 1;
+                m_wait_apb[d] = take_apb;
+                m_wait_load[d] = take_load;
+                m_wait_value[d] = operand;
+            end else if (take && slot) begin
+                m_wait[d] = 0;
                 m_busy[d] = 3;
                 m_apply_cycle[d] = cycle + 4;
                 m_apply_load[d] = take_load;
@@ -403,7 +453,7 @@ module tb_clk;
             m_inc[d] = next_inc[d];
             m_left[d] = next_left[d];
             m_step[d] = next_step[d];
-            m_floor[d] = next_floor[d];
+            m_visit[d] = next_visit[d];
         end
         m_stepped_now = stepped;
     endtask
@@ -459,7 +509,8 @@ module tb_clk;
             m_amount[k] = 0;
             m_left[k] = 0;
             m_step[k] = 0;
-            m_floor[k] = 0;
+            m_visit[k] = 0;
+            m_wait[k] = 0;
             m_epoch[k] = 0;
             m_steps[k] = 0;
             m_dropped[k] = 0;
