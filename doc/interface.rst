@@ -569,7 +569,7 @@ Offset      Name           Access Reset    Fields
                                            SLEW_AMOUNT
 +0x34       SLEW_RATE      RW     2^26     Largest slew per cycle, 2^-32 ns
 +0x38       SLEW_AMOUNT    RW     0        Signed ns to slew; reads the whole
-                                           ns still to slew (rounded down)
+                                           ns not yet scheduled (rounded down)
 +0x3C       STEP_STATUS    RO     0        [3:0] step epoch, [31:16] steps
                                            (saturating)
 =========== ============== ====== ======== ====================================
@@ -578,12 +578,18 @@ Clock behaviour
 ~~~~~~~~~~~~~~~
 
 Every cycle the LocalClock adds ``LOCAL_INC`` and each domain clock adds its
-effective increment, which is ``INC`` + ``ADJ`` + the slew of the cycle. A
+effective increment, which is ``INC`` + ``ADJ`` + the slew step it holds. A
 seconds rollover is exact: nanoseconds wrap from 999 999 999 to 0 and carry
 into seconds in the same cycle. A write to ``INC`` or a servo frequency
-command changes the increment from the second cycle after it, and a slew
-command from the third. A domain reset does not stop the domain clock, and
-while a domain is in reset its clock ignores servo commands.
+command changes the increment from the second cycle after it. A domain reset
+does not stop the domain clock, and while a domain is in reset its clock
+ignores servo commands.
+
+The step and slew logic is one unit shared by the domain clocks. It visits
+one domain per cycle in turn, over four slots (two when ``NUM_DOMAINS`` is 1
+or 2), so each domain has its slot every fourth (or second) cycle. The
+LocalClock is never stepped or slewed and has no slot. A step or load starts
+in its domain's slot, and a slew step is chosen in it.
 
 A step adds a signed offset to the clock. The offset is in the offset-sample
 format, so SET (or the servo value) holds signed seconds and nanoseconds in
@@ -591,23 +597,36 @@ format, so SET (or the servo value) holds signed seconds and nanoseconds in
 10^9 and above are carried into the seconds.
 
 A step or load given in cycle *n* (the cycle of the internal register write
-or of ``cmd_valid``) is shown from cycle *n* + 4 onwards. The value shown is
-exact: a loaded clock runs as if it had held SET in cycle *n* + 1, and a
-stepped clock is ahead by exactly the offset of the value it would otherwise
-show. The step epoch advances and ``irq_event`` bit 11 pulses in cycle
-*n* + 4. The broadcast, the time-of-day outputs and the step epoch always
-change in the same cycle.
+or of ``cmd_valid``) starts in the first slot of its domain at or after cycle
+*n*, in cycle *n* + *w*. The wait *w* is at most three cycles (one with two
+slots). The step is shown from cycle *n* + *w* + 4 onwards. The value shown
+is exact: a loaded clock runs as if it had held SET in cycle *n* + *w* + 1,
+and a stepped clock is ahead by exactly the offset of the value it would
+otherwise show. The step epoch advances and ``irq_event`` bit 11 pulses in
+cycle *n* + *w* + 4. The broadcast, the time-of-day outputs and the step epoch
+always change in the same cycle.
 
-One step or load is in progress per domain at a time. A servo step or load
-is dropped and counted in ``STEP_DROPPED`` when an APB step or load of the
-same domain arrives in the same cycle, or when one is already in progress. An
-APB step or load that finds one in progress waits and starts when it ends.
+One step or load is in progress per domain at a time, from its command
+until it is shown, its wait for the slot included. A servo step or load is
+dropped and counted in ``STEP_DROPPED`` when an APB step or load of the same
+domain arrives in the same cycle, or when one is already in progress. An APB
+step or load that finds one in progress waits and starts in the first slot
+after it ends, so it waits at most three cycles (one) more than the one in
+progress. Commands of different domains never delay each other.
 
 A slew of ``SLEW_AMOUNT`` nanoseconds is spread over as many cycles as it
-needs. Each cycle takes at most ``SLEW_RATE`` x 2^-32 ns of it when it runs
-forward, and at most the smaller of ``SLEW_RATE`` and half of ``INC`` when it
-runs back, so domain time never goes backwards. A new slew replaces the one
-in progress, and a step or load cancels it in the cycle it takes effect.
+needs. In each slot of its domain the unit chooses the step that the domain
+adds in each of the next four cycles (two with two slots): a quarter (half) of
+what is left, at most ``SLEW_RATE`` x 2^-32 ns when it runs forward, and at
+most the smaller of ``SLEW_RATE`` and half of ``INC`` when it runs back, with
+the values of ``SLEW_RATE`` and ``INC`` in the slot. Domain time therefore
+never goes backwards. The amount left is reduced by the whole visit's share
+when the step is chosen, so ``SLEW_AMOUNT`` reads the whole nanoseconds not
+yet scheduled (rounded down), and an amount in whole nanoseconds is taken
+exactly. A slew command changes the increment from the fourth to the seventh
+cycle after it (the fourth or fifth with two slots). A new slew replaces the
+one in progress and a step or load cancels it, each in the cycle it takes
+effect, and the step held until then is dropped.
 
 ``SNAPSHOT`` copies the LocalClock and every domain clock in the cycle of the
 internal write, so all snapshot registers hold values of the same instant.
@@ -1833,8 +1852,8 @@ two cycles, belongs to the cycle as well. In the cycle of a start:
   in sixteenths of the cycle (0 for a start in the 1 ns gap),
 - ``periodic_out[k]`` goes high, and goes low in the cycle to which
   *S* + ``OUT_WIDTH`` belongs (by the same rule, or the first cycle after it has
-  passed). ``OUT_WIDTH`` must be below the period and below 10^9, and at least
-  25 ns.
+  passed). ``OUT_WIDTH`` must be below 10^9, at least 25 ns and at least 25 ns
+  below the period, so that an edge and the next never fall in one cycle.
 
 A generator is aligned before it runs. Alignment takes the domain time *T*\
 :sub:`0` (nanoseconds, fraction dropped) and, when *T*\ :sub:`0` is past the
@@ -1842,17 +1861,68 @@ base, divides *T*\ :sub:`0` - base, as an 80-bit count of nanoseconds, by the
 period through the shared divider. With *r* the remainder, the first start is
 *T*\ :sub:`0` + (period - *r*), or *T*\ :sub:`0` + period when *r* is 0, moved
 on by whole periods until it is at least 8192 ns after *T*\ :sub:`0`. When the
-base is still ahead, the first start is the base itself. One alignment engine
+base is at least 8192 ns ahead of *T*\ :sub:`0`, the first start is the base
+itself. A base less than 8192 ns ahead is treated as a start already passed,
+so the first start is the first one of the grid at least 8192 ns after
+*T*\ :sub:`0`. One alignment engine
 serves every generator in turn (lowest index first) and takes at most 80 cycles
 plus the divide, so a base of 0 on the PTP timescale (about 1.7 x 10^9 s) works
-with any cycle time.
+with any cycle time. This includes its two waits for the edge-time datapath
+described below, one for the first start and one for the fall of the first
+pulse of a periodic output.
 
 A generator is aligned again when it is enabled, when any of its settings is
 written, when its domain clock is stepped (the step epoch changes), and when a
-start is found to be already past. Alignment after a step also ends a pulse in
-progress. No start between the event and the new alignment is produced, and the
-first start after it is at least 8192 ns after the time taken, unless it is the
-base itself.
+start is found to be already past. Disabling the generator, writing a setting or
+a step of its domain also ends a pulse in progress. No start between the event
+and the new alignment is produced, and the first start after it is at least
+8192 ns after the time taken.
+
+Edge times
+^^^^^^^^^^
+
+Each generator holds the time of its next edge and compares it with the domain
+time in every cycle. A periodic output also holds the edge after that, so the
+fall of a pulse is ready when the pulse starts. The sums that produce these
+times are made by one edge-time datapath that every generator shares. It adds
+the period to a gate's last start, and the width after a rise or the period
+less the width after a fall to an output's last edge, carrying whole seconds.
+
+A generator compares only the low bits of its next edge: nanoseconds modulo
+512 and the fraction in 2^-5 ns, against *T*\ :sub:`c-2` + 25 ns in the same
+form. Because 10^9 is a multiple of 512, this difference is exact, seconds
+rollover included, while the edge is less than 256 ns from
+*T*\ :sub:`c-2` + 25 ns. The generator uses it only once the edge is known to
+be near, that is less than 270 ns ahead of the domain time. The datapath
+checks every generator's next edge in its slot and marks it near from then
+on. An edge that follows the edge before it by less than 243 ns is near as
+soon as it becomes the next edge. Any other edge is at least 267 ns ahead
+when it becomes the next edge, and its slot comes round before it is due.
+
+The datapath visits ``NUM_PORTS`` + 5 slots in turn, one per cycle: one for each
+generator, periodic outputs first, and the last for the alignment engine. A
+generator asks for a sum when it holds no next edge (a gate, after each start)
+or no edge after it (an output, after each edge). It waits at most
+``NUM_PORTS`` + 4 cycles for its slot, and the new time is held 5 cycles after
+the slot, so the worst-case wait for a sum is ``NUM_PORTS`` + 9 cycles (11, 13
+and 17 cycles at 2, 4 and 8 ports). An output whose next edge passes before the
+sum arrives takes the sum as its next edge and asks for one more. The near
+check of a generator is made in each of its slots, every ``NUM_PORTS`` + 5
+cycles, and its result is used 2 cycles after the slot.
+
+Every edge is asked for as soon as the edge one period before it has passed:
+the edge before it for a gate, the edge two before it for an output. That edge
+passes while it is 24 ns to 37.5 ns ahead of the domain time, so the new edge
+has at least one period less 13.5 ns (986.5 ns) of domain time to its window.
+The start rule needs an effective increment of at most 13.5 ns, the window and
+its slack, because a faster domain leaves starts between the windows, which are
+then found to be past. At that increment 986.5 ns is at least 73 cycles, more
+than two waits and the two cycles of the compare (36 cycles at 8 ports), so
+every edge is in place before its window. The near check sees an edge at least
+once while it is 267 ns to 91 ns ahead (13 cycles of at most 13.5 ns), and its
+result is in place while the edge is still more than 37.5 ns ahead. The start
+rule, the phase and the pulse edges above therefore hold unchanged at up to 8
+ports. The event inputs below do not use the datapath.
 
 Event inputs
 ^^^^^^^^^^^^

@@ -21,6 +21,7 @@ rtl/atw_bmca_tx.v
 rtl/atw_bmca.v
 rtl/atw_clk.v
 rtl/atw_clk_dom.v
+rtl/atw_clk_adj.v
 rtl/atw_arith.v
 rtl/atw_mon.v
 rtl/atw_pdelay.v
@@ -42,6 +43,7 @@ rtl/atw_sync_tx.v
 rtl/atw_sync_slave.v
 rtl/atw_sync_relay.v
 rtl/atw_io_gen.v
+rtl/atw_io_edge.v
 rtl/atw_io.v
 rtl/atw_port_rx.v
 rtl/atw_rx_parse.v
