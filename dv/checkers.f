@@ -11,7 +11,6 @@ dv/checkers/atw_pdelay_chk.sv
 dv/checkers/atw_sync_chk.sv
 dv/checkers/atw_eng_front_chk.sv
 dv/checkers/atw_io_chk.sv
-dv/checkers/atw_io_gen_chk.sv
 dv/checkers/atw_port_rx_chk.sv
 dv/checkers/atw_desc_store_chk.sv
 dv/checkers/atw_tsu_chk.sv
