@@ -1734,12 +1734,12 @@ proved equivalent by their miters. Row 21 was not equivalent: it issues a read
 strobe on the register bus in the first cycle after reset, and the register
 bus checker now asserts that every ``reg_valid`` follows an accepted setup
 cycle, so the ``regs`` unit test kills it. Row 32 was not equivalent either:
-for a period of whole seconds the split ends one cycle early, which can change
-``REALIGNS`` when a clock step lands in that cycle, and it hands the
-generator 10^9 ns with one second less. The generator checker
-(dv/checkers/atw_io_gen_chk.sv) now asserts that the nanoseconds of a period
-handed over are below one second, so ``io_out``, whose 1PPS output has a
-period of 1 s, kills it.
+for a period of whole seconds the split ends one cycle early and hands the
+generator 10^9 ns with one second less. The split now sits in the division
+step of the shared edge datapath (rtl/atw_io_edge.v), where the row carries
+the same fault, and the edge datapath checker asserts that every result has
+its nanoseconds below 10^9, so ``io_out``, whose 1PPS output has a period of
+1 s, kills it.
 
 Row 127 scales the asCapable threshold by 2^15 instead of 2^16, which halves
 it. The ``pdelay`` test now writes ``PD_DELAY_THRESH`` 200 ns, between its
