@@ -2106,16 +2106,32 @@ HANDLE      11:0    Request handle {slot, domain, messageType, engine}
 SEQ         27:12   sequenceId of the request
 TS_LOCAL    121:28  LocalClock egress timestamp
 TS_DOM      215:122 Egress timestamp in the request's domain
-PORT_EPOCH  219:216 Port reset epoch in the push cycle
+PORT_EPOCH  219:216 Port reset epoch in the write cycle
 DOM_EPOCH   223:220 Domain reset epoch of the request
 =========== ======= ===========================================================
 
-A record waits in the port's ``FIFO_DEPTH`` deep record store and is offered
-only to the engine that the handle names. A record that finds the store full,
-or whose handle names no engine, is dropped and counted in REC_DROP, and IRQ
-bit 8 is raised. A record pushed into an empty store is offered from the
-second cycle after the push, and after that the engine can take one record a
-cycle.
+The record of a frame is written into the port's ``FIFO_DEPTH`` deep record
+store six cycles after its ``sof`` beat is accepted, and it is committed in the
+cycle in which the frame's ``eof`` beat is accepted on PHY TX without ``err``,
+as an ingress timestamp is committed only on a good FCS. Until then no engine
+sees it. A frame that ends with ``err``, or that a port reset cuts short,
+commits no record and counts nothing. A locally built frame is at least 32
+beats long, so its ``eof`` always comes after the write.
+
+A committed record is offered only to the engine that the handle names. A
+record that finds the store full at the write, or whose handle names no
+engine, is dropped. The drop is counted in REC_DROP and raises IRQ bit 8 when
+the frame ends without ``err``. A record committed into an empty store is
+offered from the second cycle after the commit, and after that the engine can
+take one record a cycle.
+
+The record therefore reaches its engine one frame length after the departure,
+about 40 cycles for a 64-byte frame at 1 Gb/s and about 410 cycles at
+100 Mb/s. An engine whose record never comes keeps waiting only until its next
+message replaces the wait. The sync relay waits until the domain's next Sync is
+posted on the port, and the peer delay responder until the next Pdelay_Req
+that it answers. The peer delay initiator abandons the exchange after
+``PD_TIMEOUT`` cycles. None of these is shorter than a frame at 100 Mb/s.
 
 A MAC TX frame sent with ``s_mac_tx_sw_req`` pushes its tag and its LocalClock
 egress timestamp into the ``FIFO_DEPTH`` deep software store and raises IRQ
@@ -2129,8 +2145,10 @@ and the other words still hold the previous entry.
 Each store is a single-port SRAM (``atw_ram_1p`` with an SRAM macro at every
 ``FIFO_DEPTH``) with its pointers and level in flip-flops. The RAM's output
 register holds the head entry, so a pop fetches the next entry in the same
-cycle. A push has the RAM port first and delays a fetch by one cycle, which
-never costs throughput because pushes are at least eight cycles apart. The
+cycle. A write has the RAM port first and delays a fetch by one cycle, which
+never costs throughput because writes are at least eight cycles apart. A
+record waits in its slot after the last committed entry until its frame ends,
+and the next write of the port overwrites a slot that was never committed. The
 record store is four 64 x 64 macros per port and the software store two.
 
 A port reset empties both stores and cancels an egress capture in progress.
@@ -2261,8 +2279,8 @@ body write adds its *n* cycles ahead of that, which a one-step edit counts as
 residence like any other wait. An Announce with a pathTrace TLV starts later,
 once its first entries are buffered as described below. A request that finds
 the port busy also waits for the frame in progress and for the lines that win
-over it. The two-step record of a frame is pushed into the record store six
-cycles after its ``sof`` beat is accepted on PHY TX.
+over it. The two-step record of a frame is committed to the record store when
+its ``eof`` beat is accepted on PHY TX without ``err``.
 
 The builder reads its slot one word ahead of the frame, from the cycle after it
 takes the request, so the body leaves at one beat per cycle without a gap.

@@ -857,7 +857,10 @@ The unit testbench dv/unit/tsu/tb_tsu.sv drives ``atw_tsu`` with port index 3,
 store depth 4 and its checkers bound in (``make test TEST=tsu``). It builds the
 expected record and software timestamp of every frame from its own stimulus:
 the handle and sequenceId it sends, and the LocalClock and domain 0 values of
-the ``sof`` cycle plus phase x 0.78125 ns. Every record an engine takes is
+the ``sof`` cycle plus phase x 0.78125 ns. Every frame ends 16 cycles after its
+``sof`` with an ``eof`` beat, with ``err`` where the step says so, and a
+record is expected only from a frame that ends without ``err``. Every record an
+engine takes is
 compared field by field with the oldest expected one, and every software
 timestamp is read in register order (SW_TS_TAG, then SW_TS_FRAC to
 SW_TS_SEC_HI) and compared. The steps are:
@@ -878,19 +881,34 @@ Engine 0 ready                               4 records in 4 consecutive cycles,
                                              SW_TS_LEVEL 0 and VALID clear
 2 frames, then a third whose push cycle is   Exactly 1 record taken in that
 the only cycle with engine 0 ready           cycle, then all 3 in order
+3 frames cut by ``err`` and 1 by a port      No record taken, REC_DROP still 6
+reset, all after their records were written,
+while engine 0 is ready
+1 frame that ends without ``err`` while      Record first offered 2 cycles
+engine 0 is ready                            after the ``eof`` cycle, then taken
+46 ingress frames, one per offset of -14 to  Ingress sums and ``rx_sof_ts`` in
+8 cycles against an egress frame that asks   the cycle MAC RX takes it, the
+for a record, domainNumber 9 or 10 cycles    egress domain time 6 cycles after
+after the ingress ``sof``, Sync (with        the egress ``sof`` and every
+ASYMMETRY) and Pdelay_Req alternately, RX    record, against the testbench's
+latency and ASYMMETRY set                    own sums
 3 frames for engine 3                        REC_DROP 9
 A write to REC_DROP                          REC_DROP 0, PHASE_LATE 5, SW_DROP 6
 A write of 0 to SW_DROP                      SW_DROP 0
 A write of 1 to PHASE_LATE                   PHASE_LATE 0
 ============================================ ==================================
 
-The test passes when all 60 checks match. The store checker
+The test passes when all 251 checks match. The store checker
 (dv/checkers/atw_tsu_chk.sv, bound to every ``atw_tsu_store``) asserts that
-the level follows push and pop exactly and never passes the depth, that the
-single RAM port never serves a push and a fetch together or fetches from an
-empty store, that the head stays unchanged until it is taken and is filled
-within one cycle of a push into an empty store, and that entries leave in
-push order, against a queue of the pushed data.
+the level follows commit and pop exactly and never passes the depth, that
+only a written slot is committed, that the single RAM port never serves a
+write and a fetch together or fetches from an empty store, that the head
+stays unchanged until it is taken and is filled within one cycle of a commit
+into an empty store, and that entries leave in commit order, against a queue
+of the committed data. The TSU checker follows the frame on PHY TX and
+asserts that a record is written only inside a frame and with that frame's
+handle, and that it is committed exactly at an ``eof`` of the same frame
+without ``err`` and outside port reset.
 
 servo (unit)
 ~~~~~~~~~~~~
@@ -1817,17 +1835,20 @@ atw_tx_store   Every used slot owned by exactly one line or the       2 engines,
                reads from the slot it holds equal to the word written
                for that request
 atw_tsu_store  ``s_ready`` exactly when not full and not clearing,    depth 4 and 5,      abc pdr
-               level equal to an independent count, the head shown in width 4
-               the cycle after any cycle without a push, and order: a
-               freely chosen entry leaves unchanged after exactly the
-               entries pushed before it
-atw_tsu        A two-step record pushed exactly for a frame whose     record store depth  abc pdr
+               level equal to an independent count of commits, the    width 4
+               head shown in the cycle after any cycle without a
+               write or commit, and order: a freely chosen entry
+               leaves unchanged after exactly the entries committed
+               before it, each the data of its last write
+atw_tsu        A two-step record written exactly for a frame whose    record store depth  abc pdr
                accepted ``sof`` came with ``tx_rec_req``, whose       2 and 3, 2 domains
                phase strobe came in time, which met no port reset up  (d2, d3)
-               to the push, whose handle names an engine and which
-               found room, six cycles after its ``sof``. The record
+               to the write, whose handle names an engine and which
+               found room, six cycles after its ``sof``, and
+               committed exactly when that frame's ``eof`` comes
+               without ``err`` and outside port reset. The record
                carries that ``sof``'s handle, sequenceId and domain
-               epoch and the port epoch of the push cycle, and
+               epoch and the port epoch of the write cycle, and
                reaches the engine its handle names unchanged and in
                order
 atw_eng_front  Every requesting class taken within R cycles and every three sets, see     abc pdr
@@ -1931,13 +1952,15 @@ leave the cone of the proof.
 The TSU proof runs ``atw_tsu`` whole, with the record store on the flop path
 of its RAM wrapper. Its harness follows the last accepted ``sof`` with its
 request fields, the phase strobes of its window and any port reset, and
-expects the push six cycles after the ``sof``, as the timestamp capture
-section of the interface specification states. The record is pushed long
-before the frame ends, and the TSU has no ``eof``, ``err`` or FCS input, so a
-record never depends on the FCS of its frame. A record comes only with a
-locally built frame, whose FCS the editor computes. A port reset empties the
-store, but a record that an engine has taken before a port reset cuts its
-frame short stays taken (known issues).
+expects the write six cycles after the ``sof``, as the timestamp capture
+section of the interface specification states. It then holds the written
+record until the next ``eof`` and expects the commit exactly when that
+``eof`` comes without ``err`` and outside port reset, so no engine sees the
+record of a frame cut by ``err`` or by a port reset. The only assumption on
+the PHY TX stream is that a frame asking for a record has neither its
+``eof`` nor the next ``sof`` within its capture window, which holds because
+a locally built frame is at least 32 beats long. Any other ``eof``, with or
+without ``err``, may come in any cycle.
 
 The editor proof compares frame lengths modulo 2^16 beats, far above the
 longest Ethernet frame. Its induction closes at depth 2 with invariants that

@@ -300,6 +300,8 @@ module atw_port #(
         .tx_sw_tag       (tx_sw_tag),
         .tx_phase_valid  (m_phy_tx_phase_valid),
         .tx_phase        (m_phy_tx_phase),
+        .tx_eof          (m_phy_tx_valid & m_phy_tx_ready & m_phy_tx_eof),
+        .tx_err          (m_phy_tx_err),
         .tx_ts_valid     (tx_ts_valid),
         .tx_ts_local     (tx_ts_local),
         .tx_ts_dom       (tx_ts_dom),

@@ -45,6 +45,8 @@ module atw_tsu #(
     input  wire [             15:0] tx_sw_tag,
     input  wire                     tx_phase_valid,
     input  wire [ `ATW_PHASE_W-1:0] tx_phase,
+    input  wire                     tx_eof,
+    input  wire                     tx_err,
     output wire                     tx_ts_valid,
     output wire [    `ATW_TS_W-1:0] tx_ts_local,
     output wire [    `ATW_TS_W-1:0] tx_ts_dom,
@@ -143,8 +145,12 @@ module atw_tsu #(
     wire                          engine_ok;
     wire                          rec_want;
     wire                          sw_want;
+    wire                          rec_write;
     wire                          rec_push;
     wire                          sw_push;
+    wire                          tx_end_good;
+    reg                           rec_held_reg;
+    reg                           rec_lost_reg;
 
     wire                          sel = reg_valid && ((reg_addr & 16'hFF00) == window);
     wire    [                7:0] offset = reg_addr[7:0];
@@ -232,27 +238,44 @@ module atw_tsu #(
         record[`ATW_R_DOM_EPOCH]  = dom_epoch_reg;
     end
 
-    // Push records and software timestamps, dropping on a full store
-    assign engine_ok = (handle_reg[`ATW_H_ENG] < `ATW_NUM_ENGINES);
-    assign rec_want  = done_valid && done_rec_req && !done_late && !port_rst;
-    assign sw_want   = done_valid && done_sw_req && !done_late && !port_rst;
-    assign rec_push  = rec_want && engine_ok && rec_s_ready;
-    assign sw_push   = sw_want && sw_s_ready;
+    // Write records and software timestamps, dropping on a full store
+    assign engine_ok   = (handle_reg[`ATW_H_ENG] < `ATW_NUM_ENGINES);
+    assign rec_want    = done_valid && done_rec_req && !done_late && !port_rst;
+    assign sw_want     = done_valid && done_sw_req && !done_late && !port_rst;
+    assign rec_write   = rec_want && engine_ok && rec_s_ready;
+    assign sw_push     = sw_want && sw_s_ready;
+
+    // Commit the written record when its frame leaves without err
+    assign tx_end_good = tx_eof && !tx_err && !port_rst;
+    assign rec_push    = tx_end_good && rec_held_reg;
+
+    // Hold the record's fate until the end of its frame. A record-carrying
+    // frame is padded to 32 beats, so its eof follows the write.
+    always @(posedge clk) begin
+        if (!rst_n || port_rst || tx_sof || tx_eof) begin
+            rec_held_reg <= 1'b0;
+            rec_lost_reg <= 1'b0;
+        end else if (rec_want) begin
+            rec_held_reg <= rec_write;
+            rec_lost_reg <= !rec_write;
+        end
+    end
 
     atw_tsu_store #(
         .WIDTH(RW),
         .DEPTH(FIFO_DEPTH)
     ) u_rec_store (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .clear  (port_rst),
-        .s_valid(rec_push),
-        .s_ready(rec_s_ready),
-        .s_data (record),
-        .m_valid(rec_m_valid),
-        .m_ready(rec_m_ready),
-        .m_data (rec_m_data),
-        .level  (rec_level)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (port_rst),
+        .s_valid (rec_write),
+        .s_ready (rec_s_ready),
+        .s_data  (record),
+        .s_commit(rec_push),
+        .m_valid (rec_m_valid),
+        .m_ready (rec_m_ready),
+        .m_data  (rec_m_data),
+        .level   (rec_level)
     );
 
     // Route the head record to its engine
@@ -270,23 +293,24 @@ module atw_tsu #(
         .WIDTH(SWTS_W),
         .DEPTH(FIFO_DEPTH)
     ) u_sw_store (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .clear  (port_rst),
-        .s_valid(sw_push),
-        .s_ready(sw_s_ready),
-        .s_data ({sw_tag_reg, done_ts_local}),
-        .m_valid(sw_m_valid),
-        .m_ready(sw_pop),
-        .m_data (sw_m_data),
-        .level  (sw_level)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (port_rst),
+        .s_valid (sw_push),
+        .s_ready (sw_s_ready),
+        .s_data  ({sw_tag_reg, done_ts_local}),
+        .s_commit(sw_push),
+        .m_valid (sw_m_valid),
+        .m_ready (sw_pop),
+        .m_data  (sw_m_data),
+        .level   (sw_level)
     );
 
     // Count drops
     always @(*) begin
         count_event                 = {NUM_COUNTERS{1'b0}};
         count_event[CNT_PHASE_LATE] = done_valid && done_late;
-        count_event[CNT_REC_DROP]   = rec_want && !(engine_ok && rec_s_ready);
+        count_event[CNT_REC_DROP]   = tx_end_good && rec_lost_reg;
         count_event[CNT_SW_DROP]    = sw_want && !sw_s_ready;
         count_clear                 = {NUM_COUNTERS{1'b0}};
         if (wr) begin

@@ -11,6 +11,7 @@ module atw_tsu_store #(
     input  wire               s_valid,
     output wire               s_ready,
     input  wire [  WIDTH-1:0] s_data,
+    input  wire               s_commit,
     output wire               m_valid,
     input  wire               m_ready,
     output wire [  WIDTH-1:0] m_data,
@@ -33,9 +34,10 @@ module atw_tsu_store #(
     reg                fetch;
     reg  [  PTR_W-1:0] fetch_ptr;
 
-    wire               push = s_valid && s_ready;
+    wire               write = s_valid && s_ready;
+    wire               push = s_commit && !clear;
     wire               pop = head_reg && m_ready;
-    wire [  PTR_W-1:0] ram_addr = push ? wr_ptr_reg : fetch_ptr;
+    wire [  PTR_W-1:0] ram_addr = write ? wr_ptr_reg : fetch_ptr;
 
     function [PTR_W-1:0] ptr_inc;
         input [PTR_W-1:0] ptr;
@@ -48,12 +50,16 @@ module atw_tsu_store #(
         end
     endfunction
 
-    // Refuse pushes in reset, while clearing and while full
+    // Refuse writes in reset, while clearing and while full
     assign s_ready = rst_n && !clear && (level_reg != DEPTH[LEVEL_W-1:0]);
     assign level   = level_reg;
 
+    // A write fills the slot after the last entry and s_commit appends it,
+    // in the write cycle or later, so an entry can wait for its frame to end.
+    // The caller commits only a slot it has written since the last commit.
+    //
     // The RAM output register holds the head entry, so a pop fetches the
-    // next one in the same cycle to keep one pop per cycle. A push takes the
+    // next one in the same cycle to keep one pop per cycle. A write takes the
     // single port first and delays a fetch by one cycle.
     assign m_valid = head_reg;
 
@@ -61,7 +67,7 @@ module atw_tsu_store #(
     always @(*) begin
         fetch     = 1'b0;
         fetch_ptr = rd_ptr_reg;
-        if (!clear && !push) begin
+        if (!clear && !write) begin
             if (!head_reg) begin
                 fetch = (level_reg != {LEVEL_W{1'b0}});
             end else if (pop) begin
@@ -122,8 +128,8 @@ module atw_tsu_store #(
         .FORCE_MACRO(1)
     ) u_ram (
         .clk  (clk),
-        .en   (push || fetch),
-        .we   (push),
+        .en   (write || fetch),
+        .we   (write),
         .addr (ram_addr),
         .wdata(s_data),
         .rdata(m_data)

@@ -14,12 +14,18 @@ module atw_tsu_chk (
     input logic [`ATW_TS_W-1:0]        rx_ts_dom,
     input logic [`ATW_TS_W-1:0]        rx_sof_ts,
     input logic                        tx_sof,
+    input logic [`ATW_HANDLE_W-1:0]    tx_handle,
+    input logic                        tx_rec_req,
+    input logic                        tx_eof,
+    input logic                        tx_err,
     input logic                        tx_ts_valid,
     input logic [`ATW_TS_W-1:0]        tx_ts_local,
     input logic [`ATW_TS_W-1:0]        tx_ts_dom,
     input logic [`ATW_NUM_ENGINES-1:0] rec_valid,
     input logic [`ATW_REC_W-1:0]       rec_data,
     input logic [`ATW_NUM_ENGINES-1:0] rec_ready,
+    input logic                        rec_write,
+    input logic [`ATW_HANDLE_W-1:0]    rec_write_handle,
     input logic                        rec_push,
     input logic                        sw_push,
     input logic                        sw_pop
@@ -81,14 +87,56 @@ module atw_tsu_chk (
         else $error("atw_tsu: tx_ts_valid without a tx_sof six cycles earlier");
     assert property ($past(tx_sof, TX_LATENCY) && reset_history == '0 |-> tx_ts_valid)
         else $error("atw_tsu: tx_ts_valid missing six cycles after tx_sof");
-    assert property (rec_push |-> $past(tx_sof, TX_LATENCY))
-        else $error("atw_tsu: record pushed other than six cycles after tx_sof");
+    assert property (rec_write |-> $past(tx_sof, TX_LATENCY))
+        else $error("atw_tsu: record written other than six cycles after tx_sof");
     assert property (rx_ts_valid == $past(rx_meta_valid, RX_LATENCY))
         else $error("atw_tsu: rx_ts_valid not three cycles after rx_meta_valid");
 
     // Frames on PHY TX are far longer than the capture window
     assert property (tx_sof |=> !tx_sof [*7])
         else $error("atw_tsu: tx_sof again within seven cycles");
+    // Only a port reset, which cancels the record, cuts such a frame short
+    logic cut_allowed;
+    always @(posedge clk) begin
+        if (!rst_n) cut_allowed <= 1'b0;
+        else if (tx_sof) cut_allowed <= port_rst;
+        else if (port_rst) cut_allowed <= 1'b1;
+    end
+
+    assert property (tx_sof && tx_rec_req |-> !tx_eof ##1 (!tx_eof || cut_allowed || port_rst) [*TX_LATENCY])
+        else $error("atw_tsu: a frame that asks for a record ended before its record was written");
+
+    // Follow the frame on PHY TX. A record is written for the frame in
+    // flight with that frame's handle, and committed only by a good eof of
+    // the same frame.
+    logic                     frame_open;
+    logic [`ATW_HANDLE_W-1:0] frame_handle;
+    logic                     frame_written;
+
+    always @(posedge clk) begin
+        if (!rst_n || port_rst) begin
+            frame_open    <= 1'b0;
+            frame_written <= 1'b0;
+        end else begin
+            if (tx_sof) begin
+                frame_open    <= 1'b1;
+                frame_handle  <= tx_handle;
+                frame_written <= 1'b0;
+            end else if (tx_eof) begin
+                frame_open    <= 1'b0;
+                frame_written <= 1'b0;
+            end else if (rec_write) begin
+                frame_written <= 1'b1;
+            end
+        end
+    end
+
+    assert property (rec_write |-> frame_open && !frame_written && rec_write_handle == frame_handle)
+        else $error("atw_tsu: record written outside its frame or with another frame's handle");
+    assert property (rec_push |-> tx_eof && !tx_err && !port_rst && frame_open && frame_written)
+        else $error("atw_tsu: record committed other than by a good eof of its own frame");
+    assert property (tx_eof && !tx_err && !port_rst && frame_open && frame_written |-> rec_push)
+        else $error("atw_tsu: written record not committed at a good eof");
 
     // Every timestamp keeps nanoseconds below one second
     assert property (rx_sof_ns_ok)
@@ -112,12 +160,18 @@ bind atw_tsu atw_tsu_chk u_atw_tsu_chk (
     .rx_ts_dom    (rx_ts_dom),
     .rx_sof_ts    (rx_sof_ts),
     .tx_sof       (tx_sof),
+    .tx_handle    (tx_handle),
+    .tx_rec_req   (tx_rec_req),
+    .tx_eof       (tx_eof),
+    .tx_err       (tx_err),
     .tx_ts_valid  (tx_ts_valid),
     .tx_ts_local  (tx_ts_local),
     .tx_ts_dom    (tx_ts_dom),
     .rec_valid    (rec_valid),
     .rec_data     (rec_data),
     .rec_ready    (rec_ready),
+    .rec_write    (rec_write),
+    .rec_write_handle(record[`ATW_R_HANDLE]),
     .rec_push     (rec_push),
     .sw_push      (sw_push),
     .sw_pop       (sw_pop)
@@ -136,10 +190,12 @@ module atw_tsu_store_chk #(
     input logic               s_valid,
     input logic               s_ready,
     input logic [  WIDTH-1:0] s_data,
+    input logic               s_commit,
     input logic               m_valid,
     input logic               m_ready,
     input logic [  WIDTH-1:0] m_data,
     input logic [LEVEL_W-1:0] level,
+    input logic               write,
     input logic               push,
     input logic               pop,
     input logic               fetch
@@ -155,8 +211,8 @@ module atw_tsu_store_chk #(
     // Level is exact and never passes the depth
     assert property (level <= DEPTH)
         else $error("atw_tsu_store: level %0d above depth %0d", level, DEPTH);
-    assert property ((level == DEPTH) |-> !push)
-        else $error("atw_tsu_store: push while full");
+    assert property ((level == DEPTH) |-> !push && !write)
+        else $error("atw_tsu_store: write or commit while full");
     assert property (s_ready == (!clear && level != DEPTH))
         else $error("atw_tsu_store: s_ready does not match level %0d", level);
     assert property (clear |=> (level == 0) && !m_valid)
@@ -164,9 +220,9 @@ module atw_tsu_store_chk #(
     assert property (!clear |=> (level == $past(level) + ($past(push) ? 1 : 0) - ($past(pop) ? 1 : 0)))
         else $error("atw_tsu_store: level %0d does not follow push and pop", level);
 
-    // The single RAM port serves one push or one fetch, never from an empty store
-    assert property (!(push && fetch))
-        else $error("atw_tsu_store: push and fetch in one cycle");
+    // The single RAM port serves one write or one fetch, never from an empty store
+    assert property (!(write && fetch))
+        else $error("atw_tsu_store: write and fetch in one cycle");
     assert property (fetch |-> (level > (pop ? 1 : 0)))
         else $error("atw_tsu_store: fetch with no stored entry behind the head");
     assert property (m_valid |-> level != 0)
@@ -187,11 +243,27 @@ module atw_tsu_store_chk #(
     assert property (m_valid && !m_ready && !clear |=> m_valid && m_data_same)
         else $error("atw_tsu_store: head changed before it was taken");
 
-    // The head is filled within one cycle of a push into an empty store
-    assert property (level != 0 && !m_valid && !push && !clear |=> m_valid)
+    // The head is filled within one cycle of a commit into an empty store
+    assert property (level != 0 && !m_valid && !write && !clear |=> m_valid)
         else $error("atw_tsu_store: head not fetched although level is %0d", $past(level));
 
-    // Keep entries in push order
+    // Commit only a slot written since the last commit
+    logic             written;
+    logic [WIDTH-1:0] written_data;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear || push) begin
+            written <= 1'b0;
+        end else if (write) begin
+            written      <= 1'b1;
+            written_data <= s_data;
+        end
+    end
+
+    assert property (push |-> written || write)
+        else $error("atw_tsu_store: commit without a written slot");
+
+    // Keep entries in commit order
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             expected.delete();
@@ -207,7 +279,7 @@ module atw_tsu_store_chk #(
                 void'(expected.pop_front());
             end
             if (push) begin
-                expected.push_back(s_data);
+                expected.push_back(write ? s_data : written_data);
             end
         end
     end
@@ -223,12 +295,14 @@ bind atw_tsu_store atw_tsu_store_chk #(
     .clear  (clear),
     .s_valid(s_valid),
     .s_ready(s_ready),
-    .s_data (s_data),
-    .m_valid(m_valid),
-    .m_ready(m_ready),
-    .m_data (m_data),
-    .level  (level),
-    .push   (push),
+    .s_data  (s_data),
+    .s_commit(s_commit),
+    .m_valid (m_valid),
+    .m_ready (m_ready),
+    .m_data  (m_data),
+    .level   (level),
+    .write   (write),
+    .push    (push),
     .pop    (pop),
     .fetch  (fetch)
 );

@@ -39,6 +39,8 @@ module atw_tsu_fv #(
     input wire [             15:0] tx_sw_tag,
     input wire                     tx_phase_valid,
     input wire [ `ATW_PHASE_W-1:0] tx_phase,
+    input wire                     tx_eof,
+    input wire                     tx_err,
 
     input wire [`ATW_NUM_ENGINES-1:0] rec_ready,
     input wire                        mark
@@ -101,6 +103,8 @@ module atw_tsu_fv #(
         .tx_sw_tag       (tx_sw_tag),
         .tx_phase_valid  (tx_phase_valid),
         .tx_phase        (tx_phase),
+        .tx_eof          (tx_eof),
+        .tx_err          (tx_err),
         .tx_ts_valid     (tx_ts_valid),
         .tx_ts_local     (tx_ts_local),
         .tx_ts_dom       (tx_ts_dom),
@@ -153,17 +157,18 @@ module atw_tsu_fv #(
     end
 
     // A frame that asks for a record is built locally and padded to 64
-    // bytes, so the next sof comes at least 32 beats later. Only the
-    // record's window of 7 cycles is assumed.
-    reg [2:0] quiet_reg;
+    // bytes, so its eof and the next sof come at least 32 beats later. Only
+    // the record's window of 7 cycles is assumed. Any other eof, with or
+    // without err, may come in any cycle.
+    reg [3:0] quiet_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            quiet_reg <= 3'd0;
+            quiet_reg <= 4'd0;
         end else if (tx_sof && tx_rec_req) begin
-            quiet_reg <= SOF_GAP[2:0] - 3'd1;
-        end else if (quiet_reg != 3'd0) begin
-            quiet_reg <= quiet_reg - 3'd1;
+            quiet_reg <= SOF_GAP[3:0] - 4'd1;
+        end else if (quiet_reg != 4'd0) begin
+            quiet_reg <= quiet_reg - 4'd1;
         end
     end
 
@@ -171,13 +176,17 @@ module atw_tsu_fv #(
         if (!started_reg) begin
             assume (!rst_n);
         end
-        if (quiet_reg != 3'd0) begin
-            assume (!tx_sof);
+        if (quiet_reg != 4'd0) begin
+            assume (!tx_sof && !tx_eof);
+        end
+        if (tx_sof && tx_rec_req) begin
+            assume (!tx_eof);
         end
     end
 
-    // Count the stored records independently
-    wire       push = dut.u_rec_store.s_valid && dut.u_rec_store.s_ready;
+    // Count the committed records independently
+    wire       write = dut.u_rec_store.s_valid && dut.u_rec_store.s_ready;
+    wire       push = dut.u_rec_store.s_commit && !port_rst;
     wire       pop = |(rec_valid & rec_ready);
     reg  [3:0] count_reg;
 
@@ -189,14 +198,30 @@ module atw_tsu_fv #(
         end
     end
 
-    // A record is due for a frame that asked for one, saw its phase in time,
-    // met no port reset, names an engine and finds room
+    // A record is written for a frame that asked for one, saw its phase in
+    // time, met no port reset, names an engine and finds room
     wire due = frame_reg && !tx_sof && (age_reg == 3'd6) && rec_req_reg && seen_reg && !cancel &&
                (handle_reg[`ATW_H_ENG] < NE) && (count_reg < FIFO_DEPTH);
 
     wire [`ATW_REC_W-1:0] record = dut.u_rec_store.s_data;
 
-    // Follow one chosen record from its push to the engine
+    // Hold the written record of the frame on the line until its eof, which
+    // commits it only without err and outside port reset
+    reg          held_reg;
+    reg [EW-1:0] held_port_epoch_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || port_rst || tx_sof || tx_eof) begin
+            held_reg <= 1'b0;
+        end else if (due) begin
+            held_reg            <= 1'b1;
+            held_port_epoch_reg <= port_epoch;
+        end
+    end
+
+    wire commit_due = held_reg && tx_eof && !tx_err && !port_rst;
+
+    // Follow one chosen record from its commit to the engine
     reg          tracking_reg;
     reg [   3:0] ahead_reg;
     reg [HW-1:0] track_handle_reg;
@@ -212,10 +237,10 @@ module atw_tsu_fv #(
             if (push && mark) begin
                 tracking_reg         <= 1'b1;
                 ahead_reg            <= count_reg - {3'd0, pop};
-                track_handle_reg     <= record[`ATW_R_HANDLE];
-                track_seq_reg        <= record[`ATW_R_SEQ];
-                track_dom_epoch_reg  <= record[`ATW_R_DOM_EPOCH];
-                track_port_epoch_reg <= record[`ATW_R_PORT_EPOCH];
+                track_handle_reg     <= handle_reg;
+                track_seq_reg        <= seq_reg;
+                track_dom_epoch_reg  <= dom_epoch_reg;
+                track_port_epoch_reg <= held_port_epoch_reg;
             end
         end else if (pop) begin
             if (ahead_reg == 4'd0) begin
@@ -226,13 +251,15 @@ module atw_tsu_fv #(
         end
     end
 
-    // Check the push against its frame and the chosen record at the engine
+    // Check the write and the commit against their frame and the chosen
+    // record at the engine
     integer e;
 
     always @(*) begin
         if (checking) begin
-            assert (push == due);
-            if (push) begin
+            assert (write == due);
+            assert (push == commit_due);
+            if (write) begin
                 assert (record[`ATW_R_HANDLE] == handle_reg);
                 assert (record[`ATW_R_SEQ] == seq_reg);
                 assert (record[`ATW_R_DOM_EPOCH] == dom_epoch_reg);

@@ -46,8 +46,12 @@
     return ATW_TX_REQUEST_TO_LINE + atw_edit_depth(num_ports);
   endfunction
 
-  // A two-step record is pushed six cycles after its sof is accepted
-  localparam longint ATW_RECORD_PUSH = 6;
+  // A two-step record is committed when the eof beat of its frame is
+  // accepted, which a 1 Gb/s PHY takes one beat per 16 ns after the sof
+  localparam int ATW_SYNC_FRAME_BYTES = 64;
+  function automatic longint atw_record_commit(int frame_bytes);
+    return ((longint'(frame_bytes + 1) / 2 - 1) * 128 + 99) / 100;
+  endfunction
 
   // Frames that can go ahead of a request of each line: the frame in
   // progress, the Pdelay lines above it, and the requests of the other

@@ -523,7 +523,8 @@ task automatic test_service_flood();
 
   // Derive the limits from the service bounds
   sync_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_SYNC, ND), FLOOD_LONGEST_BYTES, NP);
-  fu_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_FOLLOW_UP, ND), FLOOD_LONGEST_BYTES, NP) + ATW_RECORD_PUSH;
+  fu_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_FOLLOW_UP, ND), FLOOD_LONGEST_BYTES, NP) +
+              atw_record_commit(ATW_SYNC_FRAME_BYTES);
   ann_egress = atw_egress_wait(atw_frames_ahead(`ATW_MSG_ANNOUNCE, ND), FLOOD_LONGEST_BYTES, NP);
   flood_sync_bound = atw_relay_sync_bound(NP, ND, sync_egress);
   flood_fu_bound = atw_relay_fu_bound(NP, ND, fu_egress);

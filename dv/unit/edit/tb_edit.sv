@@ -340,6 +340,8 @@ module tb_edit_bench #(
         .tx_sw_tag       (tx_sw_tag),
         .tx_phase_valid  (phase_valid),
         .tx_phase        (phase),
+        .tx_eof          (phy_valid && phy_ready && phy_eof),
+        .tx_err          (phy_err),
         .tx_ts_valid     (tx_ts_valid),
         .tx_ts_local     (tx_ts_local),
         .tx_ts_dom       (tx_ts_dom),

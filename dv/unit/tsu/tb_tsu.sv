@@ -6,8 +6,11 @@ module tb_tsu;
     localparam DEPTH = 4;
     localparam WATCHDOG = 100000;
     localparam FRAME_GAP = 24;
+    localparam EOF_AT = 16;
     localparam [`ATW_PORT_W-1:0] PORT = 3'd3;
     localparam [15:0] WINDOW = `ATW_WIN_PORT0 + 16'(PORT) * `ATW_WIN_PORT_STRIDE + `ATW_PWIN_TSU;
+    localparam [7:0] OFS_RX_LAT_1G = 8'h00;
+    localparam [7:0] OFS_ASYMMETRY = 8'h10;
     localparam [7:0] OFS_SW_TS_TAG = 8'h20;
     localparam [7:0] OFS_SW_TS_FRAC = 8'h24;
     localparam [7:0] OFS_SW_TS_NS = 8'h28;
@@ -24,10 +27,21 @@ module tb_tsu;
     localparam NO_ENGINE_FRAMES = 3;
     localparam CONTENT_FRAMES = 3;
     localparam RESET_FRAMES = 2;
+    localparam CUT_FRAMES = 3;
+
+    // Ingress sof offsets against the egress sof, and domainNumber cycles
+    // after the ingress sof, so every adder request meets the egress sums
+    localparam OFFSET_FIRST = -14;
+    localparam OFFSET_LAST = 8;
+    localparam META_FIRST = 9;
+    localparam META_LAST = 10;
+    localparam PAIR_CASES = (OFFSET_LAST - OFFSET_FIRST + 1) * (META_LAST - META_FIRST + 1);
+    localparam [31:0] RX_LATENCY = 32'd123_456_789;
+    localparam [31:0] ASYMMETRY = -32'sd1_234_567;
 
     // Counter reads, then the store checks of each step in order
     localparam EXPECTED_CHECKS = 14 + (4 + 3 * CONTENT_FRAMES) + CONTENT_FRAMES + 2 + 1 + 1 + DEPTH
-        + 3 * DEPTH + 1 + 4 + 5;
+        + 3 * DEPTH + 1 + 4 + 5 + 6 + 4 * PAIR_CASES + 1;
 
     logic clk = 1'b0;
     logic rst_n = 1'b0;
@@ -50,6 +64,13 @@ module tb_tsu;
     logic                         tx_sw_req = 1'b0;
     logic                         tx_phase_valid = 1'b0;
     logic [`ATW_PHASE_W-1:0]      tx_phase = '0;
+    logic                         rx_sof = 1'b0;
+    logic [`ATW_PHASE_W-1:0]      rx_phase = '0;
+    logic                         rx_meta_valid = 1'b0;
+    logic [3:0]                   rx_meta_type = '0;
+    logic [`ATW_DOM_W-1:0]        rx_meta_dom = '0;
+    logic                         tx_eof = 1'b0;
+    logic                         tx_err = 1'b0;
     logic                         tx_ts_valid;
     logic [`ATW_TS_W-1:0]         tx_ts_local;
     logic [`ATW_TS_W-1:0]         tx_ts_dom;
@@ -78,6 +99,7 @@ module tb_tsu;
     entry_t rec_expected[$];
     entry_t sw_expected[$];
     logic   check_records = 1'b0;
+    logic   check_pairs = 1'b0;
 
     atw_tsu #(
         .NUM_DOMAINS(ND),
@@ -98,11 +120,11 @@ module tb_tsu;
         .local_time      (local_time),
         .dom_time        (dom_time),
         .dom_step_epoch  ('0),
-        .rx_sof          (1'b0),
-        .rx_phase        ('0),
-        .rx_meta_valid   (1'b0),
-        .rx_meta_type    ('0),
-        .rx_meta_dom     ('0),
+        .rx_sof          (rx_sof),
+        .rx_phase        (rx_phase),
+        .rx_meta_valid   (rx_meta_valid),
+        .rx_meta_type    (rx_meta_type),
+        .rx_meta_dom     (rx_meta_dom),
         .rx_ts_valid     (rx_ts_valid),
         .rx_ts_local     (rx_ts_local),
         .rx_ts_dom       (rx_ts_dom),
@@ -118,6 +140,8 @@ module tb_tsu;
         .tx_sw_tag       (tx_seq),
         .tx_phase_valid  (tx_phase_valid),
         .tx_phase        (tx_phase),
+        .tx_eof          (tx_eof),
+        .tx_err          (tx_err),
         .tx_ts_valid     (tx_ts_valid),
         .tx_ts_local     (tx_ts_local),
         .tx_ts_dom       (tx_ts_dom),
@@ -181,8 +205,128 @@ module tb_tsu;
         return {sec, 30'(sub / 65536), 16'(sub % 65536)};
     endfunction
 
-    // Send one PHY TX frame start, with its phase strobe in the sof cycle or none
-    task automatic send_frame(int engine, logic rec_req, logic sw_req, logic with_phase);
+    // Subtract latency, phase x 0.78125 ns and an interval from a clock value
+    function automatic logic [`ATW_TS_W-1:0] ingress_ts(logic [`ATW_TIME_W-1:0] clock,
+                                                        logic [`ATW_PHASE_W-1:0] phase,
+                                                        longint interval);
+        logic [47:0] sec = clock[`ATW_TIME_SEC];
+        longint sub = longint'(clock[`ATW_TIME_NS]) * 65536 + longint'(clock[31:16]);
+        sub = sub - longint'(RX_LATENCY) - longint'(phase) * 51200 - interval;
+        if (sub < 0) begin
+            sub = sub + 64'd65536000000000;
+            sec = sec - 1;
+        end else if (sub >= 64'd65536000000000) begin
+            sub = sub - 64'd65536000000000;
+            sec = sec + 1;
+        end
+        return {sec, 30'(sub / 65536), 16'(sub % 65536)};
+    endfunction
+
+    // Expected ingress results and the cycles that MAC RX and the checks use
+    logic [`ATW_TS_W-1:0] rx_sof_expected;
+    logic [`ATW_TS_W-1:0] rx_local_expected;
+    logic [`ATW_TS_W-1:0] rx_dom_expected;
+    logic [`ATW_TS_W-1:0] tx_dom_expected;
+    int                   rx_sof_age = -1;
+    int                   tx_sof_age = -1;
+    int                   rx_results = 0;
+    int                   tx_results = 0;
+
+    // Take rx_sof_ts in the cycle MAC RX loads it, five cycles after the sof,
+    // and the editor's domain time six cycles after the egress sof
+    always @(posedge clk) begin
+        if (rx_sof) rx_sof_age = 0;
+        else if (rx_sof_age >= 0) rx_sof_age++;
+        if (rx_sof_age == 5) begin
+            checks++;
+            if (rx_sof_ts !== rx_sof_expected) begin
+                errors++;
+                $display("ERROR: rx_sof_ts %0h five cycles after the ingress sof, expected %0h",
+                         rx_sof_ts, rx_sof_expected);
+            end
+            rx_sof_age = -1;
+        end
+        if (tx_sof) tx_sof_age = 0;
+        else if (tx_sof_age >= 0) tx_sof_age++;
+        if (tx_sof_age == 6 && check_pairs) begin
+            checks++;
+            if (!tx_ts_valid || tx_ts_dom !== tx_dom_expected) begin
+                errors++;
+                $display("ERROR: egress domain time %0h valid %0b six cycles after sof, expected %0h",
+                         tx_ts_dom, tx_ts_valid, tx_dom_expected);
+            end
+            tx_results++;
+            tx_sof_age = -1;
+        end
+        if (rx_ts_valid && check_pairs) begin
+            rx_results++;
+            checks++;
+            if (rx_ts_local !== rx_local_expected || rx_ts_dom !== rx_dom_expected) begin
+                errors++;
+                $display("ERROR: ingress local %0h dom %0h, expected %0h and %0h", rx_ts_local,
+                         rx_ts_dom, rx_local_expected, rx_dom_expected);
+            end
+        end
+    end
+
+    // Start an ingress frame offset cycles after an egress frame that asks
+    // for a record, and give its domainNumber meta cycles after its sof
+    task automatic send_pair(int offset, int meta, logic sync, logic [`ATW_DOM_W-1:0] dom);
+        logic [`ATW_TIME_W-1:0] rx_clock_local;
+        logic [`ATW_TIME_W-1:0] rx_clock_dom;
+        int first = (offset < 0) ? offset : 0;
+        for (int t = first; t <= offset + meta || t <= EOF_AT; t++) begin
+            @(negedge clk);
+            tx_sof = 1'b0;
+            tx_phase_valid = 1'b0;
+            tx_eof = 1'b0;
+            rx_sof = 1'b0;
+            rx_meta_valid = 1'b0;
+            if (t == 0) begin
+                entry_t entry;
+                tx_sof = 1'b1;
+                tx_seq = tx_seq + 16'd1;
+                tx_handle = `ATW_HANDLE_W'(1);
+                tx_rec_req = 1'b1;
+                tx_sw_req = 1'b0;
+                tx_phase_valid = 1'b1;
+                tx_phase = `ATW_PHASE_W'($urandom);
+                entry.handle = tx_handle;
+                entry.seq = tx_seq;
+                entry.ts_local = egress_ts(local_time, tx_phase);
+                entry.ts_dom = egress_ts(dom_time[0+:`ATW_TIME_W], tx_phase);
+                tx_dom_expected = entry.ts_dom;
+                rec_expected.push_back(entry);
+            end
+            if (t == EOF_AT) tx_eof = 1'b1;
+            if (t == offset) begin
+                rx_sof = 1'b1;
+                rx_phase = `ATW_PHASE_W'($urandom);
+                rx_clock_local = local_time;
+                rx_clock_dom = dom_time[dom*`ATW_TIME_W+:`ATW_TIME_W];
+                rx_sof_expected = ingress_ts(local_time, rx_phase, 0);
+            end
+            if (t == offset + meta) begin
+                rx_meta_valid = 1'b1;
+                rx_meta_type = sync ? `ATW_MSG_SYNC : `ATW_MSG_PDELAY_REQ;
+                rx_meta_dom = dom;
+                rx_local_expected = ingress_ts(rx_clock_local, rx_phase,
+                                               sync ? longint'($signed(ASYMMETRY)) : 0);
+                rx_dom_expected = ingress_ts(rx_clock_dom, rx_phase,
+                                             sync ? longint'($signed(ASYMMETRY)) : 0);
+            end
+        end
+        @(negedge clk);
+        tx_eof = 1'b0;
+        rx_sof = 1'b0;
+        rx_meta_valid = 1'b0;
+        repeat (FRAME_GAP) @(negedge clk);
+    endtask
+
+    // Send one PHY TX frame, with its phase strobe in the sof cycle or none,
+    // and end it EOF_AT cycles after the sof, with err when bad_end is set
+    task automatic send_frame(int engine, logic rec_req, logic sw_req, logic with_phase,
+                              logic bad_end = 1'b0);
         entry_t entry;
         @(negedge clk);
         tx_sof         = 1'b1;
@@ -196,16 +340,23 @@ module tb_tsu;
         entry.seq      = tx_seq;
         entry.ts_local = egress_ts(local_time, tx_phase);
         entry.ts_dom   = egress_ts(dom_time[0+:`ATW_TIME_W], tx_phase);
-        if (with_phase && rec_req && engine < `ATW_NUM_ENGINES && rec_expected.size() < DEPTH) begin
-            rec_expected.push_back(entry);
-        end
         if (with_phase && sw_req && sw_expected.size() < DEPTH) begin
             sw_expected.push_back(entry);
         end
         @(negedge clk);
         tx_sof         = 1'b0;
         tx_phase_valid = 1'b0;
-        repeat (FRAME_GAP) @(negedge clk);
+        repeat (EOF_AT - 1) @(negedge clk);
+        tx_eof = 1'b1;
+        tx_err = bad_end;
+        if (!bad_end && with_phase && rec_req && engine < `ATW_NUM_ENGINES
+            && rec_expected.size() < DEPTH) begin
+            rec_expected.push_back(entry);
+        end
+        @(negedge clk);
+        tx_eof = 1'b0;
+        tx_err = 1'b0;
+        repeat (FRAME_GAP - EOF_AT) @(negedge clk);
     endtask
 
     // Compare every record an engine takes with the oldest expected one
@@ -371,7 +522,7 @@ module tb_tsu;
         fork
             send_frame(0, 1'b1, 1'b0, 1'b1);
             begin
-                repeat (7) @(negedge clk);
+                repeat (EOF_AT + 1) @(negedge clk);
                 rec_ready = `ATW_NUM_ENGINES'(1);
                 @(negedge clk);
                 rec_ready = '0;
@@ -381,6 +532,59 @@ module tb_tsu;
         rec_ready = '1;
         repeat (6) @(negedge clk);
         check("records left after the push-cycle take", 64'(rec_expected.size()), 64'd0);
+
+        // Cut frames by err after their records are written, then by a port
+        // reset, while the engine is ready: no record and no drop count
+        $display("tb_tsu: %0d frames cut by err and one by a port reset", CUT_FRAMES);
+        rec_ready = '1;
+        records_taken = 0;
+        for (int i = 0; i < CUT_FRAMES; i++) send_frame(0, 1'b1, 1'b0, 1'b1, 1'b1);
+        check("records taken from frames cut by err", 64'(records_taken), 64'd0);
+        fork
+            send_frame(0, 1'b1, 1'b0, 1'b1, 1'b1);
+            begin
+                repeat (10) @(negedge clk);
+                port_rst = 1'b1;
+                @(negedge clk);
+                port_rst = 1'b0;
+            end
+        join
+        check("records taken from a frame cut by a port reset", 64'(records_taken), 64'd0);
+        expect_counter("REC_DROP after cut frames", OFS_REC_DROP, FULL_FRAMES - DEPTH);
+
+        // Offer a record only after its frame's good eof
+        fork
+            send_frame(0, 1'b1, 1'b0, 1'b1);
+            begin
+                int first_valid = -1;
+                for (int t = 0; t < FRAME_GAP; t++) begin
+                    @(negedge clk);
+                    if (rec_valid != '0 && first_valid < 0) first_valid = t;
+                end
+                check("cycle in which the record is first offered", 64'(first_valid), 64'(EOF_AT + 2));
+            end
+        join
+        check("records taken from a good frame", 64'(records_taken), 64'd1);
+        rec_ready = '0;
+
+        // Meet every egress adder request with the ingress requests, the
+        // ingress and egress sof in one cycle included
+        $display("tb_tsu: %0d ingress frames against egress frames", PAIR_CASES);
+        reg_access(1'b1, OFS_RX_LAT_1G, RX_LATENCY, unused);
+        reg_access(1'b1, OFS_ASYMMETRY, ASYMMETRY, unused);
+        rec_ready = '1;
+        records_taken = 0;
+        check_pairs = 1'b1;
+        for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) begin
+            for (int meta = META_FIRST; meta <= META_LAST; meta++) begin
+                send_pair(offset, meta, 1'((offset + meta) % 2), `ATW_DOM_W'((offset + 20) % ND));
+            end
+        end
+        check_pairs = 1'b0;
+        rec_ready = '0;
+        check("ingress, egress and record results of the pairs",
+              {16'(rx_results), 16'(tx_results), 32'(records_taken)},
+              {16'(PAIR_CASES), 16'(PAIR_CASES), 32'(PAIR_CASES)});
 
         // Name an engine that does not exist
         $display("tb_tsu: %0d frames for engine %0d", NO_ENGINE_FRAMES, `ATW_NUM_ENGINES);
