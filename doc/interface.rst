@@ -1605,7 +1605,9 @@ the requester times out.
 A record that does not match the request or response the port is waiting for
 is popped and counted in ``REC_MISMATCH``. The initiator waits ``PD_TIMEOUT``
 cycles for its own record, so ``PD_TIMEOUT`` must exceed the time a record can
-spend in the port and the two-step FIFO. Divides wait in a queue of one entry
+spend in the port and the two-step FIFO. That time includes the Pdelay_Req
+frame itself, because the record is committed at its end (about 410 cycles at
+100 Mb/s), and the test value of 39,062 cycles leaves ample room. Divides wait in a queue of one entry
 per port and are issued one at a time.
 
 A port reset clears the port's exchanges, window, results and blocks and keeps
@@ -2088,9 +2090,36 @@ asymmetry are applied, so every timestamp is the exact value of the rule in
 "Timestamps" rounded down to 2^-16 ns. Borrow and carry across a second are
 exact, and seconds wrap modulo 2^48.
 
+Each TSU forms every timestamp in one shared adder of two pipeline stages,
+which takes one sum a cycle. A port receives and transmits at once, so an
+ingress and an egress frame can start in the same cycle and their sums can
+meet. The adder serves the waiting sums in the order of the table, so the
+egress sums never wait, because one-step editing waits for them.
+
+================================ ============== ======== ==========================
+Sum                              Asked in cycle Longest  Result
+                                                wait
+================================ ============== ======== ==========================
+Egress, domain of DOM            *T* + 4        0        to the editor in *T* + 6
+Egress, LocalClock               *T* + 5        0        in *T* + 7, with the record
+                                                         and software timestamp
+Ingress, LocalClock for MAC RX   *S* + 1        2        by *S* + 5, when MAC RX
+                                                         takes it
+Ingress message, LocalClock      *M* + 1        2        both with ``ts_valid`` in
+Ingress message, message domain  *M* + 2        2        *M* + 4 to *M* + 6
+================================ ============== ======== ==========================
+
+*T* is the cycle in which the egress ``sof`` beat is accepted, *S* the cycle of
+the ingress ``sof`` and *M* the cycle of ``meta_valid``, which comes after
+domainNumber, at least 10 cycles after *S*. The egress sums of one frame take
+two consecutive cycles and the next egress frame starts at least 32 cycles
+later, so an ingress sum waits at most two cycles. The two ingress sums of a
+message cannot meet the MAC RX sum of the same frame or of the next one.
+
 On egress the TSU uses the first ``m_phy_tx_phase_valid`` strobe in the cycle in
 which the ``sof`` beat is accepted or in the three cycles after it. The egress
-timestamp goes to the editor six cycles after the accepted ``sof``. If no strobe
+timestamp in the domain of DOM goes to the editor six cycles after the
+accepted ``sof``, and ``tx_ts_local`` follows one cycle later. If no strobe
 comes in time the timestamp is formed with phase 0 for the editor, the two-step
 record and the software timestamp of the frame are dropped, PHASE_LATE counts
 the frame and IRQ bit 8 is raised. A strobe outside that window is ignored.
@@ -2111,7 +2140,7 @@ DOM_EPOCH   223:220 Domain reset epoch of the request
 =========== ======= ===========================================================
 
 The record of a frame is written into the port's ``FIFO_DEPTH`` deep record
-store six cycles after its ``sof`` beat is accepted, and it is committed in the
+store seven cycles after its ``sof`` beat is accepted, and it is committed in the
 cycle in which the frame's ``eof`` beat is accepted on PHY TX without ``err``,
 as an ingress timestamp is committed only on a good FCS. Until then no engine
 sees it. A frame that ends with ``err``, or that a port reset cuts short,
@@ -2448,6 +2477,16 @@ product at most *W* + 6 cycles after entry, before its ``sof`` beat can leave,
 and its new correctionField is ready at most 8 cycles after the ``sof`` beat is
 accepted, two cycles before the first correctionField beat can reach the edit
 stage.
+
+An ORIGIN_NOW Sync takes *D*\ :sub:`d` from the TSU six cycles after its
+``sof`` beat is accepted. The TSU's shared adder serves the egress sums ahead
+of any ingress sum (see "Timestamp capture"), so this never moves when an
+ingress frame starts in the same cycle or in the cycles around it. The
+originTimestamp and the new correctionField (CORR plus the fraction) are then
+ready 8 cycles after the ``sof`` beat is accepted. The first correctionField
+beat, beat 11 of an untagged layer-2 Sync, reaches the edit stage 10 cycles
+after it, so two cycles remain. The originTimestamp starts at beat 17, and the
+UDP checksum of an IPv4 Sync at beat 20.
 
 The running value assumes the nominal LocalClock increment of 12.5 ns
 (``LOCAL_INC`` reset value). With another increment the rate term is wrong by

@@ -879,7 +879,9 @@ Engine 0 ready                               4 records in 4 consecutive cycles,
                                              then 4 software timestamps
 2 frames, then a port reset                  SW_TS_LEVEL 2, then no record,
                                              SW_TS_LEVEL 0 and VALID clear
-2 frames, then a third whose push cycle is   Exactly 1 record taken in that
+2 frames, then a third whose commit cycle is Exactly 1 record taken in that
+the only cycle with engine 0 ready           cycle, then all 3 in order
+2 frames, then a third whose write cycle is  Exactly 1 record taken in that
 the only cycle with engine 0 ready           cycle, then all 3 in order
 3 frames cut by ``err`` and 1 by a port      No record taken, REC_DROP still 6
 reset, all after their records were written,
@@ -898,7 +900,7 @@ A write of 0 to SW_DROP                      SW_DROP 0
 A write of 1 to PHASE_LATE                   PHASE_LATE 0
 ============================================ ==================================
 
-The test passes when all 251 checks match. The store checker
+The test passes when all 256 checks match. The store checker
 (dv/checkers/atw_tsu_chk.sv, bound to every ``atw_tsu_store``) asserts that
 the level follows commit and pop exactly and never passes the depth, that
 only a written slot is committed, that the single RAM port never serves a
@@ -908,7 +910,11 @@ into an empty store, and that entries leave in commit order, against a queue
 of the committed data. The TSU checker follows the frame on PHY TX and
 asserts that a record is written only inside a frame and with that frame's
 handle, and that it is committed exactly at an ``eof`` of the same frame
-without ``err`` and outside port reset.
+without ``err`` and outside port reset. It also asserts that the shared adder
+grants one sum a cycle, the lowest waiting requester first, that the two
+egress sums never wait, that the MAC RX sum leaves the adder by five cycles
+after the ingress ``sof`` and that ``rx_ts_valid`` comes 4 to 6 cycles after
+``rx_meta_valid``.
 
 servo (unit)
 ~~~~~~~~~~~~
@@ -1173,6 +1179,16 @@ byte for byte with the frame that ``atw_ref_pkg`` builds, and EDITED, CSUM_UPDAT
 EDIT_SKIPPED must equal the testbench's counts. The testbench holds one bench
 at 4 ports and one at 8 ports. ``make test TEST=edit`` runs the 4-port bench
 with four edits across a second boundary and 1,200 random frames.
+
+Each bench also starts an ingress frame on the TSU with every egress frame, so
+that the ingress sums meet the egress sums in the TSU's shared adder. In turn
+the ingress ``sof`` comes in the cycle in which the egress ``sof`` is accepted
+with domainNumber 3, 4 or 10 cycles later, or 3 or 4 cycles after it. The
+bench compares ``rx_sof_ts`` in the cycle MAC RX takes it, and both message
+sums, with the clocks of the ingress ``sof`` cycle, and fails when no ingress
+``sof`` met an egress ``sof`` in one cycle. The editor's frames are compared as
+before, so an egress sum delayed by an ingress sum would show as a wrong
+originTimestamp or correctionField.
 
 The rate unit asks the multiplier once per frame and takes one 12.5 ns step
 back in the cycle after the ``sof`` beat is accepted, except when the request
@@ -1844,7 +1860,7 @@ atw_tsu        A two-step record written exactly for a frame whose    record sto
                accepted ``sof`` came with ``tx_rec_req``, whose       2 and 3, 2 domains
                phase strobe came in time, which met no port reset up  (d2, d3)
                to the write, whose handle names an engine and which
-               found room, six cycles after its ``sof``, and
+               found room, seven cycles after its ``sof``, and
                committed exactly when that frame's ``eof`` comes
                without ``err`` and outside port reset. The record
                carries that ``sof``'s handle, sequenceId and domain
@@ -1952,7 +1968,7 @@ leave the cone of the proof.
 The TSU proof runs ``atw_tsu`` whole, with the record store on the flop path
 of its RAM wrapper. Its harness follows the last accepted ``sof`` with its
 request fields, the phase strobes of its window and any port reset, and
-expects the write six cycles after the ``sof``, as the timestamp capture
+expects the write seven cycles after the ``sof``, as the timestamp capture
 section of the interface specification states. It then holds the written
 record until the next ``eof`` and expects the commit exactly when that
 ``eof`` comes without ``err`` and outside port reset, so no engine sees the

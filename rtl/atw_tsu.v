@@ -63,6 +63,15 @@ module atw_tsu #(
     localparam RW = `ATW_REC_W;
     localparam SWTS_W = 16 + SW;
     localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
+    localparam ADJ_W = 40;
+
+    // Adder requesters, egress first
+    localparam NUM_ADD = 5;
+    localparam ADD_TX_DOM = 0;
+    localparam ADD_TX_LOCAL = 1;
+    localparam ADD_RX_SOF = 2;
+    localparam ADD_RX_LOCAL = 3;
+    localparam ADD_RX_DOM = 4;
 
     // Port windows are 0x400 apart
     wire [15:0] window = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_TSU;
@@ -110,7 +119,19 @@ module atw_tsu #(
     wire    [`ATW_REG_DATA_W-1:0] tag_word;
     integer                       c;
 
+    // Shared adder
+    wire    [        NUM_ADD-1:0] add_valid;
+    wire    [     NUM_ADD*SW-1:0] add_ts;
+    wire    [  NUM_ADD*ADJ_W-1:0] add_adjust;
+    wire    [        NUM_ADD-1:0] add_grant;
+    wire    [        NUM_ADD-1:0] sum_valid;
+    wire    [             SW-1:0] sum_ts;
+    wire    [          ADJ_W-1:0] rx_sof_adjust;
+    wire    [          ADJ_W-1:0] rx_msg_adjust;
+    wire    [          ADJ_W-1:0] tx_adjust;
+
     // Egress capture results
+    wire                          dom_valid;
     wire                          done_valid;
     wire                          done_late;
     wire                          done_rec_req;
@@ -158,7 +179,8 @@ module atw_tsu #(
     wire                          wr = sel && reg_write;
 
     atw_tsu_rx #(
-        .NUM_DOMAINS(NUM_DOMAINS)
+        .NUM_DOMAINS(NUM_DOMAINS),
+        .ADJ_W      (ADJ_W)
     ) u_rx (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -174,6 +196,21 @@ module atw_tsu #(
         .rx_meta_valid   (rx_meta_valid),
         .rx_meta_type    (rx_meta_type),
         .rx_meta_dom     (rx_meta_dom),
+        .add_sof_valid   (add_valid[ADD_RX_SOF]),
+        .add_local_valid (add_valid[ADD_RX_LOCAL]),
+        .add_dom_valid   (add_valid[ADD_RX_DOM]),
+        .add_sof_ts      (add_ts[ADD_RX_SOF*SW+:SW]),
+        .add_local_ts    (add_ts[ADD_RX_LOCAL*SW+:SW]),
+        .add_dom_ts      (add_ts[ADD_RX_DOM*SW+:SW]),
+        .add_sof_adjust  (rx_sof_adjust),
+        .add_msg_adjust  (rx_msg_adjust),
+        .add_sof_grant   (add_grant[ADD_RX_SOF]),
+        .add_local_grant (add_grant[ADD_RX_LOCAL]),
+        .add_dom_grant   (add_grant[ADD_RX_DOM]),
+        .sum_sof_valid   (sum_valid[ADD_RX_SOF]),
+        .sum_local_valid (sum_valid[ADD_RX_LOCAL]),
+        .sum_dom_valid   (sum_valid[ADD_RX_DOM]),
+        .sum_ts          (sum_ts),
         .rx_ts_valid     (rx_ts_valid),
         .rx_ts_local     (rx_ts_local),
         .rx_ts_dom       (rx_ts_dom),
@@ -182,7 +219,8 @@ module atw_tsu #(
     );
 
     atw_tsu_tx #(
-        .NUM_DOMAINS(NUM_DOMAINS)
+        .NUM_DOMAINS(NUM_DOMAINS),
+        .ADJ_W      (ADJ_W)
     ) u_tx (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -199,6 +237,17 @@ module atw_tsu #(
         .tx_sw_req      (tx_sw_req),
         .tx_phase_valid (tx_phase_valid),
         .tx_phase       (tx_phase),
+        .add_dom_valid  (add_valid[ADD_TX_DOM]),
+        .add_local_valid(add_valid[ADD_TX_LOCAL]),
+        .add_dom_ts     (add_ts[ADD_TX_DOM*SW+:SW]),
+        .add_local_ts   (add_ts[ADD_TX_LOCAL*SW+:SW]),
+        .add_adjust     (tx_adjust),
+        .add_dom_grant  (add_grant[ADD_TX_DOM]),
+        .add_local_grant(add_grant[ADD_TX_LOCAL]),
+        .sum_dom_valid  (sum_valid[ADD_TX_DOM]),
+        .sum_local_valid(sum_valid[ADD_TX_LOCAL]),
+        .sum_ts         (sum_ts),
+        .dom_valid      (dom_valid),
         .done_valid     (done_valid),
         .done_late      (done_late),
         .done_rec_req   (done_rec_req),
@@ -208,9 +257,27 @@ module atw_tsu #(
         .done_ts_dom    (done_ts_dom)
     );
 
-    assign tx_ts_valid = done_valid;
+    assign add_adjust = {rx_msg_adjust, rx_msg_adjust, rx_sof_adjust, tx_adjust, tx_adjust};
+
+    atw_tsu_add #(
+        .NUM_REQ(NUM_ADD),
+        .ADJ_W  (ADJ_W)
+    ) u_add (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_valid (add_valid),
+        .req_ts    (add_ts),
+        .req_adjust(add_adjust),
+        .req_grant (add_grant),
+        .out_valid (sum_valid),
+        .out_ts    (sum_ts)
+    );
+
+    // The editor takes the domain time as it leaves the adder, the
+    // LocalClock time follows one cycle later
+    assign tx_ts_valid = dom_valid;
+    assign tx_ts_dom   = sum_ts;
     assign tx_ts_local = done_ts_local;
-    assign tx_ts_dom   = done_ts_dom;
 
     // Hold the request fields of the frame in flight
     always @(posedge clk) begin

@@ -3,7 +3,8 @@
 `include "atw_defs.vh"
 
 module atw_tsu_rx #(
-    parameter NUM_DOMAINS = 4
+    parameter NUM_DOMAINS = 4,
+    parameter ADJ_W       = 40
 ) (
     input  wire                                       clk,
     input  wire                                       rst_n,
@@ -22,6 +23,21 @@ module atw_tsu_rx #(
     input  wire                                       rx_meta_valid,
     input  wire        [                         3:0] rx_meta_type,
     input  wire        [              `ATW_DOM_W-1:0] rx_meta_dom,
+    output wire                                       add_sof_valid,
+    output wire                                       add_local_valid,
+    output wire                                       add_dom_valid,
+    output wire        [               `ATW_TS_W-1:0] add_sof_ts,
+    output wire        [               `ATW_TS_W-1:0] add_local_ts,
+    output wire        [               `ATW_TS_W-1:0] add_dom_ts,
+    output wire        [                   ADJ_W-1:0] add_sof_adjust,
+    output wire        [                   ADJ_W-1:0] add_msg_adjust,
+    input  wire                                       add_sof_grant,
+    input  wire                                       add_local_grant,
+    input  wire                                       add_dom_grant,
+    input  wire                                       sum_sof_valid,
+    input  wire                                       sum_local_valid,
+    input  wire                                       sum_dom_valid,
+    input  wire        [               `ATW_TS_W-1:0] sum_ts,
     output wire                                       rx_ts_valid,
     output wire        [               `ATW_TS_W-1:0] rx_ts_local,
     output wire        [               `ATW_TS_W-1:0] rx_ts_dom,
@@ -29,7 +45,6 @@ module atw_tsu_rx #(
     output wire        [               `ATW_TS_W-1:0] rx_sof_ts
 );
 
-    localparam ADJ_W = 40;
     localparam TW = `ATW_TIME_W;
     localparam SW = `ATW_TS_W;
     localparam EW = `ATW_EPOCH_W;
@@ -38,32 +53,27 @@ module atw_tsu_rx #(
     reg         [            SW-1:0] cap_local_reg;
     reg         [NUM_DOMAINS*SW-1:0] cap_dom_reg;
     reg         [NUM_DOMAINS*EW-1:0] cap_epoch_reg;
-    reg         [              31:0] cap_lat_reg;
-    reg         [  `ATW_PHASE_W-1:0] cap_phase_reg;
-    reg                              cap_valid_reg;
+    reg signed  [         ADJ_W-1:0] cap_adjust_reg;
 
-    // LocalClock pipeline for MAC RX
-    reg         [            SW-1:0] sof_local_reg;
-    reg signed  [         ADJ_W-1:0] sof_adjust_reg;
-    reg                              sof_stage2_reg;
-    reg         [               1:0] sof_valid_reg;
+    // LocalClock sum for MAC RX
+    reg                              sof_req_reg;
     reg         [            SW-1:0] sof_ts_reg;
-    wire        [            SW-1:0] sof_sum;
 
-    // Message pipeline
+    // Message sums
+    reg                              local_req_reg;
+    reg                              dom_req_reg;
     reg         [            SW-1:0] msg_local_reg;
     reg         [            SW-1:0] msg_dom_reg;
     reg signed  [         ADJ_W-1:0] msg_adjust_reg;
     reg         [            EW-1:0] msg_epoch_reg;
-    reg         [            EW-1:0] msg_epoch_d1_reg;
-    reg         [            EW-1:0] msg_epoch_d2_reg;
-    reg         [               2:0] msg_valid_reg;
+    reg         [               1:0] dom_wait_reg;
+    reg         [            SW-1:0] local_out_reg;
 
     reg         [NUM_DOMAINS*SW-1:0] dom_ts;
     reg         [            SW-1:0] sel_dom;
     reg         [            EW-1:0] sel_epoch;
+    wire        [              31:0] lat;
     wire        [         ADJ_W-1:0] phase_term;
-    wire signed [         ADJ_W-1:0] base_adjust;
     wire signed [         ADJ_W-1:0] asym_ext;
     integer                          d;
 
@@ -74,68 +84,53 @@ module atw_tsu_rx #(
         end
     end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            cap_valid_reg <= 1'b0;
-            cap_local_reg <= {SW{1'b0}};
-            cap_dom_reg   <= {(NUM_DOMAINS * SW) {1'b0}};
-            cap_epoch_reg <= {(NUM_DOMAINS * EW) {1'b0}};
-            cap_lat_reg   <= 32'd0;
-            cap_phase_reg <= {`ATW_PHASE_W{1'b0}};
-        end else begin
-            cap_valid_reg <= rx_sof;
-            if (rx_sof) begin
-                cap_local_reg <= local_time[TW-1-:SW];
-                cap_dom_reg   <= dom_ts;
-                cap_epoch_reg <= dom_step_epoch;
-                cap_lat_reg   <= (port_speed == `ATW_SPEED_1G) ? rx_lat_1g : rx_lat_100m;
-                cap_phase_reg <= rx_phase;
-            end
-        end
-    end
-
-    // Form latency plus phase x 0.78125 ns
-    assign phase_term = ({{(ADJ_W-4){1'b0}}, cap_phase_reg} << 15) +
-                        ({{(ADJ_W-4){1'b0}}, cap_phase_reg} << 14) +
-                        ({{(ADJ_W-4){1'b0}}, cap_phase_reg} << 11);
-    assign base_adjust = {{(ADJ_W - 32) {1'b0}}, cap_lat_reg} + phase_term;
+    // Form latency plus phase x 0.78125 ns at sof, negated for ingress
+    assign lat = (port_speed == `ATW_SPEED_1G) ? rx_lat_1g : rx_lat_100m;
+    assign phase_term = ({{(ADJ_W-4){1'b0}}, rx_phase} << 15) +
+                        ({{(ADJ_W-4){1'b0}}, rx_phase} << 14) +
+                        ({{(ADJ_W-4){1'b0}}, rx_phase} << 11);
     assign asym_ext = {{(ADJ_W - 32) {asymmetry[31]}}, asymmetry};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            sof_local_reg  <= {SW{1'b0}};
-            sof_adjust_reg <= {ADJ_W{1'b0}};
-        end else if (cap_valid_reg) begin
-            sof_local_reg  <= cap_local_reg;
-            sof_adjust_reg <= base_adjust;
+            cap_local_reg  <= {SW{1'b0}};
+            cap_dom_reg    <= {(NUM_DOMAINS * SW) {1'b0}};
+            cap_epoch_reg  <= {(NUM_DOMAINS * EW) {1'b0}};
+            cap_adjust_reg <= {ADJ_W{1'b0}};
+        end else if (rx_sof) begin
+            cap_local_reg  <= local_time[TW-1-:SW];
+            cap_dom_reg    <= dom_ts;
+            cap_epoch_reg  <= dom_step_epoch;
+            cap_adjust_reg <= -({{(ADJ_W - 32) {1'b0}}, lat} + phase_term);
         end
     end
 
-    // Subtract for the sof timestamp
-    atw_tsu_add #(
-        .ADJ_W(ADJ_W)
-    ) u_sof_add (
-        .clk      (clk),
-        .in_ts    (sof_local_reg),
-        .in_adjust(-sof_adjust_reg),
-        .out_ts   (sof_sum)
-    );
-
+    // Request the sof sum, which waits at most for the two egress sums
     always @(posedge clk) begin
         if (!rst_n) begin
-            sof_stage2_reg <= 1'b0;
-            sof_valid_reg  <= 2'd0;
-            sof_ts_reg     <= {SW{1'b0}};
-        end else begin
-            sof_stage2_reg <= cap_valid_reg;
-            sof_valid_reg  <= {sof_valid_reg[0], sof_stage2_reg};
-            if (sof_valid_reg[1]) begin
-                sof_ts_reg <= sof_sum;
-            end
+            sof_req_reg <= 1'b0;
+        end else if (rx_sof) begin
+            sof_req_reg <= 1'b1;
+        end else if (add_sof_grant) begin
+            sof_req_reg <= 1'b0;
         end
     end
 
-    assign rx_sof_ts = sof_ts_reg;
+    assign add_sof_valid  = sof_req_reg;
+    assign add_sof_ts     = cap_local_reg;
+    assign add_sof_adjust = cap_adjust_reg;
+
+    // MAC RX loads the timestamp 5 cycles after sof, so pass a sum on in the
+    // cycle it leaves the adder
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sof_ts_reg <= {SW{1'b0}};
+        end else if (sum_sof_valid) begin
+            sof_ts_reg <= sum_ts;
+        end
+    end
+
+    assign rx_sof_ts = sum_sof_valid ? sum_ts : sof_ts_reg;
 
     // Select the message's domain
     always @(*) begin
@@ -152,49 +147,64 @@ module atw_tsu_rx #(
     // Apply asymmetry to Sync only
     always @(posedge clk) begin
         if (!rst_n) begin
-            msg_valid_reg    <= 3'd0;
-            msg_local_reg    <= {SW{1'b0}};
-            msg_dom_reg      <= {SW{1'b0}};
-            msg_adjust_reg   <= {ADJ_W{1'b0}};
-            msg_epoch_reg    <= {EW{1'b0}};
-            msg_epoch_d1_reg <= {EW{1'b0}};
-            msg_epoch_d2_reg <= {EW{1'b0}};
-        end else begin
-            msg_valid_reg <= {msg_valid_reg[1:0], rx_meta_valid};
-            if (rx_meta_valid) begin
-                msg_local_reg <= cap_local_reg;
-                msg_dom_reg   <= sel_dom;
-                msg_epoch_reg <= sel_epoch;
-                if (rx_meta_type == `ATW_MSG_SYNC) begin
-                    msg_adjust_reg <= sof_adjust_reg + asym_ext;
-                end else begin
-                    msg_adjust_reg <= sof_adjust_reg;
-                end
+            msg_local_reg  <= {SW{1'b0}};
+            msg_dom_reg    <= {SW{1'b0}};
+            msg_adjust_reg <= {ADJ_W{1'b0}};
+            msg_epoch_reg  <= {EW{1'b0}};
+        end else if (rx_meta_valid) begin
+            msg_local_reg <= cap_local_reg;
+            msg_dom_reg   <= sel_dom;
+            msg_epoch_reg <= sel_epoch;
+            if (rx_meta_type == `ATW_MSG_SYNC) begin
+                msg_adjust_reg <= cap_adjust_reg - asym_ext;
+            end else begin
+                msg_adjust_reg <= cap_adjust_reg;
             end
-            msg_epoch_d1_reg <= msg_epoch_reg;
-            msg_epoch_d2_reg <= msg_epoch_d1_reg;
         end
     end
 
-    atw_tsu_add #(
-        .ADJ_W(ADJ_W)
-    ) u_local_add (
-        .clk      (clk),
-        .in_ts    (msg_local_reg),
-        .in_adjust(-msg_adjust_reg),
-        .out_ts   (rx_ts_local)
-    );
+    // Request the LocalClock sum, then the domain sum
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            local_req_reg <= 1'b0;
+            dom_req_reg   <= 1'b0;
+        end else begin
+            if (rx_meta_valid) begin
+                local_req_reg <= 1'b1;
+                dom_req_reg   <= 1'b1;
+            end else begin
+                if (add_local_grant) begin
+                    local_req_reg <= 1'b0;
+                end
+                if (add_dom_grant) begin
+                    dom_req_reg <= 1'b0;
+                end
+            end
+        end
+    end
 
-    atw_tsu_add #(
-        .ADJ_W(ADJ_W)
-    ) u_dom_add (
-        .clk      (clk),
-        .in_ts    (msg_dom_reg),
-        .in_adjust(-msg_adjust_reg),
-        .out_ts   (rx_ts_dom)
-    );
+    assign add_local_valid = local_req_reg;
+    assign add_dom_valid   = dom_req_reg;
+    assign add_local_ts    = msg_local_reg;
+    assign add_dom_ts      = msg_dom_reg;
+    assign add_msg_adjust  = msg_adjust_reg;
 
-    assign rx_ts_valid      = msg_valid_reg[2];
-    assign rx_ts_step_epoch = msg_epoch_d2_reg;
+    // Hold the LocalClock sum until the domain sum is out
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            local_out_reg <= {SW{1'b0}};
+            dom_wait_reg  <= 2'd0;
+        end else begin
+            dom_wait_reg <= {dom_wait_reg[0], add_dom_grant};
+            if (sum_local_valid) begin
+                local_out_reg <= sum_ts;
+            end
+        end
+    end
+
+    assign rx_ts_valid      = dom_wait_reg[1] && sum_dom_valid;
+    assign rx_ts_local      = local_out_reg;
+    assign rx_ts_dom        = sum_ts;
+    assign rx_ts_step_epoch = msg_epoch_reg;
 
 endmodule

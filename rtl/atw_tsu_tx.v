@@ -3,7 +3,8 @@
 `include "atw_defs.vh"
 
 module atw_tsu_tx #(
-    parameter NUM_DOMAINS = 4
+    parameter NUM_DOMAINS = 4,
+    parameter ADJ_W       = 40
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -23,6 +24,17 @@ module atw_tsu_tx #(
     input  wire                                tx_sw_req,
     input  wire                                tx_phase_valid,
     input  wire [            `ATW_PHASE_W-1:0] tx_phase,
+    output wire                                add_dom_valid,
+    output wire                                add_local_valid,
+    output wire [               `ATW_TS_W-1:0] add_dom_ts,
+    output wire [               `ATW_TS_W-1:0] add_local_ts,
+    output wire [                   ADJ_W-1:0] add_adjust,
+    input  wire                                add_dom_grant,
+    input  wire                                add_local_grant,
+    input  wire                                sum_dom_valid,
+    input  wire                                sum_local_valid,
+    input  wire [               `ATW_TS_W-1:0] sum_ts,
+    output wire                                dom_valid,
     output wire                                done_valid,
     output wire                                done_late,
     output wire                                done_rec_req,
@@ -32,7 +44,6 @@ module atw_tsu_tx #(
     output wire [               `ATW_TS_W-1:0] done_ts_dom
 );
 
-    localparam ADJ_W = 40;
     localparam TW = `ATW_TIME_W;
     localparam SW = `ATW_TS_W;
     localparam EW = `ATW_EPOCH_W;
@@ -49,15 +60,13 @@ module atw_tsu_tx #(
     reg [1:0] window_reg;
     reg open_reg;
 
-    reg add_valid_reg;
+    reg dom_req_reg;
+    reg local_req_reg;
     reg signed [ADJ_W-1:0] adjust_reg;
     reg late_reg;
-    reg [1:0] out_valid_reg;
-    reg [1:0] out_late_reg;
-    reg [1:0] out_rec_reg;
-    reg [1:0] out_sw_reg;
-    reg [EW-1:0] out_epoch_reg;
-    reg [EW-1:0] out_epoch_d1_reg;
+    reg [1:0] dom_wait_reg;
+    reg [1:0] local_wait_reg;
+    reg [SW-1:0] dom_out_reg;
     reg [SW-1:0] sel_dom;
     reg [EW-1:0] sel_epoch;
 
@@ -129,61 +138,68 @@ module atw_tsu_tx #(
                         ({{(ADJ_W-4){1'b0}}, used_phase} << 14) +
                         ({{(ADJ_W-4){1'b0}}, used_phase} << 11);
 
+    // Request the domain time first, the editor waits for it. A new sof
+    // drops the sums of the frame before.
     always @(posedge clk) begin
-        if (!rst_n) begin
-            add_valid_reg <= 1'b0;
-            adjust_reg    <= {ADJ_W{1'b0}};
-            late_reg      <= 1'b0;
+        if (!rst_n || port_rst || tx_sof) begin
+            dom_req_reg   <= 1'b0;
+            local_req_reg <= 1'b0;
         end else begin
-            add_valid_reg <= window_end && !port_rst;
             if (window_end) begin
-                adjust_reg <= {{(ADJ_W - 32) {1'b0}}, lat_reg} + phase_term;
-                late_reg   <= !final_seen;
+                dom_req_reg <= 1'b1;
+            end else if (add_dom_grant) begin
+                dom_req_reg <= 1'b0;
+            end
+            if (add_dom_grant) begin
+                local_req_reg <= 1'b1;
+            end else if (add_local_grant) begin
+                local_req_reg <= 1'b0;
             end
         end
     end
 
-    atw_tsu_add #(
-        .ADJ_W(ADJ_W)
-    ) u_local_add (
-        .clk      (clk),
-        .in_ts    (local_reg),
-        .in_adjust(adjust_reg),
-        .out_ts   (done_ts_local)
-    );
-
-    atw_tsu_add #(
-        .ADJ_W(ADJ_W)
-    ) u_dom_add (
-        .clk      (clk),
-        .in_ts    (dom_reg),
-        .in_adjust(adjust_reg),
-        .out_ts   (done_ts_dom)
-    );
-
-    // Track the request through the adder
     always @(posedge clk) begin
-        if (!rst_n || port_rst) begin
-            out_valid_reg    <= 2'd0;
-            out_late_reg     <= 2'd0;
-            out_rec_reg      <= 2'd0;
-            out_sw_reg       <= 2'd0;
-            out_epoch_reg    <= {EW{1'b0}};
-            out_epoch_d1_reg <= {EW{1'b0}};
-        end else begin
-            out_valid_reg    <= {out_valid_reg[0], add_valid_reg};
-            out_late_reg     <= {out_late_reg[0], late_reg};
-            out_rec_reg      <= {out_rec_reg[0], rec_req_reg};
-            out_sw_reg       <= {out_sw_reg[0], sw_req_reg};
-            out_epoch_reg    <= epoch_reg;
-            out_epoch_d1_reg <= out_epoch_reg;
+        if (!rst_n) begin
+            adjust_reg <= {ADJ_W{1'b0}};
+            late_reg   <= 1'b0;
+        end else if (window_end) begin
+            adjust_reg <= {{(ADJ_W - 32) {1'b0}}, lat_reg} + phase_term;
+            late_reg   <= !final_seen;
         end
     end
 
-    assign done_valid      = out_valid_reg[1];
-    assign done_late       = out_late_reg[1];
-    assign done_rec_req    = out_rec_reg[1];
-    assign done_sw_req     = out_sw_reg[1];
-    assign done_step_epoch = out_epoch_d1_reg;
+    assign add_dom_valid   = dom_req_reg;
+    assign add_local_valid = local_req_reg;
+    assign add_dom_ts      = dom_reg;
+    assign add_local_ts    = local_reg;
+    assign add_adjust      = adjust_reg;
+
+    // Follow both sums through the adder
+    always @(posedge clk) begin
+        if (!rst_n || port_rst || tx_sof) begin
+            dom_wait_reg   <= 2'd0;
+            local_wait_reg <= 2'd0;
+        end else begin
+            dom_wait_reg   <= {dom_wait_reg[0], add_dom_grant};
+            local_wait_reg <= {local_wait_reg[0], add_local_grant};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            dom_out_reg <= {SW{1'b0}};
+        end else if (sum_dom_valid) begin
+            dom_out_reg <= sum_ts;
+        end
+    end
+
+    assign dom_valid       = dom_wait_reg[1] && sum_dom_valid;
+    assign done_valid      = local_wait_reg[1] && sum_local_valid;
+    assign done_late       = late_reg;
+    assign done_rec_req    = rec_req_reg;
+    assign done_sw_req     = sw_req_reg;
+    assign done_step_epoch = epoch_reg;
+    assign done_ts_local   = sum_ts;
+    assign done_ts_dom     = dom_out_reg;
 
 endmodule

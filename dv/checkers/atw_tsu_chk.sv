@@ -2,13 +2,19 @@
 
 `include "atw_defs.vh"
 
-module atw_tsu_chk (
+module atw_tsu_chk #(
+    parameter int NUM_ADD = 5
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        port_rst,
     input logic                        reg_valid,
     input logic                        reg_write,
+    input logic                        rx_sof,
     input logic                        rx_meta_valid,
+    input logic [NUM_ADD-1:0]          add_valid,
+    input logic [NUM_ADD-1:0]          add_grant,
+    input logic [NUM_ADD-1:0]          sum_valid,
     input logic                        rx_ts_valid,
     input logic [`ATW_TS_W-1:0]        rx_ts_local,
     input logic [`ATW_TS_W-1:0]        rx_ts_dom,
@@ -33,7 +39,13 @@ module atw_tsu_chk (
 
     localparam logic [29:0] NS_LIMIT = 30'd1000000000;
     localparam int TX_LATENCY = 6;
-    localparam int RX_LATENCY = 3;
+    localparam int RECORD_LATENCY = 7;
+    localparam int RX_SOF_LATENCY = 5;
+    localparam int RX_LEAST = 4;
+    localparam int RX_MOST = 6;
+    localparam int ADD_TX_DOM = 0;
+    localparam int ADD_TX_LOCAL = 1;
+    localparam int ADD_RX_SOF = 2;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -87,10 +99,48 @@ module atw_tsu_chk (
         else $error("atw_tsu: tx_ts_valid without a tx_sof six cycles earlier");
     assert property ($past(tx_sof, TX_LATENCY) && reset_history == '0 |-> tx_ts_valid)
         else $error("atw_tsu: tx_ts_valid missing six cycles after tx_sof");
-    assert property (rec_write |-> $past(tx_sof, TX_LATENCY))
-        else $error("atw_tsu: record written other than six cycles after tx_sof");
-    assert property (rx_ts_valid == $past(rx_meta_valid, RX_LATENCY))
-        else $error("atw_tsu: rx_ts_valid not three cycles after rx_meta_valid");
+    assert property (rec_write |-> $past(tx_sof, RECORD_LATENCY))
+        else $error("atw_tsu: record written other than seven cycles after tx_sof");
+
+    // The shared adder grants one requester a cycle, the lowest index first,
+    // so the egress sums never wait
+    assert property ($onehot0(add_grant) && (add_grant & ~add_valid) == '0)
+        else $error("atw_tsu: adder grant %b for requests %b", add_grant, add_valid);
+    assert property (add_valid != '0 |-> (add_grant & add_valid) == (add_valid & -add_valid))
+        else $error("atw_tsu: adder grant %b is not the lowest request of %b", add_grant, add_valid);
+    assert property (add_valid[ADD_TX_DOM] |-> add_grant[ADD_TX_DOM])
+        else $error("atw_tsu: egress domain sum waited");
+    assert property (add_valid[ADD_TX_LOCAL] |-> add_grant[ADD_TX_LOCAL])
+        else $error("atw_tsu: egress LocalClock sum waited");
+
+    // MAC RX takes the sof timestamp five cycles after rx_sof, so its sum
+    // leaves the adder by then
+    int rx_sof_age;
+    int rx_meta_age;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rx_sof_age  <= -1;
+            rx_meta_age <= -1;
+        end else begin
+            if (rx_sof) rx_sof_age <= 1;
+            else if (sum_valid[ADD_RX_SOF]) rx_sof_age <= -1;
+            else if (rx_sof_age >= 0) rx_sof_age <= rx_sof_age + 1;
+            if (rx_meta_valid) rx_meta_age <= 1;
+            else if (rx_ts_valid) rx_meta_age <= -1;
+            else if (rx_meta_age >= 0) rx_meta_age <= rx_meta_age + 1;
+        end
+    end
+
+    assert property (rx_sof_age <= RX_SOF_LATENCY)
+        else $error("atw_tsu: sof sum not out %0d cycles after rx_sof", RX_SOF_LATENCY);
+    assert property (sum_valid[ADD_RX_SOF] |-> rx_sof_age >= 0)
+        else $error("atw_tsu: sof sum without an rx_sof");
+    assert property (rx_ts_valid |-> rx_meta_age >= RX_LEAST && rx_meta_age <= RX_MOST)
+        else $error("atw_tsu: rx_ts_valid %0d cycles after rx_meta_valid", rx_meta_age);
+    assert property (rx_meta_age <= RX_MOST)
+        else $error("atw_tsu: rx_ts_valid missing %0d cycles after rx_meta_valid", RX_MOST);
+    assert property (rx_meta_valid |-> rx_meta_age < 0)
+        else $error("atw_tsu: rx_meta_valid while a message sum is pending");
 
     // Frames on PHY TX are far longer than the capture window
     assert property (tx_sof |=> !tx_sof [*7])
@@ -103,7 +153,7 @@ module atw_tsu_chk (
         else if (port_rst) cut_allowed <= 1'b1;
     end
 
-    assert property (tx_sof && tx_rec_req |-> !tx_eof ##1 (!tx_eof || cut_allowed || port_rst) [*TX_LATENCY])
+    assert property (tx_sof && tx_rec_req |-> !tx_eof ##1 (!tx_eof || cut_allowed || port_rst) [*RECORD_LATENCY])
         else $error("atw_tsu: a frame that asks for a record ended before its record was written");
 
     // Follow the frame on PHY TX. A record is written for the frame in
@@ -154,7 +204,11 @@ bind atw_tsu atw_tsu_chk u_atw_tsu_chk (
     .port_rst     (port_rst),
     .reg_valid    (reg_valid),
     .reg_write    (reg_write),
+    .rx_sof       (rx_sof),
     .rx_meta_valid(rx_meta_valid),
+    .add_valid    (add_valid),
+    .add_grant    (add_grant),
+    .sum_valid    (sum_valid),
     .rx_ts_valid  (rx_ts_valid),
     .rx_ts_local  (rx_ts_local),
     .rx_ts_dom    (rx_ts_dom),

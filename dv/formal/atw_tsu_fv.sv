@@ -5,7 +5,7 @@
 module atw_tsu_fv #(
     parameter NUM_DOMAINS = 2,
     parameter FIFO_DEPTH  = 2,
-    parameter SOF_GAP     = 7
+    parameter SOF_GAP     = 8
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -124,7 +124,7 @@ module atw_tsu_fv #(
     wire checking = started_reg && rst_n;
 
     // Follow the last accepted sof. Cycle 0 is the sof cycle, so the record
-    // of the frame is due in cycle 6.
+    // of the frame is due in cycle 7.
     reg          frame_reg;
     reg [   2:0] age_reg;
     reg [HW-1:0] handle_reg;
@@ -143,7 +143,7 @@ module atw_tsu_fv #(
             frame_reg <= 1'b0;
             age_reg   <= 3'd0;
         end else if (tx_sof || frame_reg) begin
-            frame_reg <= tx_sof || (age_reg != 3'd6);
+            frame_reg <= tx_sof || (age_reg != 3'd7);
             age_reg   <= age + 3'd1;
             seen_reg  <= seen;
             cancel_reg <= cancel;
@@ -158,7 +158,7 @@ module atw_tsu_fv #(
 
     // A frame that asks for a record is built locally and padded to 64
     // bytes, so its eof and the next sof come at least 32 beats later. Only
-    // the record's window of 7 cycles is assumed. Any other eof, with or
+    // the record's window of 8 cycles is assumed. Any other eof, with or
     // without err, may come in any cycle.
     reg [3:0] quiet_reg;
 
@@ -200,7 +200,7 @@ module atw_tsu_fv #(
 
     // A record is written for a frame that asked for one, saw its phase in
     // time, met no port reset, names an engine and finds room
-    wire due = frame_reg && !tx_sof && (age_reg == 3'd6) && rec_req_reg && seen_reg && !cancel &&
+    wire due = frame_reg && !tx_sof && (age_reg == 3'd7) && rec_req_reg && seen_reg && !cancel &&
                (handle_reg[`ATW_H_ENG] < NE) && (count_reg < FIFO_DEPTH);
 
     wire [`ATW_REC_W-1:0] record = dut.u_rec_store.s_data;

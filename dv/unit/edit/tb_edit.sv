@@ -301,6 +301,72 @@ module tb_edit_bench #(
         .mul_rsp_tag         (mul_rsp_tag)
     );
 
+    // Ingress frames on the TSU, timed from each accepted egress sof so that
+    // the ingress sums meet the egress sums in the shared adder: the two sof
+    // in one cycle with domainNumber 3, 4 or 10 cycles later, and the
+    // ingress sof 3 or 4 cycles after the egress sof
+    localparam RX_PLANS = 5;
+    localparam int RX_SOF_AT[RX_PLANS] = '{0, 0, 0, 3, 4};
+    localparam int RX_META_AT[RX_PLANS] = '{3, 4, 10, 13, 14};
+
+    logic                  rx_sof;
+    logic                  rx_meta_valid;
+    logic [1:0]            rx_meta_dom;
+    logic                  rx_ts_valid;
+    logic [`ATW_TS_W-1:0]  rx_ts_local;
+    logic [`ATW_TS_W-1:0]  rx_ts_dom;
+    logic [`ATW_TS_W-1:0]  rx_sof_ts;
+    int                    rx_plan = 0;
+    int                    rx_age = -1;
+    int                    rx_sof_age = -1;
+    int                    rx_checked = 0;
+    int                    rx_same_cycle = 0;
+    logic [TW-1:0]         rx_local_clock;
+    logic [ND*TW-1:0]      rx_dom_clocks;
+    logic [TW-1:0]         rx_dom_clock;
+
+    assign rx_sof        = (tx_sof && RX_SOF_AT[rx_plan] == 0) || (rx_age >= 0 && rx_age == RX_SOF_AT[rx_plan]);
+    assign rx_meta_valid = rx_age >= 0 && rx_age == RX_META_AT[rx_plan];
+    assign rx_meta_dom   = 2'(serial);
+
+    // Check rx_sof_ts in the cycle MAC RX takes it and the message sums
+    // against the clocks of the sof cycle, with latency and phase 0
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rx_age = -1;
+            rx_sof_age = -1;
+        end else begin
+            if (rx_sof) begin
+                rx_sof_age = 0;
+                rx_local_clock = local_time;
+                rx_dom_clocks = dom_time;
+                if (tx_sof) rx_same_cycle++;
+            end else if (rx_sof_age >= 0) begin
+                rx_sof_age++;
+            end
+            if (rx_sof_age == 5) begin
+                rx_checked++;
+                if (rx_sof_ts !== ts_of(rx_local_clock)) fail($sformatf("rx_sof_ts %0h, expected %0h", rx_sof_ts, ts_of(rx_local_clock)));
+                rx_sof_age = -1;
+            end
+            if (rx_ts_valid) begin
+                rx_checked++;
+                if (rx_ts_local !== ts_of(rx_local_clock) || rx_ts_dom !== ts_of(rx_dom_clock))
+                    fail($sformatf("ingress sums %0h %0h, expected %0h %0h", rx_ts_local, rx_ts_dom,
+                                   ts_of(rx_local_clock), ts_of(rx_dom_clock)));
+            end
+            if (rx_meta_valid) begin
+                rx_dom_clock = rx_dom_clocks[rx_meta_dom*TW+:TW];
+                rx_age = -1;
+                rx_plan = (rx_plan + 1) % RX_PLANS;
+            end else if (tx_sof && rx_age < 0) begin
+                rx_age = 1;
+            end else if (rx_age >= 0) begin
+                rx_age++;
+            end
+        end
+    end
+
     atw_tsu #(
         .NUM_DOMAINS(ND),
         .FIFO_DEPTH (16)
@@ -320,16 +386,16 @@ module tb_edit_bench #(
         .local_time      (local_time),
         .dom_time        (dom_time),
         .dom_step_epoch  ('0),
-        .rx_sof          (1'b0),
+        .rx_sof          (rx_sof),
         .rx_phase        (4'd0),
-        .rx_meta_valid   (1'b0),
-        .rx_meta_type    (4'd0),
-        .rx_meta_dom     (2'd0),
-        .rx_ts_valid     (),
-        .rx_ts_local     (),
-        .rx_ts_dom       (),
+        .rx_meta_valid   (rx_meta_valid),
+        .rx_meta_type    (`ATW_MSG_PDELAY_REQ),
+        .rx_meta_dom     (rx_meta_dom),
+        .rx_ts_valid     (rx_ts_valid),
+        .rx_ts_local     (rx_ts_local),
+        .rx_ts_dom       (rx_ts_dom),
         .rx_ts_step_epoch(),
-        .rx_sof_ts       (),
+        .rx_sof_ts       (rx_sof_ts),
         .tx_sof          (tx_sof),
         .tx_handle       (tx_handle),
         .tx_seq          (tx_seq),
@@ -1083,6 +1149,9 @@ module tb_edit_bench #(
         if (corner && dut.u_rate.u_atw_edit_rate_chk.issue_at_sof_count == 0) begin
             fail("no multiplier request in the cycle of its sof");
         end
+        $display("%s: %0d ingress timestamps checked, %0d ingress sof in the cycle of an egress sof",
+                 name, rx_checked, rx_same_cycle);
+        if (rx_checked == 0 || rx_same_cycle == 0) fail("no ingress frame met an egress frame");
         $display("%s: done, %0d errors", name, errors);
         done = 1'b1;
     end

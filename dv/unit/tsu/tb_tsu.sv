@@ -41,7 +41,7 @@ module tb_tsu;
 
     // Counter reads, then the store checks of each step in order
     localparam EXPECTED_CHECKS = 14 + (4 + 3 * CONTENT_FRAMES) + CONTENT_FRAMES + 2 + 1 + 1 + DEPTH
-        + 3 * DEPTH + 1 + 4 + 5 + 6 + 4 * PAIR_CASES + 1;
+        + 3 * DEPTH + 1 + 4 + 5 + 6 + 4 * PAIR_CASES + 1 + 5;
 
     logic clk = 1'b0;
     logic rst_n = 1'b0;
@@ -532,6 +532,26 @@ module tb_tsu;
         rec_ready = '1;
         repeat (6) @(negedge clk);
         check("records left after the push-cycle take", 64'(rec_expected.size()), 64'd0);
+
+        // Take a record in the write cycle of another, when the store's RAM
+        // port serves the write and the next head must wait
+        $display("tb_tsu: record taken in the write cycle of another");
+        rec_ready = '0;
+        for (int i = 0; i < 2; i++) send_frame(0, 1'b1, 1'b0, 1'b1);
+        records_taken = 0;
+        fork
+            send_frame(0, 1'b1, 1'b0, 1'b1);
+            begin
+                repeat (8) @(negedge clk);
+                rec_ready = `ATW_NUM_ENGINES'(1);
+                @(negedge clk);
+                rec_ready = '0;
+            end
+        join
+        check("records taken in the write cycle", 64'(records_taken), 64'd1);
+        rec_ready = '1;
+        repeat (6) @(negedge clk);
+        check("records left after the write-cycle take", 64'(rec_expected.size()), 64'd0);
 
         // Cut frames by err after their records are written, then by a port
         // reset, while the engine is ready: no record and no drop count
