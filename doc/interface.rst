@@ -1991,15 +1991,32 @@ holds ``ATW_DESC_SLOTS`` (16) slots of 16 words, and slot *s* holds word *k* of
 its descriptor at address 16 x *s* + *k*. A free map of the 16 slots and one
 queue of 4 slot indices per class are kept in flops.
 
-An accepted descriptor is copied into a staging register and written into the
-lowest free slot, one word per cycle, so the write takes 7, 10 or 5 cycles.
-After its last word the slot index joins the tail of its class queue. The
-written descriptor already counts against its class, so the drop rule above is
-exact. Two descriptors of one port are at least 31 cycles apart (the shortest
-accepted frame, a 44-byte Sync, at one beat per cycle), so a write always ends
-before the next descriptor arrives. The store never holds the parser, and every
-port keeps line rate whatever the engines do. At most 12 slots are queued, one
-is written and one is read, so a class with room always finds a free slot.
+The parser takes the lowest free slot for every frame when its ``sof`` beat
+arrives, and it writes each word of the descriptor into that slot as soon as
+the fields the word holds are final. No copy of the descriptor is kept. A word
+is final when the parser has taken the last PTP beat that feeds it (sequenceId
+for the header words, the last body beat for the others), or when that beat
+lies beyond messageLength, and a word with a timestamp also waits for the TSU
+result. The words holding the pathTrace fields of an Announce wait for the end
+of the message. The parser writes the lowest final word not yet written, one
+word a cycle.
+
+At the verdict, in the cycle after the frame's last beat, a frame that failed a
+check, was sent over UDP or finds its class full returns its slot to the free
+list, whatever was written into it. A frame that found no free slot from its
+``sof`` to its verdict is dropped and counted like one that finds its class
+full. A kept descriptor joins the tail of its class queue with its last word.
+That is at the verdict for an Announce or Signaling descriptor and at most four
+cycles later for a sync or pdelay one, whose last body words can end two beats
+before the FCS. The parser clears its message fields at the first PTP header
+beat of the next frame and not at its ``sof``, so those last words keep their
+fields. Two descriptors of one port are at least 31 cycles apart (the shortest
+accepted frame, a 44-byte Sync, at one beat per cycle), so only one slot is
+written at a time and the class room seen at the verdict still holds when the
+slot is queued. The store never holds the parser, and every port keeps line
+rate whatever the engines do. At most 12 slots are queued, one is written and
+two are under read (in the cycle in which one read ends and the next begins),
+so a frame always finds a free slot.
 
 An engine reads the head descriptor of a class over consecutive cycles:
 

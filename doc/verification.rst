@@ -819,24 +819,34 @@ desc (unit)
 ~~~~~~~~~~~
 
 The unit testbench dv/unit/desc/tb_desc.sv drives one ``atw_desc_store``
-(``make test TEST=desc``) for 200,000 cycles. A descriptor of a random class
-and random contents is offered at least 31 cycles after the previous one, and
-port resets of one to a few cycles come at random, each advancing the port
-epoch. Three engine models request the head of their class at random, fast and
-slow in alternate phases of 20,000 cycles so that every class fills. The
-testbench keeps its own model of each class's contents and of the write in
-flight, and checks ``class_room`` and ``desc_valid`` against it in every cycle,
-every word of every read against the descriptor written, the words on the
-consecutive cycles after the grant with the last flag on the last one, and the
-drop flag against a port reset between the grant and the last word. At the end
-every accepted descriptor must have been delivered, dropped in a read or
-cleared by a port reset, the RX_DROP_EPOCH event must have fired once per
-dropped read, and every class must have been full at least once. The store
-checker dv/checkers/atw_desc_store_chk.sv is bound in and asserts in every
-cycle that every slot is in exactly one place (free, queued, being written or
-under read), that the level of each class equals its queue in a shadow model,
-that no write lands in a slot under read, and that the data read equals the
-data written. It is bound into the top-level builds as well.
+(``make test TEST=desc``) for 200,000 cycles. The source opens a slot as a
+frame start would, writes the words of a descriptor of a random class and
+random contents in a random order with random gaps, and closes the slot at
+least 31 cycles after the open, with the last word in the close cycle. One
+close in ten returns the slot unwritten (keep clear). Port resets of one to a
+few cycles come at random, each advancing the port epoch, and land inside
+writes as well as reads. Three engine models request the head of their class
+at random, fast and slow in alternate phases of 20,000 cycles so that every
+class fills. The testbench keeps its own model of each class's contents and
+of the slot under write, and checks the open answer, ``class_room`` at every
+close and ``desc_valid`` in every cycle against it, every word of every read
+against the descriptor written, the words on the consecutive cycles after the
+grant with the last flag on the last one, and the drop flag against a port
+reset between the grant and the last word. At the end every accepted
+descriptor must have been delivered, dropped in a read or cleared by a port
+reset, the RX_DROP_EPOCH event must have fired once per dropped read, every
+class must have been full at least once and at least one slot must have been
+returned. The store checker dv/checkers/atw_desc_store_chk.sv is bound in and
+asserts in every cycle that every slot is in exactly one place (free, queued,
+being written or under read), that the level of each class equals its queue
+in a shadow model, that words land only in the open slot and never in a slot
+under read, that a kept slot holds every word of its class, and that the data
+read equals the data written. It is bound into the top-level builds as well,
+where the parser checker (dv/checkers/atw_port_rx_chk.sv) also asserts that
+every word of a kept descriptor, whether written before its verdict or after
+it, equals the word of the descriptor assembled at the verdict, and that a
+descriptor still being written after its verdict is a sync or pdelay one and
+is finished within four cycles.
 
 offset (unit)
 ~~~~~~~~~~~~~
@@ -1830,19 +1840,23 @@ atw_fifo       ``s_ready`` low when full, in reset and during         depth 4 an
                entries pushed before it                               (ram_d4)
 atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2 per      smtbmc
                independent count that never passes the class depth,   class, 3, 4 and 2   bitwuzla,
-               every offer with room finding a free slot, grants      words of 2 bits     induction
-               one-hot and only to a requesting class with a          (small, data), and  depth 2
-               descriptor while the read port is idle and no port     the product sizes
-               reset, the words of each read on consecutive cycles    without the data
-               with ``last`` and ``drop`` on the last, every slot in  checks (product
-               exactly one place (free, queued, under write, under    slots, ``make
-               read), no write to a slot under read, a slot freed     formal-long``)
-               only in the cycle after its last word or by a port
-               reset when it is not under read, and order: a freely
-               chosen descriptor keeps its slot, is granted after
-               exactly the descriptors of its class queued before it,
-               and every word of it is read out equal to the word
-               written
+               an open accepted only when asked with no slot open or  words of 2 bits     induction
+               in the cycle of a close, and always found while the    (small, data), and  depth 2
+               queued slots, two under read and one under write       the product sizes
+               leave one free (always at the product sizes), grants   without the data
+               one-hot and only to a requesting class with a          checks (product
+               descriptor while the read port is idle and no port     slots, ``make
+               reset, the words of each read on consecutive cycles    formal-long``)
+               with ``last`` and ``drop`` on the last, every slot in
+               exactly one place (free, queued, under write, under
+               read), no write to a slot under read, a slot freed
+               only in the cycle after its last word, by a close
+               that does not queue it or by a port reset when it is
+               not under read, and order: a freely chosen
+               descriptor keeps its slot from its open, is granted
+               after exactly the descriptors of its class queued
+               before it, and every word of it is read out equal to
+               the last word written at that index
 atw_tx_store   Every used slot owned by exactly one line or the       2 engines, 3 lines, abc pdr
                builder, a body opens only a free slot and one is      4 slots of 4 words
                always found, every word written into the slot of its  of 2 bits (slots,

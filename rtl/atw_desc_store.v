@@ -8,11 +8,17 @@ module atw_desc_store (
     input wire                    port_rst,
     input wire [`ATW_EPOCH_W-1:0] port_epoch,
 
-    // Parser side
-    output wire [`ATW_NUM_CLASSES-1:0] class_room,
-    input  wire                        s_valid,
-    input  wire [                 1:0] s_class,
-    input  wire [ `ATW_DESC_MAX_W-1:0] s_data,
+    // Parser side: a slot is opened at sof, written word by word and closed
+    // into a class queue or back to the free list
+    output wire [  `ATW_NUM_CLASSES-1:0] class_room,
+    input  wire                          s_open,
+    output wire                          s_open_accept,
+    input  wire                          s_word_valid,
+    input  wire [`ATW_DESC_STRIDE_W-1:0] s_word_index,
+    input  wire [  `ATW_DESC_WORD_W-1:0] s_word_data,
+    input  wire                          s_close,
+    input  wire                          s_keep,
+    input  wire [                   1:0] s_class,
 
     // Engine side, one request and grant per class
     output wire [`ATW_NUM_CLASSES-1:0] desc_valid,
@@ -31,7 +37,6 @@ module atw_desc_store (
     localparam SW = `ATW_DESC_SLOT_W;
     localparam XW = `ATW_DESC_STRIDE_W;
     localparam WW = `ATW_DESC_WORD_W;
-    localparam MW = `ATW_DESC_MAX_W;
     localparam EW = `ATW_EPOCH_W;
     localparam DEPTH = `ATW_CLASS_FIFO_DEPTH;
     localparam PTR_W = $clog2(DEPTH);
@@ -60,17 +65,11 @@ module atw_desc_store (
     reg     [ NC*LEVEL_W-1:0] level_reg;
     reg     [ NC*LEVEL_W-1:0] level_next;
 
-    // Write sequencer
+    // Slot under write
     reg                       wr_busy_reg;
     reg                       wr_busy_next;
     reg     [         SW-1:0] wr_slot_reg;
     reg     [         SW-1:0] wr_slot_next;
-    reg     [            1:0] wr_class_reg;
-    reg     [            1:0] wr_class_next;
-    reg     [         XW-1:0] wr_word_reg;
-    reg     [         XW-1:0] wr_word_next;
-    reg     [         MW-1:0] stage_reg;
-    reg     [         MW-1:0] stage_next;
 
     // Read sequencer and output word
     reg                       rd_busy_reg;
@@ -104,20 +103,22 @@ module atw_desc_store (
     wire    [         SW-1:0] head_slot;
     wire                      alloc_found;
     wire    [         SW-1:0] alloc_slot;
+    wire                      close;
     wire                      push;
-    wire                      wr_last;
+    wire                      open;
+    wire                      wr_en;
     wire                      out_drop;
     wire    [         WW-1:0] ram_rd_data;
 
     wire    [   NC*PTR_W-1:0] tail;
     integer                   c;
 
-    // Room per class, a write in flight counts against its class
+    // Room per class
     genvar g;
     generate
         for (g = 0; g < NC; g = g + 1) begin : g_class
             wire [LEVEL_W-1:0] level = level_reg[g*LEVEL_W+:LEVEL_W];
-            assign class_room[g]        = !wr_busy_reg && (level != DEPTH[LEVEL_W-1:0]);
+            assign class_room[g]        = (level != DEPTH[LEVEL_W-1:0]);
             assign desc_valid[g]        = (level != {LEVEL_W{1'b0}});
             assign tail[g*PTR_W+:PTR_W] = head_reg[g*PTR_W+:PTR_W] + level[PTR_W-1:0];
         end
@@ -133,11 +134,16 @@ module atw_desc_store (
         .index  (alloc_slot)
     );
 
-    assign push    = s_valid && class_room[s_class] && alloc_found && !port_rst;
-    assign wr_last = wr_busy_reg && (wr_word_reg == last_word(wr_class_reg));
+    // Close the open slot into its class when kept and there is room, and
+    // open the next one in the same cycle if asked
+    assign close         = s_close && wr_busy_reg && !port_rst;
+    assign push          = close && s_keep && class_room[s_class];
+    assign open          = s_open && (!wr_busy_reg || close) && alloc_found && !port_rst;
+    assign wr_en         = s_word_valid && wr_busy_reg && !port_rst;
+    assign s_open_accept = open;
 
     // Grant the read port to one class at a time
-    assign arb_req = desc_req & desc_valid;
+    assign arb_req       = desc_req & desc_valid;
 
     atw_rr_arb #(
         .N(NC)
@@ -189,26 +195,18 @@ module atw_desc_store (
         end
     end
 
-    // Write the staged descriptor one word per cycle
+    // Keep the slot under write
     always @(*) begin
-        wr_busy_next  = wr_busy_reg;
-        wr_slot_next  = wr_slot_reg;
-        wr_class_next = wr_class_reg;
-        wr_word_next  = wr_word_reg;
-        stage_next    = stage_reg;
+        wr_busy_next = wr_busy_reg;
+        wr_slot_next = wr_slot_reg;
 
         if (port_rst) begin
             wr_busy_next = 1'b0;
-        end else if (push) begin
-            wr_busy_next  = 1'b1;
-            wr_slot_next  = alloc_slot;
-            wr_class_next = s_class;
-            wr_word_next  = {XW{1'b0}};
-            stage_next    = s_data;
-        end else if (wr_busy_reg) begin
-            wr_busy_next = !wr_last;
-            wr_word_next = wr_word_reg + 1'b1;
-            stage_next   = {{WW{1'b0}}, stage_reg[MW-1:WW]};
+        end else if (open) begin
+            wr_busy_next = 1'b1;
+            wr_slot_next = alloc_slot;
+        end else if (close) begin
+            wr_busy_next = 1'b0;
         end
     end
 
@@ -231,23 +229,26 @@ module atw_desc_store (
                 free_next[out_slot_reg] = 1'b0;
             end
         end else begin
-            if (push) begin
+            if (open) begin
                 free_next[alloc_slot] = 1'b0;
+            end
+            if (close && !push) begin
+                free_next[wr_slot_reg] = 1'b1;
             end
             if (out_valid_reg && out_last_reg) begin
                 free_next[out_slot_reg] = 1'b1;
             end
 
             for (c = 0; c < NC; c = c + 1) begin
-                if (wr_last && wr_class_reg == c[1:0]) begin
+                if (push && s_class == c[1:0]) begin
                     queue_next[(c*DEPTH+{{(32-PTR_W) {1'b0}}, tail[c*PTR_W+:PTR_W]})*SW+:SW] = wr_slot_reg;
                 end
                 if (desc_grant[c]) begin
                     head_next[c*PTR_W+:PTR_W] = head_reg[c*PTR_W+:PTR_W] + 1'b1;
                 end
-                if ((wr_last && wr_class_reg == c[1:0]) && !desc_grant[c]) begin
+                if ((push && s_class == c[1:0]) && !desc_grant[c]) begin
                     level_next[c*LEVEL_W+:LEVEL_W] = level_reg[c*LEVEL_W+:LEVEL_W] + 1'b1;
-                end else if (!(wr_last && wr_class_reg == c[1:0]) && desc_grant[c]) begin
+                end else if (!(push && s_class == c[1:0]) && desc_grant[c]) begin
                     level_next[c*LEVEL_W+:LEVEL_W] = level_reg[c*LEVEL_W+:LEVEL_W] - 1'b1;
                 end
             end
@@ -261,8 +262,6 @@ module atw_desc_store (
             level_reg     <= {(NC * LEVEL_W) {1'b0}};
             wr_busy_reg   <= 1'b0;
             wr_slot_reg   <= {SW{1'b0}};
-            wr_class_reg  <= 2'd0;
-            wr_word_reg   <= {XW{1'b0}};
             rd_busy_reg   <= 1'b0;
             rd_slot_reg   <= {SW{1'b0}};
             rd_class_reg  <= 2'd0;
@@ -279,8 +278,6 @@ module atw_desc_store (
             level_reg     <= level_next;
             wr_busy_reg   <= wr_busy_next;
             wr_slot_reg   <= wr_slot_next;
-            wr_class_reg  <= wr_class_next;
-            wr_word_reg   <= wr_word_next;
             rd_busy_reg   <= rd_busy_next;
             rd_slot_reg   <= rd_slot_next;
             rd_class_reg  <= rd_class_next;
@@ -297,7 +294,6 @@ module atw_desc_store (
     // Datapath without reset
     always @(posedge clk) begin
         queue_reg <= queue_next;
-        stage_reg <= stage_next;
     end
 
     atw_ram_2p #(
@@ -306,9 +302,9 @@ module atw_desc_store (
         .FORCE_MACRO(1)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (wr_busy_reg),
-        .wr_addr({wr_slot_reg, wr_word_reg}),
-        .wr_data(stage_reg[WW-1:0]),
+        .wr_en  (wr_en),
+        .wr_addr({wr_slot_reg, s_word_index}),
+        .wr_data(s_word_data),
         .rd_en  (ram_rd_en),
         .rd_addr(ram_rd_addr),
         .rd_data(ram_rd_data)

@@ -77,6 +77,9 @@ module atw_port_rx #(
     localparam DW = `ATW_DESC_MAX_W;
     localparam EW = `ATW_EPOCH_W;
     localparam NC = `ATW_NUM_CLASSES;
+    localparam WW = `ATW_DESC_WORD_W;
+    localparam XW = `ATW_DESC_STRIDE_W;
+    localparam NW = `ATW_DESC_MAX_WORDS;
     localparam DELAY = 6;
     localparam STAGE_W = 6 + `ATW_BEAT_W;
 
@@ -180,7 +183,8 @@ module atw_port_rx #(
     wire good = counted && (reason == 8'd0);
     wire queue = good && !frame_udp;
     wire [NC-1:0] class_room;
-    wire pushed = queue && class_room[class_index];
+    reg own_reg;
+    wire pushed = queue && class_room[class_index] && own_reg;
     wire epoch_drop;
     wire dropped = queue && !pushed;
 
@@ -439,16 +443,233 @@ module atw_port_rx #(
         endcase
     end
 
-    // Store by class, a full class drops the descriptor
+    // Last PTP beat whose bytes a descriptor word holds, and whether the word
+    // also waits for the TSU result or for the end of the message
+    function [5:0] word_beat;
+        input [1:0] class_sel;
+        input [XW-1:0] word_sel;
+        begin
+            word_beat = 6'd1;
+            case (class_sel)
+                `ATW_CLASS_PDELAY: begin
+                    case (word_sel)
+                        4'd0:    word_beat = 6'd15;
+                        4'd1:    word_beat = 6'd14;
+                        4'd2:    word_beat = 6'd14;
+                        4'd4:    word_beat = 6'd21;
+                        4'd5:    word_beat = 6'd26;
+                        4'd6:    word_beat = 6'd25;
+                        default: word_beat = 6'd1;
+                    endcase
+                end
+                `ATW_CLASS_SYNC: begin
+                    case (word_sel)
+                        4'd0:    word_beat = 6'd15;
+                        4'd1:    word_beat = 6'd14;
+                        4'd2:    word_beat = 6'd14;
+                        4'd3:    word_beat = 6'd14;
+                        4'd5:    word_beat = 6'd21;
+                        4'd6:    word_beat = 6'd21;
+                        4'd7:    word_beat = 6'd35;
+                        4'd8:    word_beat = 6'd35;
+                        4'd9:    word_beat = 6'd37;
+                        default: word_beat = 6'd1;
+                    endcase
+                end
+                default: begin
+                    case (word_sel)
+                        4'd0:    word_beat = 6'd14;
+                        4'd1:    word_beat = 6'd25;
+                        4'd2:    word_beat = 6'd30;
+                        4'd3:    word_beat = 6'd31;
+                        default: word_beat = 6'd1;
+                    endcase
+                end
+            endcase
+        end
+    endfunction
+
+    function word_ts;
+        input [1:0] class_sel;
+        input [XW-1:0] word_sel;
+        begin
+            case (class_sel)
+                `ATW_CLASS_PDELAY: word_ts = (word_sel >= 4'd2) && (word_sel <= 4'd4);
+                `ATW_CLASS_SYNC:
+                word_ts = (word_sel == 4'd0) || ((word_sel >= 4'd3) && (word_sel <= 4'd5));
+                default: word_ts = 1'b0;
+            endcase
+        end
+    endfunction
+
+    function word_msg;
+        input [1:0] class_sel;
+        input [XW-1:0] word_sel;
+        begin
+            word_msg = (class_sel == `ATW_CLASS_ANNOUNCE) && (word_sel >= 4'd3);
+        end
+    endfunction
+
+    function [XW-1:0] class_words;
+        input [1:0] class_sel;
+        begin
+            case (class_sel)
+                `ATW_CLASS_PDELAY: class_words = `ATW_DP_WORDS;
+                `ATW_CLASS_SYNC:   class_words = `ATW_DS_WORDS;
+                default:           class_words = `ATW_DA_WORDS;
+            endcase
+        end
+    endfunction
+
+    // Write the descriptor into a slot taken at sof. Each word goes in as
+    // soon as the fields it holds are final, so no copy of the descriptor is
+    // kept. A word whose last beat lies beyond messageLength keeps the zeros
+    // the parser starts with.
+    reg     [NW-1:0] written_reg;
+    reg     [NW-1:0] written_next;
+    reg              own_next;
+    reg              want_reg;
+    reg              want_next;
+    reg              ts_seen_reg;
+    reg              spill_reg;
+    reg              spill_next;
+    reg     [   1:0] spill_class_reg;
+    reg     [   1:0] spill_class_next;
+    reg     [NW-1:0] ready;
+    reg              word_valid;
+    reg     [XW-1:0] word_index;
+    reg              store_open;
+    wire             store_accept;
+    reg              store_close;
+    reg              store_keep;
+    reg     [   1:0] store_class;
+    reg     [NW-1:0] left;
+    reg     [   1:0] write_class;
+    reg     [  16:0] beat_bytes;
+    integer          w;
+
+    wire             frame_start = first_valid && first_sof;
+
+    always @(*) begin
+        write_class = spill_reg ? spill_class_reg : class_index;
+
+        // Find the words that are final
+        for (w = 0; w < NW; w = w + 1) begin
+            beat_bytes = {10'd0, word_beat(write_class, w[XW-1:0]), 1'b0} + 17'd2;
+            ready[w] = spill_reg ||
+                ((frame_ptp_bytes >= 16'd4) &&
+                 ({1'b0, frame_ptp_bytes} >= beat_bytes || {1'b0, frame_ptp_bytes} >= {1'b0, msg_length}) &&
+                 (!word_ts(write_class, w[XW-1:0]) || ts_seen_reg) &&
+                (!word_msg(write_class, w[XW-1:0]) || frame_ptp_bytes >= msg_length));
+            ready[w] = ready[w] && !written_reg[w] &&
+                ({28'd0, w[XW-1:0]} < {28'd0, class_words(write_class)});
+        end
+
+        // Write the lowest final word not yet written
+        word_valid = 1'b0;
+        word_index = {XW{1'b0}};
+        for (w = NW - 1; w >= 0; w = w - 1) begin
+            if (ready[w] && (spill_reg || own_reg)) begin
+                word_valid = 1'b1;
+                word_index = w[XW-1:0];
+            end
+        end
+        written_next = written_reg;
+        if (word_valid) begin
+            written_next[word_index] = 1'b1;
+        end
+        for (w = 0; w < NW; w = w + 1) begin
+            left[w] = !written_next[w] && ({28'd0, w[XW-1:0]} < {28'd0, class_words(write_class)});
+        end
+
+        own_next         = own_reg;
+        want_next        = want_reg;
+        spill_next       = spill_reg;
+        spill_class_next = spill_class_reg;
+        store_open       = 1'b0;
+        store_close      = 1'b0;
+        store_keep       = 1'b0;
+        store_class      = write_class;
+
+        // Close a spilled descriptor with its last word
+        if (spill_reg && (left == {NW{1'b0}})) begin
+            store_close = 1'b1;
+            store_keep  = 1'b1;
+            spill_next  = 1'b0;
+        end
+
+        // At the verdict close the slot, or keep writing a kept descriptor
+        if (fire && own_reg) begin
+            own_next = 1'b0;
+            if (!pushed || (left == {NW{1'b0}})) begin
+                store_close = 1'b1;
+                store_keep  = pushed;
+            end else begin
+                spill_next       = 1'b1;
+                spill_class_next = class_index;
+            end
+        end
+        if (fire) begin
+            want_next = 1'b0;
+        end
+
+        // Ask for a slot from sof until one is open, once a spill is done
+        if (frame_start) begin
+            want_next = 1'b1;
+        end
+        if (want_next && !own_next && !spill_next) begin
+            store_open = 1'b1;
+        end
+        if (port_rst) begin
+            own_next   = 1'b0;
+            want_next  = frame_start;
+            spill_next = 1'b0;
+            store_open = 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            written_reg     <= {NW{1'b0}};
+            own_reg         <= 1'b0;
+            want_reg        <= 1'b0;
+            ts_seen_reg     <= 1'b0;
+            spill_reg       <= 1'b0;
+            spill_class_reg <= 2'd0;
+        end else begin
+            written_reg     <= written_next;
+            own_reg         <= own_next;
+            want_reg        <= want_next;
+            spill_reg       <= spill_next;
+            spill_class_reg <= spill_class_next;
+            if (store_open && store_accept) begin
+                own_reg     <= 1'b1;
+                want_reg    <= 1'b0;
+                written_reg <= {NW{1'b0}};
+            end
+            if (frame_start) begin
+                ts_seen_reg <= 1'b0;
+            end else if (ts_valid) begin
+                ts_seen_reg <= 1'b1;
+            end
+        end
+    end
+
+    // Store by class, a full class or a frame without a slot drops the descriptor
     atw_desc_store u_store (
         .clk            (clk),
         .rst_n          (rst_n),
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
         .class_room     (class_room),
-        .s_valid        (queue),
-        .s_class        (class_index),
-        .s_data         (desc),
+        .s_open         (store_open),
+        .s_open_accept  (store_accept),
+        .s_word_valid   (word_valid),
+        .s_word_index   (word_index),
+        .s_word_data    (desc[word_index*WW+:WW]),
+        .s_close        (store_close),
+        .s_keep         (store_keep),
+        .s_class        (store_class),
         .desc_valid     (desc_valid),
         .desc_req       (desc_req),
         .desc_grant     (desc_grant),

@@ -323,17 +323,6 @@ module atw_rx_parse #(
             bad_sdo_next        = 1'b0;
             bad_reserved_next   = 1'b0;
             min_length_next     = `ATW_LEN_HEADER;
-            type_next           = 4'd0;
-            major_next          = 4'd0;
-            length_next         = 16'd0;
-            domain_next         = 8'd0;
-            minor_next          = 8'd0;
-            flags_next          = 16'd0;
-            corr_next           = 64'd0;
-            src_next            = 80'd0;
-            seq_next            = 16'd0;
-            body_next           = 336'd0;
-            dom_next            = {`ATW_DOM_W{1'b0}};
             trace_valid_next    = 1'b0;
             trace_slot_next     = {`ATW_TRACE_SLOT_W{1'b0}};
             trace_length_next   = 7'd0;
@@ -432,6 +421,23 @@ module atw_rx_parse #(
                     end
                     if (ptp_bytes_next < ptp_bytes_reg) begin
                         ptp_bytes_next = 16'hFFFF;
+                    end
+
+                    // Clear the message fields at the first header beat, not
+                    // at sof, so the descriptor words of the last frame
+                    // that are still being written keep their fields
+                    if (j == {BW{1'b0}}) begin
+                        type_next   = 4'd0;
+                        major_next  = 4'd0;
+                        length_next = 16'd0;
+                        domain_next = 8'd0;
+                        minor_next  = 8'd0;
+                        flags_next  = 16'd0;
+                        corr_next   = 64'd0;
+                        src_next    = 80'd0;
+                        seq_next    = 16'd0;
+                        body_next   = 336'd0;
+                        dom_next    = {`ATW_DOM_W{1'b0}};
                     end
 
                     // Common header

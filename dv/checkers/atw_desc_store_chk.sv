@@ -7,9 +7,12 @@ module atw_desc_store_chk (
     input logic                                         rst_n,
     input logic                                         port_rst,
     input logic [`ATW_EPOCH_W-1:0]                      port_epoch,
+    input logic                                         open,
+    input logic                                         close,
     input logic                                         push,
     input logic [1:0]                                   s_class,
-    input logic [`ATW_DESC_MAX_W-1:0]                   s_data,
+    input logic [`ATW_DESC_STRIDE_W-1:0]                s_word_index,
+    input logic [`ATW_DESC_WORD_W-1:0]                  s_word_data,
     input logic [`ATW_DESC_SLOT_W-1:0]                  alloc_slot,
     input logic [`ATW_NUM_CLASSES-1:0]                  desc_req,
     input logic [`ATW_NUM_CLASSES-1:0]                  desc_grant,
@@ -58,7 +61,7 @@ module atw_desc_store_chk (
     int                          shadow_queue[NC][$];
     logic [`ATW_DESC_MAX_W-1:0]  shadow_data[NS];
     int                          write_slot;
-    int                          write_class;
+    logic [`ATW_DESC_MAX_WORDS-1:0] write_words;
     int                          read_slot;
     int                          read_class;
     int                          read_word;
@@ -89,15 +92,30 @@ module atw_desc_store_chk (
                 for (int c = 0; c < NC; c++) shadow_queue[c].delete();
                 write_on <= 0;
             end else begin
-                if (push) begin
+                // Words land in the open slot, a kept slot holds every word of its class
+                if (wr_en) begin
+                    assert (write_on && int'(wr_addr[SW+XW-1:XW]) == write_slot)
+                    else $error("atw_desc_store: word written outside the open slot");
+                    shadow_data[write_slot][int'(s_word_index)*WW+:WW] <= s_word_data;
+                end
+                if (close) begin
+                    assert (write_on)
+                    else $error("atw_desc_store: close without an open slot");
+                    if (push) begin
+                        assert ((write_words | (wr_en ? (1 << s_word_index) : 0)) ==
+                                (1 << words_of(s_class)) - 1)
+                        else $error("atw_desc_store: slot %0d kept with words %b of class %0d written",
+                                    write_slot, write_words, s_class);
+                        shadow_queue[s_class].push_back(write_slot);
+                    end
+                    write_on <= 0;
+                end
+                if (open) begin
                     write_on    <= 1;
                     write_slot  <= alloc_slot;
-                    write_class <= s_class;
-                    shadow_data[alloc_slot] <= s_data;
-                end
-                if (wr_busy_reg && !push && (wr_addr[XW-1:0] == XW'(words_of(write_class) - 1))) begin
-                    shadow_queue[write_class].push_back(write_slot);
-                    write_on <= 0;
+                    write_words <= '0;
+                end else if (wr_en) begin
+                    write_words[s_word_index] <= 1'b1;
                 end
             end
             if (read_on && wr_en) begin
@@ -212,9 +230,12 @@ bind atw_desc_store atw_desc_store_chk u_atw_desc_store_chk (
     .rst_n          (rst_n),
     .port_rst       (port_rst),
     .port_epoch     (port_epoch),
+    .open           (open),
+    .close          (close),
     .push           (push),
     .s_class        (s_class),
-    .s_data         (s_data),
+    .s_word_index   (s_word_index),
+    .s_word_data    (s_word_data),
     .alloc_slot     (alloc_slot),
     .desc_req       (desc_req),
     .desc_grant     (desc_grant),
@@ -228,8 +249,8 @@ bind atw_desc_store atw_desc_store_chk u_atw_desc_store_chk (
     .level_reg      (level_reg),
     .wr_busy_reg    (wr_busy_reg),
     .wr_slot_reg    (wr_slot_reg),
-    .wr_en          (wr_busy_reg),
-    .wr_addr        ({wr_slot_reg, wr_word_reg}),
+    .wr_en          (wr_en),
+    .wr_addr        ({wr_slot_reg, s_word_index}),
     .rd_busy_reg    (rd_busy_reg),
     .rd_slot_reg    (rd_slot_reg),
     .rd_en          (ram_rd_en),

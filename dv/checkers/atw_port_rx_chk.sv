@@ -25,6 +25,19 @@ module atw_port_rx_chk #(
     input logic                                    m_mac_rx_odd,
     input logic                                    m_mac_rx_err,
     input logic                                    pushed,
+    input logic                                    fire,
+    input logic                                    own,
+    input logic                                    spill,
+    input logic [1:0]                              spill_class,
+    input logic [1:0]                              class_index,
+    input logic [`ATW_DESC_MAX_W-1:0]              desc,
+    input logic                                    store_open,
+    input logic                                    store_accept,
+    input logic                                    word_valid,
+    input logic [`ATW_DESC_STRIDE_W-1:0]           word_index,
+    input logic [`ATW_DESC_WORD_W-1:0]             word_data,
+    input logic                                    store_close,
+    input logic                                    store_keep,
     input logic                                    tr_alloc_req,
     input logic                                    tr_alloc_grant,
     input logic [`ATW_TRACE_SLOT_W-1:0]            tr_alloc_slot,
@@ -199,6 +212,55 @@ module atw_port_rx_chk #(
     assert property (pushed |-> !port_rst)
         else $error("atw_port_rx: descriptor pushed during port reset");
 
+    // Every word of a kept descriptor, written before or after its verdict,
+    // equals the word of the descriptor assembled at the verdict
+    localparam int WW = `ATW_DESC_WORD_W;
+    localparam int NW = `ATW_DESC_MAX_WORDS;
+
+    logic [`ATW_DESC_MAX_W-1:0] early_words;
+    logic [NW-1:0]              early_mask;
+    logic [`ATW_DESC_MAX_W-1:0] verdict_desc;
+    int                         spill_cycles;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            early_mask <= '0;
+            spill_cycles <= 0;
+        end else begin
+            if (word_valid && !spill) begin
+                early_words[int'(word_index)*WW+:WW] <= word_data;
+                early_mask[word_index] <= 1'b1;
+            end
+            if (word_valid && spill) begin
+                assert (word_data == verdict_desc[int'(word_index)*WW+:WW])
+                else $error("atw_port_rx: word %0d written after the verdict is %h, assembled %h",
+                            word_index, word_data, verdict_desc[int'(word_index)*WW+:WW]);
+            end
+            if (fire && own && pushed) begin
+                verdict_desc <= desc;
+                for (int k = 0; k < NW; k++) begin
+                    if (early_mask[k]) begin
+                        assert (early_words[k*WW+:WW] == desc[k*WW+:WW])
+                        else $error("atw_port_rx: word %0d written before the verdict is %h, assembled %h",
+                                    k, early_words[k*WW+:WW], desc[k*WW+:WW]);
+                    end
+                end
+            end
+            if (store_open && store_accept) early_mask <= '0;
+            spill_cycles <= spill ? spill_cycles + 1 : 0;
+        end
+    end
+
+    // A descriptor still being written after its verdict is a sync or pdelay
+    // one, it keeps its class and it is done within four cycles, well before
+    // the next frame's first PTP header beat clears the parser's fields
+    assert property (spill |-> spill_class != `ATW_CLASS_ANNOUNCE && class_index == spill_class)
+        else $error("atw_port_rx: descriptor of class %0d written after its verdict", spill_class);
+    assert property (spill_cycles <= 4)
+        else $error("atw_port_rx: descriptor written %0d cycles after its verdict", spill_cycles);
+    assert property (store_close && store_keep |-> own || spill)
+        else $error("atw_port_rx: slot kept by no frame");
+
     // PathTrace writes at most one per four cycles, only into a granted slot
     assert property (tr_wr_valid |-> !$past(tr_wr_valid, 1) && !$past(tr_wr_valid, 2) &&
                                      !$past(tr_wr_valid, 3))
@@ -261,6 +323,19 @@ bind atw_port_rx atw_port_rx_chk #(
     .m_mac_rx_odd     (m_mac_rx_odd),
     .m_mac_rx_err     (m_mac_rx_err),
     .pushed           (pushed),
+    .fire             (fire),
+    .own              (own_reg),
+    .spill            (spill_reg),
+    .spill_class      (spill_class_reg),
+    .class_index      (class_index),
+    .desc             (desc),
+    .store_open       (store_open),
+    .store_accept     (store_accept),
+    .word_valid       (word_valid),
+    .word_index       (word_index),
+    .word_data        (desc[word_index*`ATW_DESC_WORD_W+:`ATW_DESC_WORD_W]),
+    .store_close      (store_close),
+    .store_keep       (store_keep),
     .tr_alloc_req     (tr_alloc_req),
     .tr_alloc_grant   (tr_alloc_grant),
     .tr_alloc_slot    (tr_alloc_slot),

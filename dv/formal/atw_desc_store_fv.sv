@@ -9,9 +9,13 @@ module atw_desc_store_fv #(
     input wire                        rst_n,
     input wire                        port_rst,
     input wire [    `ATW_EPOCH_W-1:0] port_epoch,
-    input wire                        s_valid,
+    input wire                        s_open,
+    input wire                        s_word_valid,
+    input wire [`ATW_DESC_STRIDE_W-1:0] s_word_index,
+    input wire [ `ATW_DESC_WORD_W-1:0] s_word_data,
+    input wire                        s_close,
+    input wire                        s_keep,
     input wire [                 1:0] s_class,
-    input wire [ `ATW_DESC_MAX_W-1:0] s_data,
     input wire [`ATW_NUM_CLASSES-1:0] desc_req,
     input wire                        mark,
     input wire [`ATW_DESC_SLOT_W+`ATW_DESC_STRIDE_W-1:0] watch
@@ -26,7 +30,6 @@ module atw_desc_store_fv #(
     localparam PTR_W = $clog2(DEPTH);
     localparam LEVEL_W = $clog2(DEPTH + 1);
     localparam XW = `ATW_DESC_STRIDE_W;
-    localparam MW = `ATW_DESC_MAX_W;
 
     wire [NC-1:0] class_room;
     wire [NC-1:0] desc_valid;
@@ -36,6 +39,7 @@ module atw_desc_store_fv #(
     wire          desc_word_last;
     wire          desc_word_drop;
     wire          epoch_drop;
+    wire          s_open_accept;
 
     atw_desc_store dut (
         .clk            (clk),
@@ -43,9 +47,14 @@ module atw_desc_store_fv #(
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
         .class_room     (class_room),
-        .s_valid        (s_valid),
+        .s_open         (s_open),
+        .s_open_accept  (s_open_accept),
+        .s_word_valid   (s_word_valid),
+        .s_word_index   (s_word_index),
+        .s_word_data    (s_word_data),
+        .s_close        (s_close),
+        .s_keep         (s_keep),
         .s_class        (s_class),
-        .s_data         (s_data),
         .desc_valid     (desc_valid),
         .desc_req       (desc_req),
         .desc_grant     (desc_grant),
@@ -85,38 +94,33 @@ module atw_desc_store_fv #(
 
     wire checking = started_reg && rst_n;
 
-    // Accept a descriptor when its class shows room
-    wire accept = s_valid && class_room[s_class] && !port_rst;
-
-    // Follow the write sequencer from the interface
-    reg       wr_on_reg;
-    reg [7:0] wr_left_reg;
-    reg [1:0] wr_class_reg;
-    wire      wr_done = wr_on_reg && (wr_left_reg == 8'd1) && !port_rst;
+    // Follow the open slot from the interface: a close keeps it when its
+    // class has room, and a slot can open in the cycle of a close
+    reg  wr_on_reg;
+    wire close = s_close && wr_on_reg && !port_rst;
+    wire open = s_open && s_open_accept;
 
     always @(posedge clk) begin
         if (!rst_n || port_rst) begin
             wr_on_reg <= 1'b0;
-        end else if (accept) begin
-            wr_on_reg    <= 1'b1;
-            wr_left_reg  <= words_of(s_class);
-            wr_class_reg <= s_class;
-        end else if (wr_on_reg) begin
-            wr_on_reg   <= (wr_left_reg != 8'd1);
-            wr_left_reg <= wr_left_reg - 8'd1;
+        end else if (open) begin
+            wr_on_reg <= 1'b1;
+        end else if (close) begin
+            wr_on_reg <= 1'b0;
         end
     end
 
     // Count the queued descriptors of each class
     reg [8*NC-1:0] count_reg;
     integer c;
+    wire push = close && s_keep && (count_reg[8*s_class+:8] < DEPTH);
 
     always @(posedge clk) begin
         for (c = 0; c < NC; c = c + 1) begin
             if (!rst_n || port_rst) begin
                 count_reg[8*c+:8] <= 8'd0;
             end else begin
-                count_reg[8*c+:8] <= count_reg[8*c+:8] + {7'd0, wr_done && (wr_class_reg == c)} -
+                count_reg[8*c+:8] <= count_reg[8*c+:8] + {7'd0, push && (s_class == c)} -
                     {7'd0, desc_grant[c]};
             end
         end
@@ -158,7 +162,6 @@ module atw_desc_store_fv #(
     reg  [     1:0] track_reg;
     reg  [  SW-1:0] track_slot_reg;
     reg  [     1:0] track_class_reg;
-    reg  [  MW-1:0] track_data_reg;
     reg  [     7:0] ahead_reg;
     reg             freed_check_reg;
     wire [     7:0] track_count = count_reg[8*track_class_reg+:8];
@@ -173,19 +176,21 @@ module atw_desc_store_fv #(
         end else begin
             case (track_reg)
                 T_IDLE: begin
-                    if (accept && mark) begin
-                        track_reg       <= T_WRITE;
-                        track_slot_reg  <= dut.alloc_slot;
-                        track_data_reg  <= s_data;
-                        track_class_reg <= s_class;
+                    if (open && mark) begin
+                        track_reg      <= T_WRITE;
+                        track_slot_reg <= dut.alloc_slot;
                     end
                 end
                 T_WRITE: begin
                     if (port_rst) begin
                         track_reg <= T_IDLE;
-                    end else if (wr_done) begin
-                        track_reg <= T_QUEUED;
-                        ahead_reg <= track_count - {7'd0, desc_grant[track_class_reg]};
+                    end else if (push) begin
+                        track_reg       <= T_QUEUED;
+                        track_class_reg <= s_class;
+                        ahead_reg       <= count_reg[8*s_class+:8] - {7'd0, desc_grant[s_class]};
+                    end else if (close) begin
+                        track_reg       <= T_IDLE;
+                        freed_check_reg <= 1'b1;
                     end
                 end
                 T_QUEUED: begin
@@ -261,9 +266,9 @@ module atw_desc_store_fv #(
 
             always @(posedge clk) begin
                 watch_reg <= watch;
-                if (dut.wr_busy_reg && ({dut.wr_slot_reg, dut.wr_word_reg} == watch)) begin
+                if (dut.wr_en && ({dut.wr_slot_reg, s_word_index} == watch)) begin
                     shadow_valid_reg <= 1'b1;
-                    shadow_reg       <= dut.stage_reg[WW-1:0];
+                    shadow_reg       <= s_word_data;
                 end
             end
 
@@ -292,13 +297,23 @@ module atw_desc_store_fv #(
 
             wire [  SW-1:0] watch_slot = watch[SW+XW-1:XW];
             wire [  XW-1:0] watch_word = watch[XW-1:0];
-            wire [  WW-1:0] watch_data = track_data_reg[watch_word*WW+:WW];
             wire [     7:0] out_word = words_of(rd_class_reg) - rd_left_reg;
-            wire            watched = (track_reg != T_IDLE) && (track_slot_reg == watch_slot) &&
-                                      ({{(8 - XW) {1'b0}}, watch_word} < words_of(track_class_reg));
-            wire            written = (track_reg == T_QUEUED) || (track_reg == T_READ) ||
-                                      ((track_reg == T_WRITE) && (dut.wr_word_reg > watch_word));
+            wire            watched = (track_reg != T_IDLE) && (track_slot_reg == watch_slot);
             wire            pend_watch = dut.u_ram.g_macro.pend_valid_reg && (dut.u_ram.g_macro.pend_addr_reg == watch);
+
+            // Keep the watched word as the chosen descriptor writes it
+            reg             word_written_reg;
+            reg  [  WW-1:0] word_data_reg;
+
+            always @(posedge clk) begin
+                if ((track_reg == T_IDLE) && open && mark) begin
+                    word_written_reg <= 1'b0;
+                end
+                if (dut.wr_en && watched && (track_reg == T_WRITE) && (s_word_index == watch_word)) begin
+                    word_written_reg <= 1'b1;
+                    word_data_reg    <= s_word_data;
+                end
+            end
 
             // Check the words of the chosen descriptor, and the memory also in reset
             always @(*) begin
@@ -310,14 +325,11 @@ module atw_desc_store_fv #(
                     end
                 end
                 if (checking) begin
-                    if (watched && written) begin
-                        assert (shadow_valid_reg && (shadow_reg == watch_data));
+                    if (watched && word_written_reg) begin
+                        assert (shadow_valid_reg && (shadow_reg == word_data_reg));
                     end
-                    if (watched && (track_reg == T_WRITE) && (dut.wr_word_reg <= watch_word)) begin
-                        assert (dut.stage_reg[(watch_word-dut.wr_word_reg)*WW+:WW] == watch_data);
-                    end
-                    if (watched && (track_reg == T_READ) && (out_word == watch_word)) begin
-                        assert (desc_word_data == watch_data);
+                    if (watched && (track_reg == T_READ) && (out_word == watch_word) && word_written_reg) begin
+                        assert (desc_word_data == word_data_reg);
                     end
                 end
             end
@@ -332,15 +344,21 @@ module atw_desc_store_fv #(
                 assert (count_reg[8*c+:8] <= DEPTH);
                 assert ({5'd0, dut.level_reg[c*LEVEL_W+:LEVEL_W]} == count_reg[8*c+:8]);
                 assert (desc_valid[c] == (count_reg[8*c+:8] != 8'd0));
-                assert (class_room[c] == (!wr_on_reg && (count_reg[8*c+:8] != DEPTH)));
+                assert (class_room[c] == (count_reg[8*c+:8] != DEPTH));
             end
 
-            // A descriptor offered with room always finds a free slot
-            if (accept) begin
-                assert (dut.alloc_found);
+            // A slot asked for with none open, or in the cycle of a close, is
+            // found while the queued slots, two under read and the one under
+            // write leave one free, which at the product sizes (16 slots, 12
+            // queued) is always
+            if (s_open && !port_rst && (!wr_on_reg || close) &&
+                (count_reg[7:0] + count_reg[15:8] + count_reg[23:16] + 8'd3 < NS)) begin
+                assert (s_open_accept && dut.alloc_found);
+            end
+            if (s_open_accept) begin
+                assert (s_open && !port_rst && (!wr_on_reg || close));
             end
             assert (dut.wr_busy_reg == wr_on_reg);
-            assert (dut.wr_last == (wr_on_reg && (wr_left_reg == 8'd1)));
 
             // Grant only a requested, waiting class with the read port idle
             assert ((desc_grant & ~(desc_req & desc_valid)) == {NC{1'b0}});
@@ -363,7 +381,8 @@ module atw_desc_store_fv #(
                 assert (one_place(places[s*PLACES+:PLACES]));
                 if (!dut.free_reg[s] && dut.free_next[s]) begin
                     assert ((dut.out_valid_reg && dut.out_last_reg && (dut.out_slot_reg == s)) ||
-                            (port_rst && !(dut.rd_busy_reg && (dut.rd_slot_reg == s))));
+                            (port_rst && !(dut.rd_busy_reg && (dut.rd_slot_reg == s))) ||
+                            (close && !push && (dut.wr_slot_reg == s)));
                 end
             end
             if (dut.wr_busy_reg) begin
@@ -372,11 +391,7 @@ module atw_desc_store_fv #(
 
             // Sequencer state against the interface, to make the proof inductive
             if (wr_on_reg) begin
-                assert ((wr_left_reg != 8'd0) && (wr_left_reg <= words_of(wr_class_reg)));
-                assert (dut.wr_class_reg == wr_class_reg);
-                assert ({4'd0, dut.wr_word_reg} == words_of(wr_class_reg) - wr_left_reg);
                 assert (!dut.free_reg[dut.wr_slot_reg]);
-                assert (count_reg[8*wr_class_reg+:8] < DEPTH);
             end
             assert (dut.out_valid_reg == rd_on_reg);
             assert (dut.rd_busy_reg == (rd_on_reg && (rd_left_reg != 8'd1)));
@@ -394,13 +409,12 @@ module atw_desc_store_fv #(
                 assert ({4'd0, dut.rd_word_reg} == words_of(rd_class_reg) - rd_left_reg + 8'd1);
             end
             assert (dut.u_read_arb.pointer_reg < NC);
-            assert (!wr_on_reg || (wr_class_reg < NC));
             assert (!rd_on_reg || (rd_class_reg < NC));
-            assert ((track_reg == T_IDLE) || (track_class_reg < NC));
+            assert ((track_reg == T_IDLE) || (track_reg == T_WRITE) || (track_class_reg < NC));
 
             // The chosen descriptor keeps its slot and its place in its class
             if (track_reg == T_WRITE) begin
-                assert (wr_on_reg && (wr_class_reg == track_class_reg));
+                assert (wr_on_reg);
                 assert (dut.wr_slot_reg == track_slot_reg);
             end
             if (track_reg == T_QUEUED) begin

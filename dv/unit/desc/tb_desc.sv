@@ -17,9 +17,14 @@ module tb_desc;
     logic                    port_rst = 1'b0;
     logic [EW-1:0]           port_epoch = '0;
     logic [NC-1:0]           class_room;
-    logic                    s_valid = 1'b0;
+    logic                    s_open = 1'b0;
+    logic                    s_open_accept;
+    logic                    s_word_valid = 1'b0;
+    logic [`ATW_DESC_STRIDE_W-1:0] s_word_index = '0;
+    logic [WW-1:0]           s_word_data = '0;
+    logic                    s_close = 1'b0;
+    logic                    s_keep = 1'b0;
     logic [1:0]              s_class = '0;
-    logic [MW-1:0]           s_data = '0;
     logic [NC-1:0]           desc_valid;
     logic [NC-1:0]           desc_req = '0;
     logic [NC-1:0]           desc_grant;
@@ -40,9 +45,14 @@ module tb_desc;
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
         .class_room     (class_room),
-        .s_valid        (s_valid),
+        .s_open         (s_open),
+        .s_open_accept  (s_open_accept),
+        .s_word_valid   (s_word_valid),
+        .s_word_index   (s_word_index),
+        .s_word_data    (s_word_data),
+        .s_close        (s_close),
+        .s_keep         (s_keep),
         .s_class        (s_class),
-        .s_data         (s_data),
         .desc_valid     (desc_valid),
         .desc_req       (desc_req),
         .desc_grant     (desc_grant),
@@ -66,11 +76,9 @@ module tb_desc;
         if (errors <= 20) $display("ERROR: cycle %0d: %s", cycle, text);
     endfunction
 
-    // Reference: what each class holds, in order, and the write in flight
+    // Reference: what each class holds, in order, and the slot being written
     logic [MW-1:0] expected[NC][$];
     logic [MW-1:0] written_data;
-    int            written_class;
-    longint        written_ready;
     bit            writing;
 
     // Engines: request, grant and the words of the read in progress
@@ -83,6 +91,7 @@ module tb_desc;
 
     int accepted;
     int refused;
+    int returned;
     int delivered;
     int dropped_read;
     int cleared;
@@ -105,29 +114,36 @@ module tb_desc;
                                     expected[c].size()));
             end
 
-            // Score the push of this cycle against the reference
-            if (s_valid) begin
+            // Score the open, words and close of this cycle against the reference
+            if (s_open) begin
+                if (s_open_accept != (!port_rst && (!writing || s_close)))
+                    error($sformatf("open accepted %0b with a slot open %0b", s_open_accept, writing));
+            end
+            if (s_word_valid && writing && !port_rst) begin
+                written_data[s_word_index*WW+:WW] = s_word_data;
+            end
+            if (s_close && writing && !port_rst) begin
                 int level;
                 bit room;
-                level = expected[s_class].size() + ((writing && written_class == s_class) ? 1 : 0);
-                room = !writing && level < DEPTH;
+                level = expected[s_class].size();
+                room = level < DEPTH;
                 if (class_room[s_class] != room)
-                    error($sformatf("class %0d room %0b, reference level %0d writing %0b", s_class,
-                                    class_room[s_class], level, writing));
-                if (room && !port_rst) begin
+                    error($sformatf("class %0d room %0b, reference level %0d", s_class,
+                                    class_room[s_class], level));
+                if (!s_keep) begin
+                    returned++;
+                end else if (room) begin
                     accepted++;
-                    writing <= 1;
-                    written_data <= s_data;
-                    written_class <= s_class;
-                    written_ready <= cycle + words_of(s_class) + 1;
+                    expected[s_class].push_back(written_data);
                 end else begin
                     refused++;
-                    if (level >= DEPTH) full_seen[s_class]++;
+                    full_seen[s_class]++;
                 end
+                writing = 0;
             end
-            if (writing && cycle + 1 == written_ready && !port_rst) begin
-                expected[written_class].push_back(written_data);
-                writing <= 0;
+            if (s_open && s_open_accept) begin
+                writing = 1;
+                written_data = '0;
             end
             if (port_rst) begin
                 for (int c = 0; c < NC; c++) begin
@@ -135,8 +151,7 @@ module tb_desc;
                     expected[c].delete();
                     if (reading[c]) reset_seen[c] = 1;
                 end
-                if (writing) cleared++;
-                writing <= 0;
+                writing = 0;
             end
 
             // Grants and words
@@ -199,47 +214,75 @@ module tb_desc;
         end
     end
 
-    // Descriptor source and port resets
+    // Descriptor source and port resets: a slot is opened at a frame start,
+    // its words are written in any order with gaps, and it is closed at
+    // least 31 cycles after the open, kept or returned
     initial begin
-        int gap;
+        int order[$];
+        int c;
+        logic [MW-1:0] data;
         repeat (5) @(posedge clk);
         rst_n <= 1;
-        gap = 0;
         while (cycle < CYCLES) begin
+            c = $urandom_range(NC - 1);
+            for (int k = 0; k < MW / 32; k++) data[k*32+:32] = $urandom;
             @(posedge clk);
-            s_valid <= 0;
-            gap++;
-            if (gap >= 31 && $urandom_range(99) < 30) begin
-                logic [MW-1:0] data;
-                int c;
-                c = $urandom_range(NC - 1);
-                for (int k = 0; k < MW / 32; k++) data[k*32+:32] = $urandom;
-                for (int k = words_of(c) * WW; k < MW; k++) data[k] = 1'b0;
-                s_valid <= 1;
-                s_class <= 2'(c);
-                s_data <= data;
-                gap = 0;
+            s_open <= 1;
+            @(posedge clk);
+            s_open <= 0;
+            order.delete();
+            for (int k = 0; k < words_of(c); k++) order.push_back(k);
+            order.shuffle();
+            for (int n = 0; n < 31; n++) begin
+                s_word_valid <= 0;
+                if (order.size() != 0 && $urandom_range(99) < 40) begin
+                    int k;
+                    k = order.pop_front();
+                    s_word_valid <= 1;
+                    s_word_index <= `ATW_DESC_STRIDE_W'(k);
+                    s_word_data <= data[k*WW+:WW];
+                end
+                if (!port_rst && $urandom_range(999) < 2) begin
+                    port_rst <= 1;
+                    port_epoch <= port_epoch + 1'b1;
+                end else if (port_rst && $urandom_range(3) == 0) begin
+                    port_rst <= 0;
+                end
+                @(posedge clk);
             end
-            if (!port_rst && $urandom_range(999) < 2) begin
-                port_rst <= 1;
-                port_epoch <= port_epoch + 1'b1;
-            end else if (port_rst && $urandom_range(3) == 0) begin
-                port_rst <= 0;
+            // Write the remaining words, the last one with the close
+            while (order.size() != 0) begin
+                int k;
+                k = order.pop_front();
+                s_word_valid <= 1;
+                s_word_index <= `ATW_DESC_STRIDE_W'(k);
+                s_word_data <= data[k*WW+:WW];
+                if (order.size() == 0) break;
+                @(posedge clk);
             end
+            s_close <= 1;
+            s_keep <= ($urandom_range(99) < 90);
+            s_class <= 2'(c);
+            @(posedge clk);
+            s_close <= 0;
+            s_word_valid <= 0;
         end
-        s_valid <= 0;
+        s_open <= 0;
+        s_close <= 0;
+        s_word_valid <= 0;
         port_rst <= 0;
         repeat (400) @(posedge clk);
 
-        $display("desc: %0d accepted, %0d refused (full %0d/%0d/%0d), %0d delivered, %0d dropped in a read, %0d cleared by reset",
-                 accepted, refused, full_seen[0], full_seen[1], full_seen[2], delivered, dropped_read,
-                 cleared);
+        $display("desc: %0d accepted, %0d refused (full %0d/%0d/%0d), %0d returned unwritten, %0d delivered, %0d dropped in a read, %0d cleared by reset",
+                 accepted, refused, full_seen[0], full_seen[1], full_seen[2], returned, delivered,
+                 dropped_read, cleared);
         if (accepted != delivered + dropped_read + cleared)
             error($sformatf("%0d accepted, %0d accounted for", accepted, delivered + dropped_read + cleared));
         if (epoch_count != drops_expected)
             error($sformatf("epoch drop counted %0d times, %0d reads dropped", epoch_count, drops_expected));
         if (dropped_read == 0) error("no port reset landed inside a read");
         if (full_seen[0] == 0 || full_seen[1] == 0 || full_seen[2] == 0) error("a class never filled");
+        if (returned == 0) error("no slot was returned unwritten");
         if (delivered < 1000) error($sformatf("only %0d descriptors delivered", delivered));
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED: %0d errors", errors);
