@@ -1626,7 +1626,9 @@ the requester times out.
 A record that does not match the request or response the port is waiting for
 is popped and counted in ``REC_MISMATCH``. The initiator waits ``PD_TIMEOUT``
 cycles for its own record, so ``PD_TIMEOUT`` must exceed the time a record can
-spend in the port and the two-step FIFO. Divides wait in a queue of one entry
+spend in the port and the two-step FIFO. That time includes the Pdelay_Req
+frame itself, because the record is committed at its end (about 410 cycles at
+100 Mb/s), and the test value of 39,062 cycles leaves ample room. Divides wait in a queue of one entry
 per port and are issued one at a time.
 
 State memory. The per-port state that only the engine's own jobs use is held
@@ -2133,15 +2135,32 @@ holds ``ATW_DESC_SLOTS`` (16) slots of 16 words, and slot *s* holds word *k* of
 its descriptor at address 16 x *s* + *k*. A free map of the 16 slots and one
 queue of 4 slot indices per class are kept in flops.
 
-An accepted descriptor is copied into a staging register and written into the
-lowest free slot, one word per cycle, so the write takes 7, 10 or 5 cycles.
-After its last word the slot index joins the tail of its class queue. The
-written descriptor already counts against its class, so the drop rule above is
-exact. Two descriptors of one port are at least 31 cycles apart (the shortest
-accepted frame, a 44-byte Sync, at one beat per cycle), so a write always ends
-before the next descriptor arrives. The store never holds the parser, and every
-port keeps line rate whatever the engines do. At most 12 slots are queued, one
-is written and one is read, so a class with room always finds a free slot.
+The parser takes the lowest free slot for every frame when its ``sof`` beat
+arrives, and it writes each word of the descriptor into that slot as soon as
+the fields the word holds are final. No copy of the descriptor is kept. A word
+is final when the parser has taken the last PTP beat that feeds it (sequenceId
+for the header words, the last body beat for the others), or when that beat
+lies beyond messageLength, and a word with a timestamp also waits for the TSU
+result. The words holding the pathTrace fields of an Announce wait for the end
+of the message. The parser writes the lowest final word not yet written, one
+word a cycle.
+
+At the verdict, in the cycle after the frame's last beat, a frame that failed a
+check, was sent over UDP or finds its class full returns its slot to the free
+list, whatever was written into it. A frame that found no free slot from its
+``sof`` to its verdict is dropped and counted like one that finds its class
+full. A kept descriptor joins the tail of its class queue with its last word.
+That is at the verdict for an Announce or Signaling descriptor and at most four
+cycles later for a sync or pdelay one, whose last body words can end two beats
+before the FCS. The parser clears its message fields at the first PTP header
+beat of the next frame and not at its ``sof``, so those last words keep their
+fields. Two descriptors of one port are at least 31 cycles apart (the shortest
+accepted frame, a 44-byte Sync, at one beat per cycle), so only one slot is
+written at a time and the class room seen at the verdict still holds when the
+slot is queued. The store never holds the parser, and every port keeps line
+rate whatever the engines do. At most 12 slots are queued, one is written and
+two are under read (in the cycle in which one read ends and the next begins),
+so a frame always finds a free slot.
 
 An engine reads the head descriptor of a class over consecutive cycles:
 
@@ -2232,9 +2251,36 @@ asymmetry are applied, so every timestamp is the exact value of the rule in
 "Timestamps" rounded down to 2^-16 ns. Borrow and carry across a second are
 exact, and seconds wrap modulo 2^48.
 
+Each TSU forms every timestamp in one shared adder of two pipeline stages,
+which takes one sum a cycle. A port receives and transmits at once, so an
+ingress and an egress frame can start in the same cycle and their sums can
+meet. The adder serves the waiting sums in the order of the table, so the
+egress sums never wait, because one-step editing waits for them.
+
+================================ ============== ======== ==========================
+Sum                              Asked in cycle Longest  Result
+                                                wait
+================================ ============== ======== ==========================
+Egress, domain of DOM            *T* + 4        0        to the editor in *T* + 6
+Egress, LocalClock               *T* + 5        0        in *T* + 7, with the record
+                                                         and software timestamp
+Ingress, LocalClock for MAC RX   *S* + 1        2        by *S* + 5, when MAC RX
+                                                         takes it
+Ingress message, LocalClock      *M* + 1        2        both with ``ts_valid`` in
+Ingress message, message domain  *M* + 2        2        *M* + 4 to *M* + 6
+================================ ============== ======== ==========================
+
+*T* is the cycle in which the egress ``sof`` beat is accepted, *S* the cycle of
+the ingress ``sof`` and *M* the cycle of ``meta_valid``, which comes after
+domainNumber, at least 10 cycles after *S*. The egress sums of one frame take
+two consecutive cycles and the next egress frame starts at least 32 cycles
+later, so an ingress sum waits at most two cycles. The two ingress sums of a
+message cannot meet the MAC RX sum of the same frame or of the next one.
+
 On egress the TSU uses the first ``m_phy_tx_phase_valid`` strobe in the cycle in
 which the ``sof`` beat is accepted or in the three cycles after it. The egress
-timestamp goes to the editor six cycles after the accepted ``sof``. If no strobe
+timestamp in the domain of DOM goes to the editor six cycles after the
+accepted ``sof``, and ``tx_ts_local`` follows one cycle later. If no strobe
 comes in time the timestamp is formed with phase 0 for the editor, the two-step
 record and the software timestamp of the frame are dropped, PHASE_LATE counts
 the frame and IRQ bit 8 is raised. A strobe outside that window is ignored.
@@ -2250,16 +2296,32 @@ HANDLE      11:0    Request handle {slot, domain, messageType, engine}
 SEQ         27:12   sequenceId of the request
 TS_LOCAL    121:28  LocalClock egress timestamp
 TS_DOM      215:122 Egress timestamp in the request's domain
-PORT_EPOCH  219:216 Port reset epoch in the push cycle
+PORT_EPOCH  219:216 Port reset epoch in the write cycle
 DOM_EPOCH   223:220 Domain reset epoch of the request
 =========== ======= ===========================================================
 
-A record waits in the port's ``FIFO_DEPTH`` deep record store and is offered
-only to the engine that the handle names. A record that finds the store full,
-or whose handle names no engine, is dropped and counted in REC_DROP, and IRQ
-bit 8 is raised. A record pushed into an empty store is offered from the
-second cycle after the push, and after that the engine can take one record a
-cycle.
+The record of a frame is written into the port's ``FIFO_DEPTH`` deep record
+store seven cycles after its ``sof`` beat is accepted, and it is committed in the
+cycle in which the frame's ``eof`` beat is accepted on PHY TX without ``err``,
+as an ingress timestamp is committed only on a good FCS. Until then no engine
+sees it. A frame that ends with ``err``, or that a port reset cuts short,
+commits no record and counts nothing. A locally built frame is at least 32
+beats long, so its ``eof`` always comes after the write.
+
+A committed record is offered only to the engine that the handle names. A
+record that finds the store full at the write, or whose handle names no
+engine, is dropped. The drop is counted in REC_DROP and raises IRQ bit 8 when
+the frame ends without ``err``. A record committed into an empty store is
+offered from the second cycle after the commit, and after that the engine can
+take one record a cycle.
+
+The record therefore reaches its engine one frame length after the departure,
+about 40 cycles for a 64-byte frame at 1 Gb/s and about 410 cycles at
+100 Mb/s. An engine whose record never comes keeps waiting only until its next
+message replaces the wait. The sync relay waits until the domain's next Sync is
+posted on the port, and the peer delay responder until the next Pdelay_Req
+that it answers. The peer delay initiator abandons the exchange after
+``PD_TIMEOUT`` cycles. None of these is shorter than a frame at 100 Mb/s.
 
 A MAC TX frame sent with ``s_mac_tx_sw_req`` pushes its tag and its LocalClock
 egress timestamp into the ``FIFO_DEPTH`` deep software store and raises IRQ
@@ -2273,8 +2335,10 @@ and the other words still hold the previous entry.
 Each store is a single-port SRAM (``atw_ram_1p`` with an SRAM macro at every
 ``FIFO_DEPTH``) with its pointers and level in flip-flops. The RAM's output
 register holds the head entry, so a pop fetches the next entry in the same
-cycle. A push has the RAM port first and delays a fetch by one cycle, which
-never costs throughput because pushes are at least eight cycles apart. The
+cycle. A write has the RAM port first and delays a fetch by one cycle, which
+never costs throughput because writes are at least eight cycles apart. A
+record waits in its slot after the last committed entry until its frame ends,
+and the next write of the port overwrites a slot that was never committed. The
 record store is four 64 x 64 macros per port and the software store two.
 
 A port reset empties both stores and cancels an egress capture in progress.
@@ -2405,8 +2469,8 @@ body write adds its *n* cycles ahead of that, which a one-step edit counts as
 residence like any other wait. An Announce with a pathTrace TLV starts later,
 once its first entries are buffered as described below. A request that finds
 the port busy also waits for the frame in progress and for the lines that win
-over it. The two-step record of a frame is pushed into the record store six
-cycles after its ``sof`` beat is accepted on PHY TX.
+over it. The two-step record of a frame is committed to the record store when
+its ``eof`` beat is accepted on PHY TX without ``err``.
 
 The builder reads its slot one word ahead of the frame, from the cycle after it
 takes the request, so the body leaves at one beat per cycle without a gap.
@@ -2574,6 +2638,16 @@ product at most *W* + 6 cycles after entry, before its ``sof`` beat can leave,
 and its new correctionField is ready at most 8 cycles after the ``sof`` beat is
 accepted, two cycles before the first correctionField beat can reach the edit
 stage.
+
+An ORIGIN_NOW Sync takes *D*\ :sub:`d` from the TSU six cycles after its
+``sof`` beat is accepted. The TSU's shared adder serves the egress sums ahead
+of any ingress sum (see "Timestamp capture"), so this never moves when an
+ingress frame starts in the same cycle or in the cycles around it. The
+originTimestamp and the new correctionField (CORR plus the fraction) are then
+ready 8 cycles after the ``sof`` beat is accepted. The first correctionField
+beat, beat 11 of an untagged layer-2 Sync, reaches the edit stage 10 cycles
+after it, so two cycles remain. The originTimestamp starts at beat 17, and the
+UDP checksum of an IPv4 Sync at beat 20.
 
 The running value assumes the nominal LocalClock increment of 12.5 ns
 (``LOCAL_INC`` reset value). With another increment the rate term is wrong by

@@ -833,24 +833,34 @@ desc (unit)
 ~~~~~~~~~~~
 
 The unit testbench dv/unit/desc/tb_desc.sv drives one ``atw_desc_store``
-(``make test TEST=desc``) for 200,000 cycles. A descriptor of a random class
-and random contents is offered at least 31 cycles after the previous one, and
-port resets of one to a few cycles come at random, each advancing the port
-epoch. Three engine models request the head of their class at random, fast and
-slow in alternate phases of 20,000 cycles so that every class fills. The
-testbench keeps its own model of each class's contents and of the write in
-flight, and checks ``class_room`` and ``desc_valid`` against it in every cycle,
-every word of every read against the descriptor written, the words on the
-consecutive cycles after the grant with the last flag on the last one, and the
-drop flag against a port reset between the grant and the last word. At the end
-every accepted descriptor must have been delivered, dropped in a read or
-cleared by a port reset, the RX_DROP_EPOCH event must have fired once per
-dropped read, and every class must have been full at least once. The store
-checker dv/checkers/atw_desc_store_chk.sv is bound in and asserts in every
-cycle that every slot is in exactly one place (free, queued, being written or
-under read), that the level of each class equals its queue in a shadow model,
-that no write lands in a slot under read, and that the data read equals the
-data written. It is bound into the top-level builds as well.
+(``make test TEST=desc``) for 200,000 cycles. The source opens a slot as a
+frame start would, writes the words of a descriptor of a random class and
+random contents in a random order with random gaps, and closes the slot at
+least 31 cycles after the open, with the last word in the close cycle. One
+close in ten returns the slot unwritten (keep clear). Port resets of one to a
+few cycles come at random, each advancing the port epoch, and land inside
+writes as well as reads. Three engine models request the head of their class
+at random, fast and slow in alternate phases of 20,000 cycles so that every
+class fills. The testbench keeps its own model of each class's contents and
+of the slot under write, and checks the open answer, ``class_room`` at every
+close and ``desc_valid`` in every cycle against it, every word of every read
+against the descriptor written, the words on the consecutive cycles after the
+grant with the last flag on the last one, and the drop flag against a port
+reset between the grant and the last word. At the end every accepted
+descriptor must have been delivered, dropped in a read or cleared by a port
+reset, the RX_DROP_EPOCH event must have fired once per dropped read, every
+class must have been full at least once and at least one slot must have been
+returned. The store checker dv/checkers/atw_desc_store_chk.sv is bound in and
+asserts in every cycle that every slot is in exactly one place (free, queued,
+being written or under read), that the level of each class equals its queue
+in a shadow model, that words land only in the open slot and never in a slot
+under read, that a kept slot holds every word of its class, and that the data
+read equals the data written. It is bound into the top-level builds as well,
+where the parser checker (dv/checkers/atw_port_rx_chk.sv) also asserts that
+every word of a kept descriptor, whether written before its verdict or after
+it, equals the word of the descriptor assembled at the verdict, and that a
+descriptor still being written after its verdict is a sync or pdelay one and
+is finished within four cycles.
 
 offset (unit)
 ~~~~~~~~~~~~~
@@ -871,7 +881,10 @@ The unit testbench dv/unit/tsu/tb_tsu.sv drives ``atw_tsu`` with port index 3,
 store depth 4 and its checkers bound in (``make test TEST=tsu``). It builds the
 expected record and software timestamp of every frame from its own stimulus:
 the handle and sequenceId it sends, and the LocalClock and domain 0 values of
-the ``sof`` cycle plus phase x 0.78125 ns. Every record an engine takes is
+the ``sof`` cycle plus phase x 0.78125 ns. Every frame ends 16 cycles after its
+``sof`` with an ``eof`` beat, with ``err`` where the step says so, and a
+record is expected only from a frame that ends without ``err``. Every record an
+engine takes is
 compared field by field with the oldest expected one, and every software
 timestamp is read in register order (SW_TS_TAG, then SW_TS_FRAC to
 SW_TS_SEC_HI) and compared. The steps are:
@@ -890,21 +903,42 @@ Engine 0 ready                               4 records in 4 consecutive cycles,
                                              then 4 software timestamps
 2 frames, then a port reset                  SW_TS_LEVEL 2, then no record,
                                              SW_TS_LEVEL 0 and VALID clear
-2 frames, then a third whose push cycle is   Exactly 1 record taken in that
+2 frames, then a third whose commit cycle is Exactly 1 record taken in that
 the only cycle with engine 0 ready           cycle, then all 3 in order
+2 frames, then a third whose write cycle is  Exactly 1 record taken in that
+the only cycle with engine 0 ready           cycle, then all 3 in order
+3 frames cut by ``err`` and 1 by a port      No record taken, REC_DROP still 6
+reset, all after their records were written,
+while engine 0 is ready
+1 frame that ends without ``err`` while      Record first offered 2 cycles
+engine 0 is ready                            after the ``eof`` cycle, then taken
+46 ingress frames, one per offset of -14 to  Ingress sums and ``rx_sof_ts`` in
+8 cycles against an egress frame that asks   the cycle MAC RX takes it, the
+for a record, domainNumber 9 or 10 cycles    egress domain time 6 cycles after
+after the ingress ``sof``, Sync (with        the egress ``sof`` and every
+ASYMMETRY) and Pdelay_Req alternately, RX    record, against the testbench's
+latency and ASYMMETRY set                    own sums
 3 frames for engine 3                        REC_DROP 9
 A write to REC_DROP                          REC_DROP 0, PHASE_LATE 5, SW_DROP 6
 A write of 0 to SW_DROP                      SW_DROP 0
 A write of 1 to PHASE_LATE                   PHASE_LATE 0
 ============================================ ==================================
 
-The test passes when all 60 checks match. The store checker
+The test passes when all 256 checks match. The store checker
 (dv/checkers/atw_tsu_chk.sv, bound to every ``atw_tsu_store``) asserts that
-the level follows push and pop exactly and never passes the depth, that the
-single RAM port never serves a push and a fetch together or fetches from an
-empty store, that the head stays unchanged until it is taken and is filled
-within one cycle of a push into an empty store, and that entries leave in
-push order, against a queue of the pushed data.
+the level follows commit and pop exactly and never passes the depth, that
+only a written slot is committed, that the single RAM port never serves a
+write and a fetch together or fetches from an empty store, that the head
+stays unchanged until it is taken and is filled within one cycle of a commit
+into an empty store, and that entries leave in commit order, against a queue
+of the committed data. The TSU checker follows the frame on PHY TX and
+asserts that a record is written only inside a frame and with that frame's
+handle, and that it is committed exactly at an ``eof`` of the same frame
+without ``err`` and outside port reset. It also asserts that the shared adder
+grants one sum a cycle, the lowest waiting requester first, that the two
+egress sums never wait, that the MAC RX sum leaves the adder by five cycles
+after the ingress ``sof`` and that ``rx_ts_valid`` comes 4 to 6 cycles after
+``rx_meta_valid``.
 
 servo (unit)
 ~~~~~~~~~~~~
@@ -1169,6 +1203,16 @@ byte for byte with the frame that ``atw_ref_pkg`` builds, and EDITED, CSUM_UPDAT
 EDIT_SKIPPED must equal the testbench's counts. The testbench holds one bench
 at 4 ports and one at 8 ports. ``make test TEST=edit`` runs the 4-port bench
 with four edits across a second boundary and 1,200 random frames.
+
+Each bench also starts an ingress frame on the TSU with every egress frame, so
+that the ingress sums meet the egress sums in the TSU's shared adder. In turn
+the ingress ``sof`` comes in the cycle in which the egress ``sof`` is accepted
+with domainNumber 3, 4 or 10 cycles later, or 3 or 4 cycles after it. The
+bench compares ``rx_sof_ts`` in the cycle MAC RX takes it, and both message
+sums, with the clocks of the ingress ``sof`` cycle, and fails when no ingress
+``sof`` met an egress ``sof`` in one cycle. The editor's frames are compared as
+before, so an egress sum delayed by an ingress sum would show as a wrong
+originTimestamp or correctionField.
 
 The rate unit asks the multiplier once per frame and takes one 12.5 ns step
 back in the cycle after the ``sof`` beat is accepted, except when the request
@@ -2027,19 +2071,23 @@ atw_fifo       ``s_ready`` low when full, in reset and during         depth 4 an
                entries pushed before it                               (ram_d4)
 atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2 per      smtbmc
                independent count that never passes the class depth,   class, 3, 4 and 2   bitwuzla,
-               every offer with room finding a free slot, grants      words of 2 bits     induction
-               one-hot and only to a requesting class with a          (small, data), and  depth 2
-               descriptor while the read port is idle and no port     the product sizes
-               reset, the words of each read on consecutive cycles    without the data
-               with ``last`` and ``drop`` on the last, every slot in  checks (product
-               exactly one place (free, queued, under write, under    slots, ``make
-               read), no write to a slot under read, a slot freed     formal-long``)
-               only in the cycle after its last word or by a port
-               reset when it is not under read, and order: a freely
-               chosen descriptor keeps its slot, is granted after
-               exactly the descriptors of its class queued before it,
-               and every word of it is read out equal to the word
-               written
+               an open accepted only when asked with no slot open or  words of 2 bits     induction
+               in the cycle of a close, and always found while the    (small, data), and  depth 2
+               queued slots, two under read and one under write       the product sizes
+               leave one free (always at the product sizes), grants   without the data
+               one-hot and only to a requesting class with a          checks (product
+               descriptor while the read port is idle and no port     slots, ``make
+               reset, the words of each read on consecutive cycles    formal-long``)
+               with ``last`` and ``drop`` on the last, every slot in
+               exactly one place (free, queued, under write, under
+               read), no write to a slot under read, a slot freed
+               only in the cycle after its last word, by a close
+               that does not queue it or by a port reset when it is
+               not under read, and order: a freely chosen
+               descriptor keeps its slot from its open, is granted
+               after exactly the descriptors of its class queued
+               before it, and every word of it is read out equal to
+               the last word written at that index
 atw_tx_store   Every used slot owned by exactly one line or the       2 engines, 3 lines, abc pdr
                builder, a body opens only a free slot and one is      4 slots of 4 words
                always found, every word written into the slot of its  of 2 bits (slots,
@@ -2048,17 +2096,20 @@ atw_tx_store   Every used slot owned by exactly one line or the       2 engines,
                reads from the slot it holds equal to the word written
                for that request
 atw_tsu_store  ``s_ready`` exactly when not full and not clearing,    depth 4 and 5,      abc pdr
-               level equal to an independent count, the head shown in width 4
-               the cycle after any cycle without a push, and order: a
-               freely chosen entry leaves unchanged after exactly the
-               entries pushed before it
-atw_tsu        A two-step record pushed exactly for a frame whose     record store depth  abc pdr
+               level equal to an independent count of commits, the    width 4
+               head shown in the cycle after any cycle without a
+               write or commit, and order: a freely chosen entry
+               leaves unchanged after exactly the entries committed
+               before it, each the data of its last write
+atw_tsu        A two-step record written exactly for a frame whose    record store depth  abc pdr
                accepted ``sof`` came with ``tx_rec_req``, whose       2 and 3, 2 domains
                phase strobe came in time, which met no port reset up  (d2, d3)
-               to the push, whose handle names an engine and which
-               found room, six cycles after its ``sof``. The record
+               to the write, whose handle names an engine and which
+               found room, seven cycles after its ``sof``, and
+               committed exactly when that frame's ``eof`` comes
+               without ``err`` and outside port reset. The record
                carries that ``sof``'s handle, sequenceId and domain
-               epoch and the port epoch of the push cycle, and
+               epoch and the port epoch of the write cycle, and
                reaches the engine its handle names unchanged and in
                order
 atw_eng_front  Every requesting class taken within R cycles and every three sets, see     abc pdr
@@ -2162,13 +2213,15 @@ leave the cone of the proof.
 The TSU proof runs ``atw_tsu`` whole, with the record store on the flop path
 of its RAM wrapper. Its harness follows the last accepted ``sof`` with its
 request fields, the phase strobes of its window and any port reset, and
-expects the push six cycles after the ``sof``, as the timestamp capture
-section of the interface specification states. The record is pushed long
-before the frame ends, and the TSU has no ``eof``, ``err`` or FCS input, so a
-record never depends on the FCS of its frame. A record comes only with a
-locally built frame, whose FCS the editor computes. A port reset empties the
-store, but a record that an engine has taken before a port reset cuts its
-frame short stays taken (known issues).
+expects the write seven cycles after the ``sof``, as the timestamp capture
+section of the interface specification states. It then holds the written
+record until the next ``eof`` and expects the commit exactly when that
+``eof`` comes without ``err`` and outside port reset, so no engine sees the
+record of a frame cut by ``err`` or by a port reset. The only assumption on
+the PHY TX stream is that a frame asking for a record has neither its
+``eof`` nor the next ``sof`` within its capture window, which holds because
+a locally built frame is at least 32 beats long. Any other ``eof``, with or
+without ``err``, may come in any cycle.
 
 The editor proof compares frame lengths modulo 2^16 beats, far above the
 longest Ethernet frame. Its induction closes at depth 2 with invariants that

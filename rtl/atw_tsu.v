@@ -45,6 +45,8 @@ module atw_tsu #(
     input  wire [             15:0] tx_sw_tag,
     input  wire                     tx_phase_valid,
     input  wire [ `ATW_PHASE_W-1:0] tx_phase,
+    input  wire                     tx_eof,
+    input  wire                     tx_err,
     output wire                     tx_ts_valid,
     output wire [    `ATW_TS_W-1:0] tx_ts_local,
     output wire [    `ATW_TS_W-1:0] tx_ts_dom,
@@ -61,6 +63,15 @@ module atw_tsu #(
     localparam RW = `ATW_REC_W;
     localparam SWTS_W = 16 + SW;
     localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
+    localparam ADJ_W = 40;
+
+    // Adder requesters, egress first
+    localparam NUM_ADD = 5;
+    localparam ADD_TX_DOM = 0;
+    localparam ADD_TX_LOCAL = 1;
+    localparam ADD_RX_SOF = 2;
+    localparam ADD_RX_LOCAL = 3;
+    localparam ADD_RX_DOM = 4;
 
     // Port windows are 0x400 apart
     wire [15:0] window = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_TSU;
@@ -108,7 +119,19 @@ module atw_tsu #(
     wire    [`ATW_REG_DATA_W-1:0] tag_word;
     integer                       c;
 
+    // Shared adder
+    wire    [        NUM_ADD-1:0] add_valid;
+    wire    [     NUM_ADD*SW-1:0] add_ts;
+    wire    [  NUM_ADD*ADJ_W-1:0] add_adjust;
+    wire    [        NUM_ADD-1:0] add_grant;
+    wire    [        NUM_ADD-1:0] sum_valid;
+    wire    [             SW-1:0] sum_ts;
+    wire    [          ADJ_W-1:0] rx_sof_adjust;
+    wire    [          ADJ_W-1:0] rx_msg_adjust;
+    wire    [          ADJ_W-1:0] tx_adjust;
+
     // Egress capture results
+    wire                          dom_valid;
     wire                          done_valid;
     wire                          done_late;
     wire                          done_rec_req;
@@ -143,8 +166,12 @@ module atw_tsu #(
     wire                          engine_ok;
     wire                          rec_want;
     wire                          sw_want;
+    wire                          rec_write;
     wire                          rec_push;
     wire                          sw_push;
+    wire                          tx_end_good;
+    reg                           rec_held_reg;
+    reg                           rec_lost_reg;
 
     wire                          sel = reg_valid && ((reg_addr & 16'hFF00) == window);
     wire    [                7:0] offset = reg_addr[7:0];
@@ -152,7 +179,8 @@ module atw_tsu #(
     wire                          wr = sel && reg_write;
 
     atw_tsu_rx #(
-        .NUM_DOMAINS(NUM_DOMAINS)
+        .NUM_DOMAINS(NUM_DOMAINS),
+        .ADJ_W      (ADJ_W)
     ) u_rx (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -168,6 +196,21 @@ module atw_tsu #(
         .rx_meta_valid   (rx_meta_valid),
         .rx_meta_type    (rx_meta_type),
         .rx_meta_dom     (rx_meta_dom),
+        .add_sof_valid   (add_valid[ADD_RX_SOF]),
+        .add_local_valid (add_valid[ADD_RX_LOCAL]),
+        .add_dom_valid   (add_valid[ADD_RX_DOM]),
+        .add_sof_ts      (add_ts[ADD_RX_SOF*SW+:SW]),
+        .add_local_ts    (add_ts[ADD_RX_LOCAL*SW+:SW]),
+        .add_dom_ts      (add_ts[ADD_RX_DOM*SW+:SW]),
+        .add_sof_adjust  (rx_sof_adjust),
+        .add_msg_adjust  (rx_msg_adjust),
+        .add_sof_grant   (add_grant[ADD_RX_SOF]),
+        .add_local_grant (add_grant[ADD_RX_LOCAL]),
+        .add_dom_grant   (add_grant[ADD_RX_DOM]),
+        .sum_sof_valid   (sum_valid[ADD_RX_SOF]),
+        .sum_local_valid (sum_valid[ADD_RX_LOCAL]),
+        .sum_dom_valid   (sum_valid[ADD_RX_DOM]),
+        .sum_ts          (sum_ts),
         .rx_ts_valid     (rx_ts_valid),
         .rx_ts_local     (rx_ts_local),
         .rx_ts_dom       (rx_ts_dom),
@@ -176,7 +219,8 @@ module atw_tsu #(
     );
 
     atw_tsu_tx #(
-        .NUM_DOMAINS(NUM_DOMAINS)
+        .NUM_DOMAINS(NUM_DOMAINS),
+        .ADJ_W      (ADJ_W)
     ) u_tx (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -193,6 +237,17 @@ module atw_tsu #(
         .tx_sw_req      (tx_sw_req),
         .tx_phase_valid (tx_phase_valid),
         .tx_phase       (tx_phase),
+        .add_dom_valid  (add_valid[ADD_TX_DOM]),
+        .add_local_valid(add_valid[ADD_TX_LOCAL]),
+        .add_dom_ts     (add_ts[ADD_TX_DOM*SW+:SW]),
+        .add_local_ts   (add_ts[ADD_TX_LOCAL*SW+:SW]),
+        .add_adjust     (tx_adjust),
+        .add_dom_grant  (add_grant[ADD_TX_DOM]),
+        .add_local_grant(add_grant[ADD_TX_LOCAL]),
+        .sum_dom_valid  (sum_valid[ADD_TX_DOM]),
+        .sum_local_valid(sum_valid[ADD_TX_LOCAL]),
+        .sum_ts         (sum_ts),
+        .dom_valid      (dom_valid),
         .done_valid     (done_valid),
         .done_late      (done_late),
         .done_rec_req   (done_rec_req),
@@ -202,9 +257,27 @@ module atw_tsu #(
         .done_ts_dom    (done_ts_dom)
     );
 
-    assign tx_ts_valid = done_valid;
+    assign add_adjust = {rx_msg_adjust, rx_msg_adjust, rx_sof_adjust, tx_adjust, tx_adjust};
+
+    atw_tsu_add #(
+        .NUM_REQ(NUM_ADD),
+        .ADJ_W  (ADJ_W)
+    ) u_add (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_valid (add_valid),
+        .req_ts    (add_ts),
+        .req_adjust(add_adjust),
+        .req_grant (add_grant),
+        .out_valid (sum_valid),
+        .out_ts    (sum_ts)
+    );
+
+    // The editor takes the domain time as it leaves the adder, the
+    // LocalClock time follows one cycle later
+    assign tx_ts_valid = dom_valid;
+    assign tx_ts_dom   = sum_ts;
     assign tx_ts_local = done_ts_local;
-    assign tx_ts_dom   = done_ts_dom;
 
     // Hold the request fields of the frame in flight
     always @(posedge clk) begin
@@ -232,27 +305,44 @@ module atw_tsu #(
         record[`ATW_R_DOM_EPOCH]  = dom_epoch_reg;
     end
 
-    // Push records and software timestamps, dropping on a full store
-    assign engine_ok = (handle_reg[`ATW_H_ENG] < `ATW_NUM_ENGINES);
-    assign rec_want  = done_valid && done_rec_req && !done_late && !port_rst;
-    assign sw_want   = done_valid && done_sw_req && !done_late && !port_rst;
-    assign rec_push  = rec_want && engine_ok && rec_s_ready;
-    assign sw_push   = sw_want && sw_s_ready;
+    // Write records and software timestamps, dropping on a full store
+    assign engine_ok   = (handle_reg[`ATW_H_ENG] < `ATW_NUM_ENGINES);
+    assign rec_want    = done_valid && done_rec_req && !done_late && !port_rst;
+    assign sw_want     = done_valid && done_sw_req && !done_late && !port_rst;
+    assign rec_write   = rec_want && engine_ok && rec_s_ready;
+    assign sw_push     = sw_want && sw_s_ready;
+
+    // Commit the written record when its frame leaves without err
+    assign tx_end_good = tx_eof && !tx_err && !port_rst;
+    assign rec_push    = tx_end_good && rec_held_reg;
+
+    // Hold the record's fate until the end of its frame. A record-carrying
+    // frame is padded to 32 beats, so its eof follows the write.
+    always @(posedge clk) begin
+        if (!rst_n || port_rst || tx_sof || tx_eof) begin
+            rec_held_reg <= 1'b0;
+            rec_lost_reg <= 1'b0;
+        end else if (rec_want) begin
+            rec_held_reg <= rec_write;
+            rec_lost_reg <= !rec_write;
+        end
+    end
 
     atw_tsu_store #(
         .WIDTH(RW),
         .DEPTH(FIFO_DEPTH)
     ) u_rec_store (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .clear  (port_rst),
-        .s_valid(rec_push),
-        .s_ready(rec_s_ready),
-        .s_data (record),
-        .m_valid(rec_m_valid),
-        .m_ready(rec_m_ready),
-        .m_data (rec_m_data),
-        .level  (rec_level)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (port_rst),
+        .s_valid (rec_write),
+        .s_ready (rec_s_ready),
+        .s_data  (record),
+        .s_commit(rec_push),
+        .m_valid (rec_m_valid),
+        .m_ready (rec_m_ready),
+        .m_data  (rec_m_data),
+        .level   (rec_level)
     );
 
     // Route the head record to its engine
@@ -270,23 +360,24 @@ module atw_tsu #(
         .WIDTH(SWTS_W),
         .DEPTH(FIFO_DEPTH)
     ) u_sw_store (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .clear  (port_rst),
-        .s_valid(sw_push),
-        .s_ready(sw_s_ready),
-        .s_data ({sw_tag_reg, done_ts_local}),
-        .m_valid(sw_m_valid),
-        .m_ready(sw_pop),
-        .m_data (sw_m_data),
-        .level  (sw_level)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (port_rst),
+        .s_valid (sw_push),
+        .s_ready (sw_s_ready),
+        .s_data  ({sw_tag_reg, done_ts_local}),
+        .s_commit(sw_push),
+        .m_valid (sw_m_valid),
+        .m_ready (sw_pop),
+        .m_data  (sw_m_data),
+        .level   (sw_level)
     );
 
     // Count drops
     always @(*) begin
         count_event                 = {NUM_COUNTERS{1'b0}};
         count_event[CNT_PHASE_LATE] = done_valid && done_late;
-        count_event[CNT_REC_DROP]   = rec_want && !(engine_ok && rec_s_ready);
+        count_event[CNT_REC_DROP]   = tx_end_good && rec_lost_reg;
         count_event[CNT_SW_DROP]    = sw_want && !sw_s_ready;
         count_clear                 = {NUM_COUNTERS{1'b0}};
         if (wr) begin
