@@ -942,35 +942,47 @@ atw_sync_seq      Sequencer: item decode, pairing and sequence rules, commands
                   to the state modules, sample register
 atw_sync_calc     Pair and relay arithmetic, multiplier requests
 atw_sync_tx       TX request registers of every port and the body writer
-atw_sync_slave    Per domain: last accepted and pending Sync, receipt, Follow_Up
-                  and grandmaster timers, PTSF-lossSync
-atw_sync_relay    Per domain and port: relay entries and the Sync and Follow_Up
-                  work picks. Per domain: upstream context and rateRatio
+atw_sync_slave    Per domain: valid bits, sequenceId and port of the last accepted
+                  and pending Sync, receipt, Follow_Up and grandmaster timers,
+                  PTSF-lossSync
+atw_sync_relay    Per domain and port: relay entry states, sequenceId and slot
+                  counters, the Sync and Follow_Up work picks. Per domain:
+                  context ready bit and rateRatio
+atw_sync_store    Record memory, working register, record valid bits
 atw_sync_regs     Registers and counters
 atw_sync_offset   Offset sample, two stages
 ================= ===============================================================
 
-Every job starts in the cycle its item is taken. With *w* = NUM_PORTS + 2, the
-longest wait for the shared multiplier, the jobs take:
+An item whose job reads records (see Records below) is taken once they are in
+the working register, and every other item is taken in the cycle it is offered.
+The load of *n* memory words takes *n* + 1 cycles and waits first for the
+write-back of the previous job, which is at most 3 cycles. A job starts in the
+cycle its item is taken. With *w* = NUM_PORTS + 2, the longest wait for the
+shared multiplier, the jobs take:
 
-===================================================== =======================
-Job                                                   Cycles to the next item
-===================================================== =======================
-Record                                                1
-Descriptor that starts no pair                        1
-Timer                                                 1
-Sync request                                          1
-Grandmaster Follow_Up                                 1
-Relayed Follow_Up                                     *w* + 11
-Pair (a Follow_Up, or a Sync with twoStepFlag clear)  3 x *w* + 24
-===================================================== =======================
+===================================================== ============ ==============
+Job                                                   Words loaded Cycles to the
+                                                                   next item
+===================================================== ============ ==============
+Record                                                0            1
+Descriptor that starts no pair                        3            1
+Timer                                                 0            1
+Sync request, one-step on a relay                     3            1
+Other Sync request                                    0            1
+Grandmaster Follow_Up                                 1            1
+Relayed Follow_Up                                     4            *w* + 11
+Pair (a Follow_Up, or a Sync with twoStepFlag clear)  3            3 x *w* + 24
+===================================================== ============ ==============
 
-So *J* = 3 x NUM_PORTS + 30 cycles (42 with 4 ports). A descriptor read takes
+A record waits one more cycle when the word of another relay entry is still
+being written back. The longest time from one take to the next is a pair
+followed by a 3-cycle write-back and a 4-word load, so *J* = 3 x *w* + 24 + 3 +
+5 = 3 x NUM_PORTS + 38 cycles (50 with 4 ports). A descriptor read takes
 *F* = 2 + 10 + 12 = 24 cycles, and one turn of the five classes
-*R* = 5 x *J* + 24 cycles (234 with 4 ports, 294 with 8). A work source is
+*R* = 5 x *J* + 24 cycles (274 with 4 ports, 334 with 8). A work source is
 served within *R* cycles of its request and, while its request stays set,
 within *R* cycles of its previous service. A record or descriptor of one port
-is taken within NUM_PORTS x *R* cycles (936 with 4 ports). Inside the Sync
+is taken within NUM_PORTS x *R* cycles (1,096 with 4 ports). Inside the Sync
 generation and Follow_Up relay sources the entries of all domains and ports
 are served round robin, so a due entry is served within
 NUM_DOMAINS x NUM_PORTS services of its source. Timers are served lowest domain
@@ -982,13 +994,75 @@ class of its port already holds ``ATW_CLASS_FIFO_DEPTH`` (4) descriptors, and
 it is then counted in RX_DROP_SYNC. Because the head of that class is taken
 within NUM_PORTS x *R* cycles, no descriptor is dropped while a port pushes at
 most ``ATW_CLASS_FIFO_DEPTH`` of them in any window of ``ATW_CLASS_FIFO_DEPTH``
-x (NUM_PORTS x *R* + 1) cycles (3,748 with 4 ports). A faster stream,
+x (NUM_PORTS x *R* + 1) cycles (4,388 with 4 ports). A faster stream,
 such as back-to-back Syncs and Follow_Ups from a 1 Gb/s neighbour, is outside
 this guarantee and can lose descriptors while long jobs keep the engine busy.
 
 The work sources and timer flags are registers loaded from the next state, so
 no search over all domains and ports and no deadline compare shares a cycle
 with the job that uses it.
+
+The descriptor stores take every frame at one beat per cycle whatever the
+engine does, so every port keeps line rate. The longer *R* changes only the
+descriptor rate above which the sync class can drop, and the Sync and
+Follow_Up rates of the tests are far below it.
+
+Records
+"""""""
+
+The state that only the engine's own jobs read and write lives in one
+single-port memory (``atw_ram_1p``) of 128-bit words:
+
+================= ============ ===================================================
+Record            Words        Fields
+================= ============ ===================================================
+relay entry       1 per domain two-step egress timestamp of the entry's last Sync
+                  and port     (LocalClock, or domain time on a grandmaster)
+slave             3 per domain sourcePortIdentity of the last accepted Sync, and
+                               of the pending Sync its LocalClock and domain
+                               ingress times, step epoch and correctionField
+upstream context  3 per domain preciseOriginTimestamp, correctionField sum, other
+                               Follow_Up TLV fields, upstreamTxTime
+================= ============ ===================================================
+
+The memory holds NUM_DOMAINS x (NUM_PORTS + 6) words. That is 40 words with 4
+ports and 4 domains and 56 with 8 ports, which the wrapper maps to two
+``RM_IHPSG13_1P_64x64_c2_bm_bist`` macros side by side, and 8 words at the
+small size, which stay in flip-flops.
+
+A job reads its records into the engine's working register before its item is
+taken, one word per cycle, and the working register keeps one record of each
+kind. A job that writes a record replaces it whole in the working register,
+and the record is written back one word per cycle as soon as the memory is
+free, so a write-back overlaps the multiplier waits of a pair. A job that
+names a record the working register already holds reads no word and takes the
+working register's value, so a record that is still being written back is
+never read from memory. No word is read while a write-back is due.
+
+Each record has a valid bit in flip-flops. Core reset clears every bit, a port
+reset clears the relay entries of the port, and a domain reset clears every
+record of the domain. A write-back sets the bit with its last word only if the
+port and domain epochs that the job read at its start are still current. A
+read of a record whose bit is clear, the read from the working register
+included, returns zero, the reset value of every field. A record still due to
+be written back by a job whose epochs are current counts as valid. Epochs wrap,
+so the valid bit and not an epoch compare decides.
+
+The following state stays in flip-flops, because another unit or the timer
+service reads it in every cycle or because a reset must not restart it:
+
+- the relay entry states and grandmaster flags, which the work picks scan,
+- the context ready bits and rateRatio (``dom_rate_ratio``),
+- the last accepted and pending sequenceId, their valid bits and the pending
+  Sync's port, which a port reset compares,
+- the receipt, Follow_Up and grandmaster deadlines, so a Sync taken in the
+  cycles before its receipt deadline restarts the timer in the same cycle,
+- the Sync sequenceId and slot counters, which continue across a port or
+  domain reset, so a neighbour does not discard the next Syncs as stale,
+- the TX request registers, which the ports read in every cycle.
+
+A pending Sync is always the last accepted one, so it keeps no sequenceId or
+sourcePortIdentity of its own.
 
 Slave port
 """"""""""
@@ -1127,7 +1201,7 @@ that can be due ahead of it, which is two per lower domain (receipt or
 grandmaster, and Follow_Up expiry) and its own Follow_Up expiry, and then one
 Sync generation service for every domain and port. For the highest domain the
 bound is (2 x NUM_DOMAINS + NUM_DOMAINS x NUM_PORTS) x 5 x *J* + 2 cycles
-(5,042 with 4 ports and 4 domains). It holds while every Sync interval and
+(6,002 with 4 ports and 4 domains). It holds while every Sync interval and
 timeout of the instance is longer than the bound. The frame then waits at the
 port as described in Egress requests and frames. The grid restarts only when a
 deadline is served a whole interval or more late, and the next deadline is

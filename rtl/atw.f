@@ -40,6 +40,7 @@ rtl/atw_sync_calc.v
 rtl/atw_sync_tx.v
 rtl/atw_sync_slave.v
 rtl/atw_sync_relay.v
+rtl/atw_sync_store.v
 rtl/atw_io_gen.v
 rtl/atw_io.v
 rtl/atw_port_rx.v

@@ -136,15 +136,9 @@ module atw_sync #(
     wire [          DIW-1:0] slv_rd_dom;
     wire                     slv_last_valid;
     wire [             15:0] slv_last_seq;
-    wire [`ATW_PORTID_W-1:0] slv_last_src;
     wire                     slv_pend_valid;
     wire [             15:0] slv_pend_seq;
-    wire [`ATW_PORTID_W-1:0] slv_pend_src;
     wire [           PW-1:0] slv_pend_port;
-    wire [    `ATW_TS_W-1:0] slv_pend_t_local;
-    wire [    `ATW_TS_W-1:0] slv_pend_t_dom;
-    wire [ `ATW_EPOCH_W-1:0] slv_pend_step;
-    wire [   `ATW_IVL_W-1:0] slv_pend_corr;
     wire                     timer_any;
     wire [          DIW-1:0] timer_dom;
     wire                     timer_rx;
@@ -173,10 +167,26 @@ module atw_sync #(
     wire                     rly_gm;
     wire [             15:0] rly_seq;
     wire [              3:0] rly_slot;
-    wire [    `ATW_TS_W-1:0] rly_ts;
     wire [          DIW-1:0] rly_rd_dom;
     wire                     rly_context_ready;
     wire [  `ATW_RATE_W-1:0] rly_rate;
+
+    // Record store and its working register
+    wire                     st_start;
+    wire                     st_start_entry;
+    wire                     st_start_slave;
+    wire                     st_start_context;
+    wire [          DIW-1:0] st_dom;
+    wire [           PW-1:0] st_port;
+    wire                     st_start_ready;
+    wire                     st_loaded;
+    wire                     st_rec_ready;
+    wire [    `ATW_TS_W-1:0] rly_ts;
+    wire [`ATW_PORTID_W-1:0] slv_src;
+    wire [    `ATW_TS_W-1:0] slv_pend_t_local;
+    wire [    `ATW_TS_W-1:0] slv_pend_t_dom;
+    wire [ `ATW_EPOCH_W-1:0] slv_pend_step;
+    wire [   `ATW_IVL_W-1:0] slv_pend_corr;
     wire [   `ATW_WTS_W-1:0] rly_origin;
     wire [   `ATW_IVL_W-1:0] rly_corr;
     wire [        TLV_W-1:0] rly_tlv;
@@ -305,25 +315,14 @@ module atw_sync #(
         .cmd_pend_expire(slv_pend_expire),
         .cmd_gm_tick    (slv_gm_tick),
         .acc_seq        (item_desc[`ATW_DS_SEQ]),
-        .acc_src        (item_desc[`ATW_DS_SRC_ID]),
         .acc_port       (item_port),
         .acc_two_step   (item_flags[`ATW_FLAG_TWO_STEP]),
-        .acc_t_local    (item_desc[`ATW_DS_TS_LOCAL]),
-        .acc_t_dom      (item_desc[`ATW_DS_TS_DOM]),
-        .acc_step       (item_desc[`ATW_DS_STEP_EPOCH]),
-        .acc_corr       (item_desc[`ATW_DS_CORR]),
         .rd_dom         (slv_rd_dom),
         .rd_last_valid  (slv_last_valid),
         .rd_last_seq    (slv_last_seq),
-        .rd_last_src    (slv_last_src),
         .rd_pend_valid  (slv_pend_valid),
         .rd_pend_seq    (slv_pend_seq),
-        .rd_pend_src    (slv_pend_src),
         .rd_pend_port   (slv_pend_port),
-        .rd_pend_t_local(slv_pend_t_local),
-        .rd_pend_t_dom  (slv_pend_t_dom),
-        .rd_pend_step   (slv_pend_step),
-        .rd_pend_corr   (slv_pend_corr),
         .timer_any      (timer_any),
         .timer_dom      (timer_dom),
         .timer_rx       (timer_rx),
@@ -335,8 +334,7 @@ module atw_sync #(
 
     atw_sync_relay #(
         .NUM_PORTS  (NP),
-        .NUM_DOMAINS(ND),
-        .TLV_W      (TLV_W)
+        .NUM_DOMAINS(ND)
     ) u_relay (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -352,29 +350,19 @@ module atw_sync #(
         .cmd_context_clear (rly_context_clear),
         .cmd_publish       (rly_publish),
         .pub_rate          (rly_pub_rate),
-        .pub_origin        (rly_pub_origin),
-        .pub_corr          (rly_pub_corr),
-        .pub_tlv           (rly_pub_tlv),
-        .pub_ref           (rly_pub_ref),
         .cmd_dp            (rly_cmd_dp),
         .cmd_sync_sent     (rly_sync_sent),
         .cmd_sync_one_step (rly_sync_one_step),
         .cmd_rec_in        (rly_rec_in),
-        .rec_ts            (rly_rec_ts),
         .cmd_fu_sent       (rly_fu_sent),
         .rd_dp             (rly_rd_dp),
         .rd_state          (rly_state),
         .rd_gm             (rly_gm),
         .rd_seq            (rly_seq),
         .rd_slot           (rly_slot),
-        .rd_ts             (rly_ts),
         .rd_dom            (rly_rd_dom),
         .rd_context_ready  (rly_context_ready),
         .rd_rate           (rly_rate),
-        .rd_origin         (rly_origin),
-        .rd_corr           (rly_corr),
-        .rd_tlv            (rly_tlv),
-        .rd_ref            (rly_ref),
         .sync_pick_valid   (sync_pick_valid),
         .sync_pick_dom     (sync_pick_dom),
         .sync_pick_port    (sync_pick_port),
@@ -411,6 +399,15 @@ module atw_sync #(
         .item_port         (item_port),
         .item_desc         (item_desc),
         .item_rec          (item_rec),
+        .st_start          (st_start),
+        .st_start_entry    (st_start_entry),
+        .st_start_slave    (st_start_slave),
+        .st_start_context  (st_start_context),
+        .st_dom            (st_dom),
+        .st_port           (st_port),
+        .st_start_ready    (st_start_ready),
+        .st_loaded         (st_loaded),
+        .st_rec_ready      (st_rec_ready),
         .slv_cmd_dom       (slv_cmd_dom),
         .slv_accept        (slv_accept),
         .slv_fu_match      (slv_fu_match),
@@ -420,10 +417,10 @@ module atw_sync #(
         .slv_rd_dom        (slv_rd_dom),
         .slv_last_valid    (slv_last_valid),
         .slv_last_seq      (slv_last_seq),
-        .slv_last_src      (slv_last_src),
+        .slv_last_src      (slv_src),
         .slv_pend_valid    (slv_pend_valid),
         .slv_pend_seq      (slv_pend_seq),
-        .slv_pend_src      (slv_pend_src),
+        .slv_pend_src      (slv_src),
         .slv_pend_port     (slv_pend_port),
         .slv_pend_step     (slv_pend_step),
         .timer_any         (timer_any),
@@ -501,6 +498,55 @@ module atw_sync #(
         .smp_ready         (smp_ready),
         .count_inc         (count_inc),
         .irq_event         (irq_event)
+    );
+
+    atw_sync_store #(
+        .NUM_PORTS  (NP),
+        .NUM_DOMAINS(ND),
+        .TLV_W      (TLV_W)
+    ) u_store (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .port_rst      (port_rst),
+        .port_epoch    (port_epoch),
+        .dom_rst       (dom_rst),
+        .dom_epoch     (dom_epoch),
+        .start         (st_start),
+        .start_entry   (st_start_entry),
+        .start_slave   (st_start_slave),
+        .start_context (st_start_context),
+        .start_dom     (st_dom),
+        .start_port    (st_port),
+        .start_ready   (st_start_ready),
+        .loaded        (st_loaded),
+        .rec_write     (rly_rec_in),
+        .rec_dom       (st_dom),
+        .rec_port      (item_port),
+        .rec_ts        (rly_rec_ts),
+        .rec_ready     (st_rec_ready),
+        .accept        (slv_accept),
+        .acc_src       (item_desc[`ATW_DS_SRC_ID]),
+        .acc_t_local   (item_desc[`ATW_DS_TS_LOCAL]),
+        .acc_t_dom     (item_desc[`ATW_DS_TS_DOM]),
+        .acc_step      (item_desc[`ATW_DS_STEP_EPOCH]),
+        .acc_corr      (item_desc[`ATW_DS_CORR]),
+        .publish       (rly_publish),
+        .pub_dom       (job_dom),
+        .pub_epoch     (job_epoch),
+        .pub_origin    (rly_pub_origin),
+        .pub_corr      (rly_pub_corr),
+        .pub_tlv       (rly_pub_tlv),
+        .pub_ref       (rly_pub_ref),
+        .entry_ts      (rly_ts),
+        .slave_src     (slv_src),
+        .slave_t_local (slv_pend_t_local),
+        .slave_t_dom   (slv_pend_t_dom),
+        .slave_step    (slv_pend_step),
+        .slave_corr    (slv_pend_corr),
+        .context_origin(rly_origin),
+        .context_corr  (rly_corr),
+        .context_tlv   (rly_tlv),
+        .context_ref   (rly_ref)
     );
 
     atw_sync_calc #(

@@ -7,8 +7,7 @@ module atw_sync_relay #(
     parameter NUM_DOMAINS  = 4,
     parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     parameter DOM_INDEX_W  = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1,
-    parameter DP_INDEX_W   = (NUM_DOMAINS * NUM_PORTS > 1) ? $clog2(NUM_DOMAINS * NUM_PORTS) : 1,
-    parameter TLV_W        = 144
+    parameter DP_INDEX_W   = (NUM_DOMAINS * NUM_PORTS > 1) ? $clog2(NUM_DOMAINS * NUM_PORTS) : 1
 ) (
     input wire                             clk,
     input wire                             rst_n,
@@ -25,15 +24,10 @@ module atw_sync_relay #(
     input wire                   cmd_context_clear,
     input wire                   cmd_publish,
     input wire [`ATW_RATE_W-1:0] pub_rate,
-    input wire [ `ATW_WTS_W-1:0] pub_origin,
-    input wire [ `ATW_IVL_W-1:0] pub_corr,
-    input wire [      TLV_W-1:0] pub_tlv,
-    input wire [  `ATW_TS_W-1:0] pub_ref,
     input wire [ DP_INDEX_W-1:0] cmd_dp,
     input wire                   cmd_sync_sent,
     input wire                   cmd_sync_one_step,
     input wire                   cmd_rec_in,
-    input wire [  `ATW_TS_W-1:0] rec_ts,
     input wire                   cmd_fu_sent,
 
     input  wire [DP_INDEX_W-1:0] rd_dp,
@@ -41,15 +35,10 @@ module atw_sync_relay #(
     output wire                  rd_gm,
     output wire [          15:0] rd_seq,
     output wire [           3:0] rd_slot,
-    output wire [ `ATW_TS_W-1:0] rd_ts,
 
     input  wire [DOM_INDEX_W-1:0] rd_dom,
     output wire                   rd_context_ready,
     output wire [`ATW_RATE_W-1:0] rd_rate,
-    output wire [ `ATW_WTS_W-1:0] rd_origin,
-    output wire [ `ATW_IVL_W-1:0] rd_corr,
-    output wire [      TLV_W-1:0] rd_tlv,
-    output wire [  `ATW_TS_W-1:0] rd_ref,
 
     output wire                    sync_pick_valid,
     output wire [ DOM_INDEX_W-1:0] sync_pick_dom,
@@ -68,9 +57,6 @@ module atw_sync_relay #(
     localparam PW = PORT_INDEX_W;
     localparam DIW = DOM_INDEX_W;
     localparam DPW = DP_INDEX_W;
-    localparam TW = `ATW_TS_W;
-    localparam IW = `ATW_IVL_W;
-    localparam WW = `ATW_WTS_W;
     localparam RTW = `ATW_RATE_W;
     localparam PTRW = DPW + 1;
 
@@ -81,50 +67,40 @@ module atw_sync_relay #(
     localparam [1:0] DP_REC_IN = 2'd3;
 
     // Entries per domain and port, index d * NP + p
-    reg [      1:0] dp_state_reg         [0:NDP-1];
-    reg [      1:0] dp_state_next        [0:NDP-1];
-    reg [  NDP-1:0] dp_gm_reg;
-    reg [  NDP-1:0] dp_gm_next;
-    reg [     15:0] dp_seq_reg           [0:NDP-1];
-    reg [     15:0] dp_seq_next          [0:NDP-1];
-    reg [      3:0] dp_slot_reg          [0:NDP-1];
-    reg [      3:0] dp_slot_next         [0:NDP-1];
-    reg [   TW-1:0] dp_ts_reg            [0:NDP-1];
-    reg [   TW-1:0] dp_ts_next           [0:NDP-1];
+    reg [     1:0] dp_state_reg         [0:NDP-1];
+    reg [     1:0] dp_state_next        [0:NDP-1];
+    reg [ NDP-1:0] dp_gm_reg;
+    reg [ NDP-1:0] dp_gm_next;
+    reg [    15:0] dp_seq_reg           [0:NDP-1];
+    reg [    15:0] dp_seq_next          [0:NDP-1];
+    reg [     3:0] dp_slot_reg          [0:NDP-1];
+    reg [     3:0] dp_slot_next         [0:NDP-1];
 
     // Upstream context per domain
-    reg [   ND-1:0] ready_reg;
-    reg [   ND-1:0] ready_next;
-    reg [  RTW-1:0] rate_reg             [ 0:ND-1];
-    reg [  RTW-1:0] rate_next            [ 0:ND-1];
-    reg [   WW-1:0] origin_reg           [ 0:ND-1];
-    reg [   WW-1:0] origin_next          [ 0:ND-1];
-    reg [   IW-1:0] corr_reg             [ 0:ND-1];
-    reg [   IW-1:0] corr_next            [ 0:ND-1];
-    reg [TLV_W-1:0] tlv_reg              [ 0:ND-1];
-    reg [TLV_W-1:0] tlv_next             [ 0:ND-1];
-    reg [   TW-1:0] ref_reg              [ 0:ND-1];
-    reg [   TW-1:0] ref_next             [ 0:ND-1];
+    reg [  ND-1:0] ready_reg;
+    reg [  ND-1:0] ready_next;
+    reg [ RTW-1:0] rate_reg             [ 0:ND-1];
+    reg [ RTW-1:0] rate_next            [ 0:ND-1];
 
     // Work picks and their round-robin pointers
-    reg [ PTRW-1:0] sync_ptr_reg;
-    reg [ PTRW-1:0] sync_ptr_next;
-    reg [ PTRW-1:0] fu_ptr_reg;
-    reg [ PTRW-1:0] fu_ptr_next;
-    reg             sync_pick_valid_reg;
-    reg             sync_pick_valid_next;
-    reg [  DIW-1:0] sync_pick_dom_reg;
-    reg [  DIW-1:0] sync_pick_dom_next;
-    reg [   PW-1:0] sync_pick_port_reg;
-    reg [   PW-1:0] sync_pick_port_next;
-    reg             sync_pick_one_reg;
-    reg             sync_pick_one_next;
-    reg             fu_pick_valid_reg;
-    reg             fu_pick_valid_next;
-    reg [  DIW-1:0] fu_pick_dom_reg;
-    reg [  DIW-1:0] fu_pick_dom_next;
-    reg [   PW-1:0] fu_pick_port_reg;
-    reg [   PW-1:0] fu_pick_port_next;
+    reg [PTRW-1:0] sync_ptr_reg;
+    reg [PTRW-1:0] sync_ptr_next;
+    reg [PTRW-1:0] fu_ptr_reg;
+    reg [PTRW-1:0] fu_ptr_next;
+    reg            sync_pick_valid_reg;
+    reg            sync_pick_valid_next;
+    reg [ DIW-1:0] sync_pick_dom_reg;
+    reg [ DIW-1:0] sync_pick_dom_next;
+    reg [  PW-1:0] sync_pick_port_reg;
+    reg [  PW-1:0] sync_pick_port_next;
+    reg            sync_pick_one_reg;
+    reg            sync_pick_one_next;
+    reg            fu_pick_valid_reg;
+    reg            fu_pick_valid_next;
+    reg [ DIW-1:0] fu_pick_dom_reg;
+    reg [ DIW-1:0] fu_pick_dom_next;
+    reg [  PW-1:0] fu_pick_port_reg;
+    reg [  PW-1:0] fu_pick_port_next;
 
     // Apply commands and resets to the entries
     always @(*) begin : entry_next
@@ -139,7 +115,6 @@ module atw_sync_relay #(
             dp_state_next[k] = dp_state_reg[k];
             dp_seq_next[k]   = dp_seq_reg[k];
             dp_slot_next[k]  = dp_slot_reg[k];
-            dp_ts_next[k]    = dp_ts_reg[k];
         end
 
         for (d = 0; d < ND; d = d + 1) begin
@@ -164,7 +139,6 @@ module atw_sync_relay #(
                     end
                     if (cmd_rec_in) begin
                         dp_state_next[k] = DP_REC_IN;
-                        dp_ts_next[k]    = rec_ts;
                     end
                     if (cmd_fu_sent) begin
                         dp_state_next[k] = DP_IDLE;
@@ -184,23 +158,15 @@ module atw_sync_relay #(
 
         ready_next = ready_reg;
         for (d = 0; d < ND; d = d + 1) begin
-            rate_next[d]   = rate_reg[d];
-            origin_next[d] = origin_reg[d];
-            corr_next[d]   = corr_reg[d];
-            tlv_next[d]    = tlv_reg[d];
-            ref_next[d]    = ref_reg[d];
+            rate_next[d] = rate_reg[d];
 
             if ({{(32 - DIW) {1'b0}}, cmd_dom} == d) begin
                 if (cmd_context_clear) begin
                     ready_next[d] = 1'b0;
                 end
                 if (cmd_publish) begin
-                    ready_next[d]  = 1'b1;
-                    rate_next[d]   = pub_rate;
-                    origin_next[d] = pub_origin;
-                    corr_next[d]   = pub_corr;
-                    tlv_next[d]    = pub_tlv;
-                    ref_next[d]    = pub_ref;
+                    ready_next[d] = 1'b1;
+                    rate_next[d]  = pub_rate;
                 end
             end
 
@@ -321,36 +287,13 @@ module atw_sync_relay #(
         end
     end
 
-    // Datapath without reset, qualified by the state above
-    always @(posedge clk) begin : relay_data
-        integer d;
-        /* verilator lint_off UNUSEDSIGNAL */
-        integer k;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        for (k = 0; k < NDP; k = k + 1) begin
-            dp_ts_reg[k] <= dp_ts_next[k];
-        end
-        for (d = 0; d < ND; d = d + 1) begin
-            origin_reg[d] <= origin_next[d];
-            corr_reg[d]   <= corr_next[d];
-            tlv_reg[d]    <= tlv_next[d];
-            ref_reg[d]    <= ref_next[d];
-        end
-    end
-
     // Read ports
     assign rd_state           = dp_state_reg[rd_dp];
     assign rd_gm              = dp_gm_reg[rd_dp];
     assign rd_seq             = dp_seq_reg[rd_dp];
     assign rd_slot            = dp_slot_reg[rd_dp];
-    assign rd_ts              = dp_ts_reg[rd_dp];
     assign rd_context_ready   = ready_reg[rd_dom];
     assign rd_rate            = rate_reg[rd_dom];
-    assign rd_origin          = origin_reg[rd_dom];
-    assign rd_corr            = corr_reg[rd_dom];
-    assign rd_tlv             = tlv_reg[rd_dom];
-    assign rd_ref             = ref_reg[rd_dom];
 
     assign sync_pick_valid    = sync_pick_valid_reg;
     assign sync_pick_dom      = sync_pick_dom_reg;

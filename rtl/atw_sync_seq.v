@@ -36,6 +36,17 @@ module atw_sync_seq #(
     input  wire [  `ATW_REC_W-1:0] item_rec,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Record store
+    output wire                    st_start,
+    output wire                    st_start_entry,
+    output wire                    st_start_slave,
+    output wire                    st_start_context,
+    output wire [ DOM_INDEX_W-1:0] st_dom,
+    output wire [PORT_INDEX_W-1:0] st_port,
+    input  wire                    st_start_ready,
+    input  wire                    st_loaded,
+    input  wire                    st_rec_ready,
+
     // Slave-side state
     output reg  [  DOM_INDEX_W-1:0] slv_cmd_dom,
     output reg                      slv_accept,
@@ -182,6 +193,7 @@ module atw_sync_seq #(
     localparam [3:0] S_RL_RESID = 4'd12;
     localparam [3:0] S_RL_MUL = 4'd13;
     localparam [3:0] S_RL_POST = 4'd14;
+    localparam [3:0] S_LOAD = 4'd15;
 
     // Relay entry states
     localparam [1:0] DP_SYNC_DUE = 2'd1;
@@ -232,6 +244,19 @@ module atw_sync_seq #(
     wire                     pair_start;
     wire                     relay_start;
     wire                     job_dom_live;
+    wire                     loaded_take;
+    wire                     sync_sel_valid;
+    wire [          DIW-1:0] sync_sel_dom;
+    wire [           PW-1:0] sync_sel_port;
+    wire                     sync_sel_one_step;
+    wire [          DPW-1:0] sync_sel_dp;
+    wire                     start_entry;
+    wire                     start_slave;
+    wire                     start_context;
+    wire                     start_any;
+    wire                     rec_room;
+    reg                      job_one_step_reg;
+    reg                      job_one_step_next;
     wire                     smp_fresh;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [         DOMW-1:0] smp_dom;
@@ -275,8 +300,11 @@ module atw_sync_seq #(
         end
     endfunction
 
+    // Take an item that needs no record at once, others once their records are in
+    assign take = item_valid && item_ready;
+    assign loaded_take = take && (state_reg == S_LOAD);
+
     // Decode the record
-    assign take = item_valid && (state_reg == S_IDLE);
     assign rec_handle = item_rec[`ATW_R_HANDLE];
     assign rec_dom = rec_handle[`ATW_H_DOM];
     assign rec_di = rec_dom[DIW-1:0];
@@ -323,8 +351,33 @@ module atw_sync_seq #(
     assign pair_start = take && item_kind[KIND_DESC] && desc_live && desc_from_slave
         && (((desc_type == `ATW_MSG_SYNC) && desc_newer && !desc_two_step)
             || ((desc_type == `ATW_MSG_FOLLOW_UP) && fu_matches));
-    assign relay_start = take && item_kind[KIND_FU] && fu_pick_valid && (rly_state == DP_REC_IN)
-        && !fu_busy[fu_pick_port] && !rly_gm && rly_context_ready;
+    assign relay_start = loaded_take && item_kind[KIND_FU] && (rly_state == DP_REC_IN)
+        && !fu_busy[job_port_reg] && !rly_gm && rly_context_ready;
+
+    // Records each item kind reads
+    assign start_entry = item_kind[KIND_FU] && fu_pick_valid;
+    assign start_slave = item_kind[KIND_DESC] && desc_live;
+    assign start_context = (item_kind[KIND_FU] && fu_pick_valid && !rly_gm)
+        || (item_kind[KIND_SYNC] && sync_pick_valid && sync_pick_one_step && !rly_gm);
+    assign start_any = start_entry || start_slave || start_context;
+    assign st_start = item_valid && (state_reg == S_IDLE) && start_any && st_start_ready;
+    assign st_start_entry = start_entry;
+    assign st_start_slave = start_slave;
+    assign st_start_context = start_context;
+    assign st_dom = item_kind[KIND_REC] ? rec_di : item_kind[KIND_DESC] ? desc_di
+        : item_kind[KIND_SYNC] ? sync_pick_dom : fu_pick_dom;
+    assign st_port = item_kind[KIND_SYNC] ? sync_pick_port
+        : item_kind[KIND_FU] ? fu_pick_port : item_port;
+
+    // A matching record waits while the entry word of another relay entry is written back
+    assign rec_room = !item_kind[KIND_REC] || !rec_match || st_rec_ready;
+
+    // Sync requests come from the pick, or from the job once its context is in
+    assign sync_sel_valid = (state_reg == S_LOAD) || sync_pick_valid;
+    assign sync_sel_dom = (state_reg == S_LOAD) ? job_dom_reg : sync_pick_dom;
+    assign sync_sel_port = (state_reg == S_LOAD) ? job_port_reg : sync_pick_port;
+    assign sync_sel_one_step = (state_reg == S_LOAD) ? job_one_step_reg : sync_pick_one_step;
+    assign sync_sel_dp = (state_reg == S_LOAD) ? job_dp : sync_pick_dp;
 
     // Read ports follow the item while idle and the job otherwise
     assign slv_rd_dom = (state_reg == S_IDLE) ? desc_di : job_dom_reg;
@@ -414,13 +467,13 @@ module atw_sync_seq #(
         end
 
         // Grandmaster Follow_Up from the domain egress time
-        if (take && item_kind[KIND_FU] && fu_pick_valid && (rly_state == DP_REC_IN)
-            && !fu_busy[fu_pick_port] && rly_gm) begin
-            rly_cmd_dp = fu_pick_dp;
+        if (loaded_take && item_kind[KIND_FU] && (rly_state == DP_REC_IN)
+            && !fu_busy[job_port_reg] && rly_gm) begin
+            rly_cmd_dp = job_dp;
             rly_fu_sent = 1'b1;
             post_fu = 1'b1;
-            post_port = fu_pick_port;
-            post_dom = fu_pick_dom;
+            post_port = job_port_reg;
+            post_dom = job_dom_reg;
             post_corr = {48'd0, rly_ts[`ATW_TS_FRAC]};
             post_body = {
                 {(BW - `ATW_WTS_W) {1'b0}}, rly_ts[`ATW_TS_SEC], 2'b00, rly_ts[`ATW_TS_NS]
@@ -428,25 +481,25 @@ module atw_sync_seq #(
         end
 
         // Sync on a master port
-        if (take && item_kind[KIND_SYNC] && sync_pick_valid && (rly_state == DP_SYNC_DUE)
-            && !sync_busy[sync_pick_port]
-            && (!sync_pick_one_step || rly_gm || rly_context_ready)) begin
-            rly_cmd_dp        = sync_pick_dp;
+        if (take && item_kind[KIND_SYNC] && sync_sel_valid && (rly_state == DP_SYNC_DUE)
+            && !sync_busy[sync_sel_port]
+            && (!sync_sel_one_step || rly_gm || rly_context_ready)) begin
+            rly_cmd_dp        = sync_sel_dp;
             rly_sync_sent     = 1'b1;
-            rly_sync_one_step = sync_pick_one_step;
+            rly_sync_one_step = sync_sel_one_step;
             post_sync         = 1'b1;
-            post_port         = sync_pick_port;
-            post_dom          = sync_pick_dom;
+            post_port         = sync_sel_port;
+            post_dom          = sync_sel_dom;
             post_slot         = rly_slot + 4'd1;
             post_seq          = rly_seq + 16'd1;
             post_corr         = {IW{1'b0}};
             post_body         = {BW{1'b0}};
-            post_one_step     = sync_pick_one_step;
+            post_one_step     = sync_sel_one_step;
 
             // A grandmaster takes the origin at departure, a relay lets the editor add its residence
-            if (sync_pick_one_step && rly_gm) begin
+            if (sync_sel_one_step && rly_gm) begin
                 post_origin_now = 1'b1;
-            end else if (sync_pick_one_step) begin
+            end else if (sync_sel_one_step) begin
                 post_corr = rly_corr;
                 post_body = {rly_tlv, rly_rate, rly_origin};
                 post_ref  = rly_ref;
@@ -493,24 +546,31 @@ module atw_sync_seq #(
 
     // Step through the pair and relay jobs
     always @(*) begin : seq_next
-        state_next     = state_reg;
-        after_mul_next = after_mul_reg;
-        job_dom_next   = job_dom_reg;
-        job_port_next  = job_port_reg;
-        job_epoch_next = job_epoch_reg;
+        state_next        = state_reg;
+        after_mul_next    = after_mul_reg;
+        job_dom_next      = job_dom_reg;
+        job_port_next     = job_port_reg;
+        job_epoch_next    = job_epoch_reg;
+        job_one_step_next = job_one_step_reg;
 
         case (state_reg)
             S_IDLE: begin
+                if (st_start) begin
+                    job_dom_next      = st_dom;
+                    job_port_next     = st_port;
+                    job_epoch_next    = dom_epoch_of(st_dom);
+                    job_one_step_next = sync_pick_one_step;
+                    state_next        = S_LOAD;
+                end
+            end
+            S_LOAD: begin
                 if (pair_start) begin
-                    job_dom_next   = desc_di;
-                    job_port_next  = item_port;
                     job_epoch_next = item_desc[`ATW_DS_DOM_EPOCH];
                     state_next     = S_UP_MUL;
                 end else if (relay_start) begin
-                    job_dom_next   = fu_pick_dom;
-                    job_port_next  = fu_pick_port;
-                    job_epoch_next = dom_epoch_of(fu_pick_dom);
-                    state_next     = S_RL_PARTS;
+                    state_next = S_RL_PARTS;
+                end else if (take || !item_valid) begin
+                    state_next = S_IDLE;
                 end
             end
             S_MUL_WAIT: begin
@@ -564,23 +624,25 @@ module atw_sync_seq #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg     <= S_IDLE;
-            after_mul_reg <= S_IDLE;
-            job_dom_reg   <= {DIW{1'b0}};
-            job_port_reg  <= {PW{1'b0}};
-            job_epoch_reg <= {EW{1'b0}};
-            smp_valid_reg <= 1'b0;
-            count_inc_reg <= {ND * NUM_CNT{1'b0}};
-            irq_event_reg <= {`ATW_IRQ_W{1'b0}};
+            state_reg        <= S_IDLE;
+            after_mul_reg    <= S_IDLE;
+            job_dom_reg      <= {DIW{1'b0}};
+            job_port_reg     <= {PW{1'b0}};
+            job_epoch_reg    <= {EW{1'b0}};
+            job_one_step_reg <= 1'b0;
+            smp_valid_reg    <= 1'b0;
+            count_inc_reg    <= {ND * NUM_CNT{1'b0}};
+            irq_event_reg    <= {`ATW_IRQ_W{1'b0}};
         end else begin
-            state_reg     <= state_next;
-            after_mul_reg <= after_mul_next;
-            job_dom_reg   <= job_dom_next;
-            job_port_reg  <= job_port_next;
-            job_epoch_reg <= job_epoch_next;
-            smp_valid_reg <= smp_valid_next;
-            count_inc_reg <= count_inc_next;
-            irq_event_reg <= irq_event_next;
+            state_reg        <= state_next;
+            after_mul_reg    <= after_mul_next;
+            job_dom_reg      <= job_dom_next;
+            job_port_reg     <= job_port_next;
+            job_epoch_reg    <= job_epoch_next;
+            job_one_step_reg <= job_one_step_next;
+            smp_valid_reg    <= smp_valid_next;
+            count_inc_reg    <= count_inc_next;
+            irq_event_reg    <= irq_event_next;
         end
     end
 
@@ -612,7 +674,8 @@ module atw_sync_seq #(
     assign smp_di = smp_dom[DIW-1:0];
     assign smp_valid = smp_valid_reg && smp_fresh;
     assign smp_data = smp_data_reg;
-    assign item_ready = (state_reg == S_IDLE);
+    assign item_ready = ((state_reg == S_IDLE) && (!item_valid || (!start_any && rec_room)))
+        || ((state_reg == S_LOAD) && st_loaded);
     assign count_inc = count_inc_reg;
     assign irq_event = irq_event_reg;
 

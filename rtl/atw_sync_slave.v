@@ -18,33 +18,22 @@ module atw_sync_slave #(
     input wire [          NUM_DOMAINS*32-1:0] cfg_interval,
     input wire [          NUM_DOMAINS*32-1:0] cfg_timeout,
 
-    input wire [  DOM_INDEX_W-1:0] cmd_dom,
-    input wire                     cmd_accept,
-    input wire                     cmd_fu_match,
-    input wire                     cmd_rx_timeout,
-    input wire                     cmd_pend_expire,
-    input wire                     cmd_gm_tick,
-    input wire [             15:0] acc_seq,
-    input wire [`ATW_PORTID_W-1:0] acc_src,
-    input wire [ PORT_INDEX_W-1:0] acc_port,
-    input wire                     acc_two_step,
-    input wire [    `ATW_TS_W-1:0] acc_t_local,
-    input wire [    `ATW_TS_W-1:0] acc_t_dom,
-    input wire [ `ATW_EPOCH_W-1:0] acc_step,
-    input wire [   `ATW_IVL_W-1:0] acc_corr,
+    input wire [ DOM_INDEX_W-1:0] cmd_dom,
+    input wire                    cmd_accept,
+    input wire                    cmd_fu_match,
+    input wire                    cmd_rx_timeout,
+    input wire                    cmd_pend_expire,
+    input wire                    cmd_gm_tick,
+    input wire [            15:0] acc_seq,
+    input wire [PORT_INDEX_W-1:0] acc_port,
+    input wire                    acc_two_step,
 
-    input  wire [  DOM_INDEX_W-1:0] rd_dom,
-    output wire                     rd_last_valid,
-    output wire [             15:0] rd_last_seq,
-    output wire [`ATW_PORTID_W-1:0] rd_last_src,
-    output wire                     rd_pend_valid,
-    output wire [             15:0] rd_pend_seq,
-    output wire [`ATW_PORTID_W-1:0] rd_pend_src,
-    output wire [ PORT_INDEX_W-1:0] rd_pend_port,
-    output wire [    `ATW_TS_W-1:0] rd_pend_t_local,
-    output wire [    `ATW_TS_W-1:0] rd_pend_t_dom,
-    output wire [ `ATW_EPOCH_W-1:0] rd_pend_step,
-    output wire [   `ATW_IVL_W-1:0] rd_pend_corr,
+    input  wire [ DOM_INDEX_W-1:0] rd_dom,
+    output wire                    rd_last_valid,
+    output wire [            15:0] rd_last_seq,
+    output wire                    rd_pend_valid,
+    output wire [            15:0] rd_pend_seq,
+    output wire [PORT_INDEX_W-1:0] rd_pend_port,
 
     output wire                   timer_any,
     output wire [DOM_INDEX_W-1:0] timer_dom,
@@ -60,10 +49,6 @@ module atw_sync_slave #(
     localparam ND = NUM_DOMAINS;
     localparam PW = PORT_INDEX_W;
     localparam DIW = DOM_INDEX_W;
-    localparam TW = `ATW_TS_W;
-    localparam IW = `ATW_IVL_W;
-    localparam EW = `ATW_EPOCH_W;
-    localparam SW = `ATW_PORTID_W;
 
     // Free-running cycle count
     reg  [   31:0] now_reg;
@@ -72,51 +57,37 @@ module atw_sync_slave #(
     // Last accepted Sync
     reg  [ ND-1:0] last_valid_reg;
     reg  [ ND-1:0] last_valid_next;
-    reg  [   15:0] last_seq_reg     [0:ND-1];
-    reg  [   15:0] last_seq_next    [0:ND-1];
-    reg  [ SW-1:0] last_src_reg     [0:ND-1];
-    reg  [ SW-1:0] last_src_next    [0:ND-1];
+    reg  [   15:0] last_seq_reg    [0:ND-1];
+    reg  [   15:0] last_seq_next   [0:ND-1];
 
-    // Sync waiting for its Follow_Up
+    // Sync waiting for its Follow_Up, always the last accepted one
     reg  [ ND-1:0] pend_valid_reg;
     reg  [ ND-1:0] pend_valid_next;
-    reg  [   15:0] pend_seq_reg     [0:ND-1];
-    reg  [   15:0] pend_seq_next    [0:ND-1];
-    reg  [ SW-1:0] pend_src_reg     [0:ND-1];
-    reg  [ SW-1:0] pend_src_next    [0:ND-1];
-    reg  [ PW-1:0] pend_port_reg    [0:ND-1];
-    reg  [ PW-1:0] pend_port_next   [0:ND-1];
-    reg  [ TW-1:0] pend_t_local_reg [0:ND-1];
-    reg  [ TW-1:0] pend_t_local_next[0:ND-1];
-    reg  [ TW-1:0] pend_t_dom_reg   [0:ND-1];
-    reg  [ TW-1:0] pend_t_dom_next  [0:ND-1];
-    reg  [ EW-1:0] pend_step_reg    [0:ND-1];
-    reg  [ EW-1:0] pend_step_next   [0:ND-1];
-    reg  [ IW-1:0] pend_corr_reg    [0:ND-1];
-    reg  [ IW-1:0] pend_corr_next   [0:ND-1];
+    reg  [ PW-1:0] pend_port_reg   [0:ND-1];
+    reg  [ PW-1:0] pend_port_next  [0:ND-1];
 
     // Timers and role tracking
     reg  [ ND-1:0] pend_due_reg;
     reg  [ ND-1:0] pend_due_next;
-    reg  [   31:0] pend_at_reg      [0:ND-1];
-    reg  [   31:0] pend_at_next     [0:ND-1];
+    reg  [   31:0] pend_at_reg     [0:ND-1];
+    reg  [   31:0] pend_at_next    [0:ND-1];
     reg  [ ND-1:0] rx_armed_reg;
     reg  [ ND-1:0] rx_armed_next;
     reg  [ ND-1:0] rx_due_reg;
     reg  [ ND-1:0] rx_due_next;
-    reg  [   31:0] rx_at_reg        [0:ND-1];
-    reg  [   31:0] rx_at_next       [0:ND-1];
+    reg  [   31:0] rx_at_reg       [0:ND-1];
+    reg  [   31:0] rx_at_next      [0:ND-1];
     reg  [ ND-1:0] gm_prev_reg;
     reg  [ ND-1:0] gm_prev_next;
     reg  [ ND-1:0] gm_due_reg;
     reg  [ ND-1:0] gm_due_next;
-    reg  [   31:0] gm_at_reg        [0:ND-1];
-    reg  [   31:0] gm_at_next       [0:ND-1];
-    wire [   31:0] gm_grid_next     [0:ND-1];
+    reg  [   31:0] gm_at_reg       [0:ND-1];
+    reg  [   31:0] gm_at_next      [0:ND-1];
+    wire [   31:0] gm_grid_next    [0:ND-1];
     reg  [ ND-1:0] slave_seen_reg;
     reg  [ ND-1:0] slave_seen_next;
-    reg  [ PW-1:0] slave_prev_reg   [0:ND-1];
-    reg  [ PW-1:0] slave_prev_next  [0:ND-1];
+    reg  [ PW-1:0] slave_prev_reg  [0:ND-1];
+    reg  [ PW-1:0] slave_prev_next [0:ND-1];
     reg  [ ND-1:0] sync_loss_reg;
     reg  [ ND-1:0] sync_loss_next;
 
@@ -152,19 +123,12 @@ module atw_sync_slave #(
         slave_seen_next = slave_valid & ~is_gm;
         sync_loss_next  = sync_loss_reg;
         for (d = 0; d < ND; d = d + 1) begin
-            last_seq_next[d]     = last_seq_reg[d];
-            last_src_next[d]     = last_src_reg[d];
-            pend_seq_next[d]     = pend_seq_reg[d];
-            pend_src_next[d]     = pend_src_reg[d];
-            pend_port_next[d]    = pend_port_reg[d];
-            pend_t_local_next[d] = pend_t_local_reg[d];
-            pend_t_dom_next[d]   = pend_t_dom_reg[d];
-            pend_step_next[d]    = pend_step_reg[d];
-            pend_corr_next[d]    = pend_corr_reg[d];
-            pend_at_next[d]      = pend_at_reg[d];
-            rx_at_next[d]        = rx_at_reg[d];
-            gm_at_next[d]        = gm_at_reg[d];
-            slave_prev_next[d]   = slave_port[d*PW+:PW];
+            last_seq_next[d]   = last_seq_reg[d];
+            pend_port_next[d]  = pend_port_reg[d];
+            pend_at_next[d]    = pend_at_reg[d];
+            rx_at_next[d]      = rx_at_reg[d];
+            gm_at_next[d]      = gm_at_reg[d];
+            slave_prev_next[d] = slave_port[d*PW+:PW];
 
             // Track the grandmaster role and the slave port
             if (is_gm[d] && !gm_prev_reg[d]) begin
@@ -181,21 +145,14 @@ module atw_sync_slave #(
             if ({{(32 - DIW) {1'b0}}, cmd_dom} == d) begin
                 // Accept a Sync, replacing any pending one
                 if (cmd_accept) begin
-                    last_valid_next[d]   = 1'b1;
-                    last_seq_next[d]     = acc_seq;
-                    last_src_next[d]     = acc_src;
-                    pend_valid_next[d]   = acc_two_step;
-                    pend_seq_next[d]     = acc_seq;
-                    pend_src_next[d]     = acc_src;
-                    pend_port_next[d]    = acc_port;
-                    pend_t_local_next[d] = acc_t_local;
-                    pend_t_dom_next[d]   = acc_t_dom;
-                    pend_step_next[d]    = acc_step;
-                    pend_corr_next[d]    = acc_corr;
-                    pend_at_next[d]      = now_reg + cfg_interval[d*32+:32];
-                    rx_armed_next[d]     = 1'b1;
-                    rx_at_next[d]        = now_reg + cfg_timeout[d*32+:32];
-                    sync_loss_next[d]    = 1'b0;
+                    last_valid_next[d] = 1'b1;
+                    last_seq_next[d]   = acc_seq;
+                    pend_valid_next[d] = acc_two_step;
+                    pend_port_next[d]  = acc_port;
+                    pend_at_next[d]    = now_reg + cfg_interval[d*32+:32];
+                    rx_armed_next[d]   = 1'b1;
+                    rx_at_next[d]      = now_reg + cfg_timeout[d*32+:32];
+                    sync_loss_next[d]  = 1'b0;
                 end
 
                 // Pair or expire the pending Sync
@@ -286,21 +243,6 @@ module atw_sync_slave #(
         end
     end
 
-    // Datapath without reset, qualified by the valid bits above
-    always @(posedge clk) begin : slave_data
-        integer d;
-
-        for (d = 0; d < ND; d = d + 1) begin
-            last_src_reg[d]     <= last_src_next[d];
-            pend_seq_reg[d]     <= pend_seq_next[d];
-            pend_src_reg[d]     <= pend_src_next[d];
-            pend_t_local_reg[d] <= pend_t_local_next[d];
-            pend_t_dom_reg[d]   <= pend_t_dom_next[d];
-            pend_step_reg[d]    <= pend_step_next[d];
-            pend_corr_reg[d]    <= pend_corr_next[d];
-        end
-    end
-
     // Pick the lowest domain with a due timer
     assign gm_due_live = gm_due_reg & is_gm;
     assign timer_due   = rx_due_reg | pend_due_reg | gm_due_live;
@@ -314,26 +256,20 @@ module atw_sync_slave #(
         .index  (timer_dom_value)
     );
 
-    assign timer_any       = timer_any_value;
-    assign timer_dom       = timer_dom_value;
-    assign timer_rx        = rx_due_reg[timer_dom_value];
-    assign timer_pend      = pend_due_reg[timer_dom_value];
+    assign timer_any     = timer_any_value;
+    assign timer_dom     = timer_dom_value;
+    assign timer_rx      = rx_due_reg[timer_dom_value];
+    assign timer_pend    = pend_due_reg[timer_dom_value];
 
     // Read port
-    assign rd_last_valid   = last_valid_reg[rd_dom];
-    assign rd_last_seq     = last_seq_reg[rd_dom];
-    assign rd_last_src     = last_src_reg[rd_dom];
-    assign rd_pend_valid   = pend_valid_reg[rd_dom];
-    assign rd_pend_seq     = pend_seq_reg[rd_dom];
-    assign rd_pend_src     = pend_src_reg[rd_dom];
-    assign rd_pend_port    = pend_port_reg[rd_dom];
-    assign rd_pend_t_local = pend_t_local_reg[rd_dom];
-    assign rd_pend_t_dom   = pend_t_dom_reg[rd_dom];
-    assign rd_pend_step    = pend_step_reg[rd_dom];
-    assign rd_pend_corr    = pend_corr_reg[rd_dom];
+    assign rd_last_valid = last_valid_reg[rd_dom];
+    assign rd_last_seq   = last_seq_reg[rd_dom];
+    assign rd_pend_valid = pend_valid_reg[rd_dom];
+    assign rd_pend_seq   = last_seq_reg[rd_dom];
+    assign rd_pend_port  = pend_port_reg[rd_dom];
 
-    assign sync_loss       = sync_loss_reg;
-    assign last_valid      = last_valid_reg;
+    assign sync_loss     = sync_loss_reg;
+    assign last_valid    = last_valid_reg;
 
     genvar g;
     generate

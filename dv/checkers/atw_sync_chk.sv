@@ -53,7 +53,7 @@ module atw_sync_chk #(
     assert property ((rec_ready & ~rec_valid) == '0)
         else $error("atw_sync: record popped while not valid");
     // Longest job J, five front end classes, and the waits they give
-    localparam JOB_MAX = 3 * NUM_PORTS + 30;
+    localparam JOB_MAX = 3 * NUM_PORTS + 38;
     localparam NUM_CLASSES = 5;
     localparam DESC_READ = 24;
     localparam WORK_WAIT_MAX = NUM_CLASSES * JOB_MAX + DESC_READ;
@@ -277,4 +277,187 @@ bind atw_sync atw_sync_chk #(
     .item_ready    (item_ready),
     .item_kind     (item_kind),
     .work_req      (work_req)
+);
+
+// Record store checker
+module atw_sync_store_chk #(
+    parameter NUM_PORTS    = 4,
+    parameter NUM_DOMAINS  = 4,
+    parameter PORT_INDEX_W = 2,
+    parameter DOM_INDEX_W  = 2
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [NUM_PORTS-1:0]                port_rst,
+    input logic [NUM_DOMAINS-1:0]              dom_rst,
+    input logic                                start,
+    input logic                                start_entry,
+    input logic                                start_slave,
+    input logic                                start_context,
+    input logic [DOM_INDEX_W-1:0]              start_dom,
+    input logic [PORT_INDEX_W-1:0]             start_port,
+    input logic                                loaded,
+    input logic                                rec_write,
+    input logic [DOM_INDEX_W-1:0]              rec_dom,
+    input logic [PORT_INDEX_W-1:0]             rec_port,
+    input logic                                accept,
+    input logic                                publish,
+    input logic [DOM_INDEX_W-1:0]              pub_dom,
+    input logic                                read_issue,
+    input logic                                write_issue,
+    input logic [6:0]                          dirty,
+    input logic [NUM_DOMAINS*NUM_PORTS-1:0]    entry_valid,
+    input logic [NUM_DOMAINS-1:0]              slave_valid,
+    input logic [NUM_DOMAINS-1:0]              context_valid,
+    input logic [DOM_INDEX_W-1:0]              slave_dom,
+    input logic [DOM_INDEX_W-1:0]              context_dom,
+    input logic [`ATW_TS_W-1:0]                entry_ts,
+    input logic [`ATW_PORTID_W-1:0]            slave_src,
+    input logic [`ATW_TS_W-1:0]                slave_t_local,
+    input logic [`ATW_IVL_W-1:0]               slave_corr,
+    input logic [`ATW_WTS_W-1:0]               context_origin,
+    input logic [`ATW_IVL_W-1:0]               context_corr,
+    input logic [`ATW_TS_W-1:0]                context_ref
+);
+
+    localparam NP = NUM_PORTS;
+    localparam ND = NUM_DOMAINS;
+    localparam NDP = NUM_DOMAINS * NUM_PORTS;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    default disable iff (!rst_n);
+
+    // A read never meets a write-back, so memory is never older than a read needs
+    assert property (read_issue |-> (dirty == '0) && !write_issue)
+        else $error("atw_sync_store: record read issued with a write-back due");
+
+    // Core reset leaves every record invalid
+    assert property ($rose(rst_n) |-> (entry_valid == '0) && (slave_valid == '0) && (context_valid == '0))
+        else $error("atw_sync_store: a record is valid after core reset");
+
+    // A reset of the record's port or domain clears its valid bit
+    genvar d;
+    genvar p;
+    generate
+        for (d = 0; d < ND; d = d + 1) begin : g_dom
+            assert property (dom_rst[d] |=> !slave_valid[d] && !context_valid[d])
+                else $error("atw_sync_store: domain %0d record valid after its reset", d);
+            for (p = 0; p < NP; p = p + 1) begin : g_port
+                assert property ((port_rst[p] || dom_rst[d]) |=> !entry_valid[d*NP+p])
+                    else $error("atw_sync_store: entry of domain %0d port %0d valid after reset", d, p);
+            end
+        end
+    endgenerate
+
+    // Track each record from the resets and the job writes alone: a record reset
+    // since its last job write must read as its reset value, bypass included
+    logic [NDP-1:0] entry_cleared;
+    logic [ND-1:0]  slave_cleared;
+    logic [ND-1:0]  context_cleared;
+    logic           load_open;
+    logic           load_entry;
+    logic           load_slave;
+    logic           load_context;
+    logic [31:0]    load_dom;
+    logic [31:0]    load_port;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            entry_cleared   <= '1;
+            slave_cleared   <= '1;
+            context_cleared <= '1;
+            load_open       <= 1'b0;
+        end else begin
+            if (rec_write) entry_cleared[int'(rec_dom) * NP + int'(rec_port)] <= 1'b0;
+            if (accept) slave_cleared[slave_dom] <= 1'b0;
+            if (publish) context_cleared[pub_dom] <= 1'b0;
+            for (int i = 0; i < ND; i++) begin
+                if (dom_rst[i]) begin
+                    slave_cleared[i]   <= 1'b1;
+                    context_cleared[i] <= 1'b1;
+                end
+                for (int j = 0; j < NP; j++) begin
+                    if (dom_rst[i] || port_rst[j]) entry_cleared[i*NP+j] <= 1'b1;
+                end
+            end
+            if (start) begin
+                load_open    <= 1'b1;
+                load_entry   <= start_entry;
+                load_slave   <= start_slave;
+                load_context <= start_context;
+                load_dom     <= 32'(start_dom);
+                load_port    <= 32'(start_port);
+            end else if (loaded) begin
+                load_open <= 1'b0;
+            end
+        end
+    end
+
+    logic entry_zero_due   /*verilator public_flat_rd*/;
+    logic slave_zero_due   /*verilator public_flat_rd*/;
+    logic context_zero_due /*verilator public_flat_rd*/;
+    logic entry_zero       /*verilator public_flat_rd*/;
+    logic slave_zero       /*verilator public_flat_rd*/;
+    logic context_zero     /*verilator public_flat_rd*/;
+
+    assign entry_zero_due   = load_open && loaded && load_entry && entry_cleared[load_dom * NP + load_port];
+    assign slave_zero_due   = load_open && loaded && load_slave && slave_cleared[load_dom];
+    assign context_zero_due = load_open && loaded && load_context && context_cleared[load_dom];
+    assign entry_zero       = entry_ts == '0;
+    assign slave_zero       = (slave_src == '0) && (slave_t_local == '0) && (slave_corr == '0);
+    assign context_zero     = (context_origin == '0) && (context_corr == '0) && (context_ref == '0);
+
+    assert property (entry_zero_due |-> entry_zero)
+        else $error("atw_sync_store: relay entry reset since its last write did not read as zero");
+    assert property (slave_zero_due |-> slave_zero)
+        else $error("atw_sync_store: slave record reset since its last write did not read as zero");
+    assert property (context_zero_due |-> context_zero)
+        else $error("atw_sync_store: upstream context reset since its last write did not read as zero");
+
+    // A whole-record write never replaces a record whose write-back is still due
+    assert property (publish |-> (dirty[6:4] == '0) || (context_dom == pub_dom))
+        else $error("atw_sync_store: context published over a pending write-back");
+
+endmodule
+
+bind atw_sync_store atw_sync_store_chk #(
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_DOMAINS (NUM_DOMAINS),
+    .PORT_INDEX_W(PORT_INDEX_W),
+    .DOM_INDEX_W (DOM_INDEX_W)
+) u_atw_sync_store_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_rst      (port_rst),
+    .dom_rst       (dom_rst),
+    .start         (start),
+    .start_entry   (start_entry),
+    .start_slave   (start_slave),
+    .start_context (start_context),
+    .start_dom     (start_dom),
+    .start_port    (start_port),
+    .loaded        (loaded),
+    .rec_write     (rec_write),
+    .rec_dom       (rec_dom),
+    .rec_port      (rec_port),
+    .accept        (accept),
+    .publish       (publish),
+    .pub_dom       (pub_dom),
+    .read_issue    (read_issue),
+    .write_issue   (write_issue),
+    .dirty         (dirty_reg),
+    .entry_valid   (entry_valid_reg),
+    .slave_valid   (slave_valid_reg),
+    .context_valid (context_valid_reg),
+    .slave_dom     (slave_dom_reg),
+    .context_dom   (context_dom_reg),
+    .entry_ts      (entry_ts),
+    .slave_src     (slave_src),
+    .slave_t_local (slave_t_local),
+    .slave_corr    (slave_corr),
+    .context_origin(context_origin),
+    .context_corr  (context_corr),
+    .context_ref   (context_ref)
 );

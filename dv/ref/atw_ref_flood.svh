@@ -1,9 +1,14 @@
   // Sync engine service bounds at the top level
 
-  // Longest job, J = 3 x NUM_PORTS + 30
+  // Longest job, J = 3 x NUM_PORTS + 38
   function automatic longint atw_sync_job(int num_ports);
-    return longint'(3 * num_ports + 30);
+    return longint'(3 * num_ports + 38);
   endfunction
+
+  // An item that reads records is taken at most 8 cycles after the engine
+  // is free: 3 cycles for the write-back of the previous job, then 4 words
+  // read and 1 cycle to capture the last
+  localparam longint ATW_SYNC_LOAD = 8;
 
   // A requesting work source is taken within C x J, with C = 5 classes
   function automatic longint atw_sync_source_wait(int num_ports);
@@ -61,11 +66,11 @@
   endfunction
 
   // Relayed two-step Sync, from the push of the upstream Sync descriptor:
-  // pop, the one-cycle job that posts the relay, the Sync generation entry
-  // and the one-cycle Sync request job
+  // pop, the record load and one-cycle job that posts the relay, the Sync
+  // generation entry and the Sync request job with its load
   function automatic longint atw_relay_sync_bound(int num_ports, int num_domains, longint egress);
-    return atw_sync_pop_wait(num_ports) + 1 + atw_sync_entry_wait(num_ports, num_domains) + 1 +
-           egress;
+    return atw_sync_pop_wait(num_ports) + ATW_SYNC_LOAD + 1 +
+           atw_sync_entry_wait(num_ports, num_domains) + ATW_SYNC_LOAD + 1 + egress;
   endfunction
 
   // Relayed Follow_Up, from the later of the upstream Follow_Up push and the
@@ -96,10 +101,10 @@
   endfunction
 
   // Sync receipt timeout after the push of the last accepted Sync: the
-  // timer restarts when the descriptor is taken and fires when the timer
-  // source is served
+  // timer restarts when the descriptor is taken after its record load and
+  // fires when the timer source is served
   function automatic longint atw_receipt_timeout_late(int num_ports);
-    return atw_sync_pop_wait(num_ports) + 1 + atw_sync_source_wait(num_ports) + 1;
+    return atw_sync_pop_wait(num_ports) + ATW_SYNC_LOAD + 1 + atw_sync_source_wait(num_ports) + 1;
   endfunction
 
   // Announce queued after its interval, from the BMCA transmit rule

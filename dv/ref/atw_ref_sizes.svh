@@ -20,12 +20,12 @@
 
   // Longest wait of a port's queued descriptor for its engine's read grant, in
   // cycles. The pdelay engine turns its three classes in R = 3 + 24 cycles,
-  // the sync engine its five in R = 5 x (3 x NUM_PORTS + 30) + 24, and the BMCA
+  // the sync engine its five in R = 5 x (3 x NUM_PORTS + 38) + 24, and the BMCA
   // reads a descriptor every 6 + 17 cycles at most.
   function automatic longint atw_class_pop_bound(int class_index, int num_ports);
     case (class_index)
       `ATW_CLASS_PDELAY: return longint'(num_ports) * 27;
-      `ATW_CLASS_SYNC: return longint'(num_ports) * (5 * longint'(3 * num_ports + 30) + 24);
+      `ATW_CLASS_SYNC: return longint'(num_ports) * (5 * longint'(3 * num_ports + 38) + 24);
       default: return longint'(num_ports) * 23;
     endcase
   endfunction
@@ -66,7 +66,7 @@
     case (class_index)
       `ATW_CLASS_PDELAY: return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + 1;
       `ATW_CLASS_SYNC:
-      return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + longint'(3 * num_ports + 30);
+      return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + longint'(3 * num_ports + 38);
       default: return longint'(depth) * atw_class_pop_bound(class_index, num_ports) + 2 * `ATW_DA_WORDS + 1;
     endcase
   endfunction

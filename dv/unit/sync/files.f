@@ -9,6 +9,9 @@ rtl/atw_tx_stage.v
 rtl/atw_interval_step.v
 rtl/atw_sync_slave.v
 rtl/atw_sync_relay.v
+rtl/atw_sync_store.v
+rtl/atw_ram_1p.v
+dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v
 rtl/atw_sync_regs.v
 rtl/atw_sync_offset.v
 dv/checkers/atw_eng_front_chk.sv
