@@ -153,6 +153,19 @@ module atw_sync_store #(
     wire                 context_read;
     wire [NUM_SLOTS-1:0] start_plan;
     wire                 capture_live;
+    wire                 entry_dirty;
+    wire                 slave_dirty;
+    wire                 context_dirty;
+    wire [       EW-1:0] port_epoch_held;
+    wire [       EW-1:0] entry_dom_epoch_held;
+    wire [       EW-1:0] slave_epoch_held;
+    wire [       EW-1:0] context_epoch_held;
+    wire                 entry_current;
+    wire                 slave_current;
+    wire                 context_current;
+    reg                  entry_left;
+    reg                  slave_left;
+    reg                  context_left;
     wire                 entry_pending;
     wire                 slave_pending;
     wire                 context_pending;
@@ -306,21 +319,24 @@ module atw_sync_store #(
         ? (slave_valid_reg[slave_dom_reg] && dom_live[slave_dom_reg])
         : (entry_valid_reg[held_index] && entry_live[held_index]);
 
+    // Epochs the held records' jobs read at their start, still current
+    assign entry_current = (entry_port_epoch_reg == port_epoch_held)
+        && (entry_dom_epoch_reg == entry_dom_epoch_held);
+    assign slave_current = slave_epoch_reg == slave_epoch_held;
+    assign context_current = context_epoch_reg == context_epoch_held;
+    assign port_epoch_held = port_epoch_of(entry_port_reg);
+    assign entry_dom_epoch_held = dom_epoch_of(entry_dom_reg);
+    assign slave_epoch_held = dom_epoch_of(slave_dom_reg);
+    assign context_epoch_held = dom_epoch_of(context_dom_reg);
+    assign entry_dirty = dirty_reg[SLOT_ENTRY];
+    assign slave_dirty = dirty_reg[SLOT_CONTEXT-1:SLOT_SLAVE] != {RECORD_WORDS{1'b0}};
+    assign context_dirty = dirty_reg[NUM_SLOTS-1:SLOT_CONTEXT] != {RECORD_WORDS{1'b0}};
+
     // A held record is current while its valid bit is set or its write-back
     // is still due from a job whose epochs have not moved
-    assign entry_pending = dirty_reg[SLOT_ENTRY] && (entry_port_epoch_reg == port_epoch_of(
-        entry_port_reg
-    )) && (entry_dom_epoch_reg == dom_epoch_of(
-        entry_dom_reg
-    ));
-    assign slave_pending = (dirty_reg[SLOT_CONTEXT-1:SLOT_SLAVE] != {RECORD_WORDS{1'b0}})
-        && (slave_epoch_reg == dom_epoch_of(
-        slave_dom_reg
-    ));
-    assign context_pending = (dirty_reg[NUM_SLOTS-1:SLOT_CONTEXT] != {RECORD_WORDS{1'b0}})
-        && (context_epoch_reg == dom_epoch_of(
-        context_dom_reg
-    ));
+    assign entry_pending = entry_dirty && entry_current;
+    assign slave_pending = slave_dirty && slave_current;
+    assign context_pending = context_dirty && context_current;
     assign entry_keep = (entry_valid_reg[start_index] || entry_pending) && entry_live[start_index];
     assign slave_keep = (slave_valid_reg[start_dom] || slave_pending) && dom_live[start_dom];
     assign context_keep = (context_valid_reg[start_dom] || context_pending) && dom_live[start_dom];
@@ -427,31 +443,20 @@ module atw_sync_store #(
 
     // A record turns valid with its last write-back, if no reset came since its job started
     always @(*) begin : valid_next
-        reg [NUM_SLOTS-1:0] left;
-
-        left               = dirty_next;
+        entry_left         = dirty_next[SLOT_ENTRY];
+        slave_left         = dirty_next[SLOT_CONTEXT-1:SLOT_SLAVE] != {RECORD_WORDS{1'b0}};
+        context_left       = dirty_next[NUM_SLOTS-1:SLOT_CONTEXT] != {RECORD_WORDS{1'b0}};
         entry_valid_next   = entry_valid_reg;
         slave_valid_next   = slave_valid_reg;
         context_valid_next = context_valid_reg;
 
-        if (write_issue && (write_slot == SLOT_ENTRY) && !left[SLOT_ENTRY]
-            && (entry_port_epoch_reg == port_epoch_of(
-                entry_port_reg
-            )) && (entry_dom_epoch_reg == dom_epoch_of(
-                entry_dom_reg
-            ))) begin
+        if (write_issue && (write_slot == SLOT_ENTRY) && !entry_left && entry_current) begin
             entry_valid_next[held_index] = 1'b1;
         end
-        if (write_issue && (write_slot == SLOT_CONTEXT - 1) && (left[SLOT_CONTEXT-1:SLOT_SLAVE] == {RECORD_WORDS{1'b0}})
-            && (slave_epoch_reg == dom_epoch_of(
-                slave_dom_reg
-            ))) begin
+        if (write_issue && (write_slot == SLOT_CONTEXT - 1) && !slave_left && slave_current) begin
             slave_valid_next[slave_dom_reg] = 1'b1;
         end
-        if (write_issue && (write_slot == NUM_SLOTS - 1) && (left[NUM_SLOTS-1:SLOT_CONTEXT] == {RECORD_WORDS{1'b0}})
-            && (context_epoch_reg == dom_epoch_of(
-                context_dom_reg
-            ))) begin
+        if (write_issue && (write_slot == NUM_SLOTS - 1) && !context_left && context_current) begin
             context_valid_next[context_dom_reg] = 1'b1;
         end
 

@@ -416,6 +416,49 @@ module atw_sync_store_chk #(
     assert property (context_zero_due |-> context_zero)
         else $error("atw_sync_store: upstream context reset since its last write did not read as zero");
 
+    // A valid bit rises only for a record whose port and domain were not reset
+    // since the job that wrote it started
+    logic [NDP-1:0] entry_reset_seen;
+    logic [ND-1:0]  slave_reset_seen;
+    logic [ND-1:0]  context_reset_seen;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            entry_reset_seen   <= '0;
+            slave_reset_seen   <= '0;
+            context_reset_seen <= '0;
+        end else begin
+            if (start && start_entry) entry_reset_seen[int'(start_dom) * NP + int'(start_port)] <= 1'b0;
+            if (start && start_slave) slave_reset_seen[start_dom] <= 1'b0;
+            if (start && start_context) context_reset_seen[start_dom] <= 1'b0;
+            if (rec_write) entry_reset_seen[int'(rec_dom) * NP + int'(rec_port)] <= 1'b0;
+            if (publish) context_reset_seen[pub_dom] <= 1'b0;
+            for (int i = 0; i < ND; i++) begin
+                if (dom_rst[i]) begin
+                    slave_reset_seen[i]   <= 1'b1;
+                    context_reset_seen[i] <= 1'b1;
+                end
+                for (int j = 0; j < NP; j++) begin
+                    if (dom_rst[i] || port_rst[j]) entry_reset_seen[i*NP+j] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    generate
+        for (d = 0; d < ND; d = d + 1) begin : g_dom_set
+            assert property ($rose(slave_valid[d]) |-> !$past(slave_reset_seen[d]))
+                else $error("atw_sync_store: domain %0d slave record set valid by a job older than its reset", d);
+            assert property ($rose(context_valid[d]) |-> !$past(context_reset_seen[d]))
+                else $error("atw_sync_store: domain %0d context set valid by a job older than its reset", d);
+            for (p = 0; p < NP; p = p + 1) begin : g_port_set
+                assert property ($rose(entry_valid[d*NP+p]) |-> !$past(entry_reset_seen[d*NP+p]))
+                    else $error("atw_sync_store: entry of domain %0d port %0d set valid by a job older than its reset",
+                                d, p);
+            end
+        end
+    endgenerate
+
     // A whole-record write never replaces a record whose write-back is still due
     assert property (publish |-> (dirty[6:4] == '0) || (context_dom == pub_dom))
         else $error("atw_sync_store: context published over a pending write-back");

@@ -27,6 +27,8 @@ module tb_sync;
 
   logic clk = 0;
   logic rst_n = 0;
+  logic [ND-1:0] dom_rst = '0;
+  logic [ND*`ATW_EPOCH_W-1:0] dom_epoch = '0;
   longint cycle = 0;
   int errors = 0;
 
@@ -86,8 +88,8 @@ module tb_sync;
       .rst_n            (rst_n),
       .port_rst         ('0),
       .port_epoch       ('0),
-      .dom_rst          ('0),
-      .dom_epoch        ('0),
+      .dom_rst          (dom_rst),
+      .dom_epoch        (dom_epoch),
       .reg_valid        (reg_valid),
       .reg_write        (reg_write),
       .reg_addr         (reg_addr),
@@ -191,6 +193,7 @@ module tb_sync;
     flags[`ATW_FLAG_TWO_STEP] = two_step;
     word[`ATW_DS_TYPE] = msg_type;
     word[`ATW_DS_DOM] = 2'(dom);
+    word[`ATW_DS_DOM_EPOCH] = dom_epoch[dom*`ATW_EPOCH_W+:`ATW_EPOCH_W];
     word[`ATW_DS_SEQ] = seq;
     word[`ATW_DS_FLAGS] = flags;
     word[`ATW_DS_CORR] = corr;
@@ -648,6 +651,43 @@ module tb_sync;
           error($sformatf("LAST_SEQ %h after a Sync %0d of another port epoch, expected valid %0d", last, seq + 3,
                           seq + 1));
         end
+      end
+
+      // Reset domain 0 in the cycle after a one-step Sync is accepted, while
+      // its slave record is still being written back and its pair runs
+      begin
+        logic [31:0] last;
+        int samples_before;
+        int waited;
+        $display("tb_sync: domain 0 reset inside the pair job of one-step Sync %0d", seq + 4);
+        samples_before = samples;
+        upstream_sync(seq + 16'd4, 0);
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!dut.u_store.accept && waited < 2000);
+        if (waited >= 2000) error("one-step Sync was not accepted");
+        @(posedge clk);
+        dom_rst[0] <= 1'b1;
+        @(posedge clk);
+        dom_rst[0] <= 1'b0;
+        dom_epoch[0+:`ATW_EPOCH_W] <= dom_epoch[0+:`ATW_EPOCH_W] + 1'b1;
+        repeat (500) @(posedge clk);
+        if (samples != samples_before) error("the pair cut by the domain reset sent a sample");
+        if (dut.u_store.slave_valid_reg[0]) error("slave record of domain 0 valid after the reset in its job");
+        reg_read_word(sync_reg(0, 'h48), last);
+        if (last[16]) error($sformatf("LAST_SEQ %h valid after the domain reset", last));
+
+        // The same sequenceId is accepted again and its pair completes
+        upstream_sync(seq + 16'd4, 0);
+        repeat (500) @(posedge clk);
+        if (samples != samples_before + 1) error("no sample from the Sync after the domain reset");
+        reg_read_word(sync_reg(0, 'h48), last);
+        if (last[16:0] != {1'b1, seq + 16'd4}) begin
+          error($sformatf("LAST_SEQ %h after the domain reset, expected valid %0d", last, seq + 4));
+        end
+        if (!dut.u_store.slave_valid_reg[0]) error("slave record of domain 0 not valid after its next Sync");
       end
     end
 
