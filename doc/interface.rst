@@ -1003,9 +1003,9 @@ no search over all domains and ports and no deadline compare shares a cycle
 with the job that uses it.
 
 The descriptor stores take every frame at one beat per cycle whatever the
-engine does, so every port keeps line rate. The longer *R* changes only the
-descriptor rate above which the sync class can drop, and the Sync and
-Follow_Up rates of the tests are far below it.
+engine does, so every port keeps line rate. *R* sets only the descriptor rate
+that the sync class takes without a drop, four descriptors in every 4,388
+cycles (55 us) on each port of a 4-port build.
 
 Records
 """""""

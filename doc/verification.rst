@@ -235,6 +235,15 @@ TX body memory           Bound checker ``atw_tx_store_chk``: no write reaches
                          never both, and the body flag of a waiting
                          request to be clear exactly for Pdelay_Req and a
                          two-step Sync
+Sync records             Bound checker ``atw_sync_store_chk``
+                         (dv/checkers/atw_sync_chk.sv): no record word is
+                         read while a write-back is due, core reset and the
+                         record's port or domain reset clear its valid bit,
+                         a valid bit rises only for a record whose job
+                         started after the last reset of its port and
+                         domain, and a record reset since its last job write
+                         reads as zero when a job loads it, from memory or
+                         from the working register
 PathTrace store          Bound checker ``atw_trace_chk``: a slot named by a
                          posted Announce request, or by a builder from the
                          take to its release, is never granted to a parser
@@ -532,8 +541,8 @@ Class    Longest wait of a descriptor    2 ports      8 ports      Frames of one
 ======== =============================== ============ ============ ==========================
 pdelay   NUM_PORTS x 27                  54 cycles    216 cycles   2 and 5, so overflow is
                                                                    allowed at 8 ports
-sync     NUM_PORTS x (5 x (3 x NUM_PORTS 408 cycles   2352 cycles  8 and 44, so overflow is
-         + 30) + 24)                                               allowed
+sync     NUM_PORTS x (5 x (3 x NUM_PORTS 488 cycles   2672 cycles  10 and 50, so overflow is
+         + 38) + 24)                                               allowed
 announce NUM_PORTS x 23                  46 cycles    184 cycles   1 and 4
 ======== =============================== ============ ============ ==========================
 
@@ -808,7 +817,11 @@ stay zero. The sequence rules are then checked on the slave port. A Sync that
 repeats the last accepted sequenceId must move ``DISCARD_STALE`` by one, a
 Follow_Up whose sequenceId is not that of the pending Sync must move
 ``FU_NO_MATCH`` by one, and a Sync whose descriptor carries another port epoch
-must leave ``LAST_SEQ`` unchanged. The engine and front end checkers are bound in, so the job length
+must leave ``LAST_SEQ`` unchanged. Last, domain 0 is reset in the cycle after
+a one-step Sync is accepted, while its slave record is still being written
+back and its pair runs. The pair must send no sample, the slave record must stay
+invalid, ``LAST_SEQ`` must read invalid, and a Sync with the same sequenceId
+must then be accepted and give a sample. The engine and front end checkers are bound in, so the job length
 and the service bound of the interface specification are checked in every
 cycle of the flood. The descriptor stores of the ports are modelled by
 dv/env/atw_desc_bfm.sv, which answers a request, holds the read port of a port
