@@ -15,6 +15,9 @@ module tb_sync;
   localparam int UPSTREAM_EVERY = 2500;
   localparam int ROUNDS = 60;
   localparam int WATCHDOG = 400_000;
+  localparam int DEADLINE_TIMEOUT = 1000;
+  localparam int DEADLINE_LEAD = 20;
+  localparam int DEADLINE_ATTEMPTS = 40;
   localparam logic [79:0] UPSTREAM_ID = 80'h00_1B_19_FF_FE_00_00_A0_0001;
   localparam atw_ivl_t TOLERANCE = 1;
 
@@ -28,6 +31,9 @@ module tb_sync;
   logic clk = 0;
   logic rst_n = 0;
   logic [ND-1:0] dom_rst = '0;
+  bit deadline_phase = 0;
+  int deadline_timeouts = 0;
+  logic [31:0] last_accept_now = '0;
   logic [ND*`ATW_EPOCH_W-1:0] dom_epoch = '0;
   longint cycle = 0;
   int errors = 0;
@@ -305,6 +311,13 @@ module tb_sync;
       if (rst_n && fu_valid[p] && fu_ready[p]) take_fu(p, fu_data[p*QW+:QW]);
     end
     if (rst_n && smp_valid) check_sample(smp_data);
+    if (rst_n && dut.u_slave.cmd_accept && dut.u_slave.cmd_dom == 0) last_accept_now = dut.u_slave.now_reg;
+    if (rst_n && deadline_phase && dut.u_slave.cmd_rx_timeout && dut.u_slave.cmd_dom == 0) begin
+      deadline_timeouts++;
+      if (dut.u_slave.now_reg - last_accept_now < DEADLINE_TIMEOUT) begin
+        error($sformatf("receipt timeout %0d cycles after the last accepted Sync", dut.u_slave.now_reg - last_accept_now));
+      end
+    end
   end
 
   function automatic void take_sync(int p, logic [QW-1:0] request);
@@ -688,6 +701,60 @@ module tb_sync;
           error($sformatf("LAST_SEQ %h after the domain reset, expected valid %0d", last, seq + 4));
         end
         if (!dut.u_store.slave_valid_reg[0]) error("slave record of domain 0 not valid after its next Sync");
+      end
+
+      // Syncs taken in the cycles around the receipt deadline of the one
+      // before, some while their own job loads the slave record. A timeout
+      // may fire only when the last accepted Sync is a whole timeout old.
+      begin
+        logic [31:0] timeouts_before;
+        logic [31:0] timeouts_after;
+        logic [31:0] deadline;
+        logic [31:0] start_now;
+        logic [15:0] next_seq;
+        int hits;
+        int waited;
+        $display("tb_sync: Syncs at the receipt deadline, RECEIPT_TIMEOUT %0d cycles", DEADLINE_TIMEOUT);
+        reg_write_word(sync_reg(0, 'h0C), DEADLINE_TIMEOUT);
+        reg_read_word(sync_reg(0, 'h20), timeouts_before);
+        hits = 0;
+        next_seq = seq + 16'd10;
+        upstream_sync(next_seq, 0);
+        for (int attempt = 0; attempt < DEADLINE_ATTEMPTS; attempt++) begin
+          waited = 0;
+          while (!dut.u_store.accept && waited < 2000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 2000) error("a Sync at the receipt deadline was not accepted");
+          deadline = dut.u_slave.now_reg + DEADLINE_TIMEOUT;
+          deadline_phase = 1;
+          @(negedge clk);
+
+          // Push the next Sync a little earlier on every attempt
+          while (dut.u_slave.now_reg + 32'(DEADLINE_LEAD + attempt) < deadline) @(negedge clk);
+          next_seq++;
+          upstream_sync(next_seq, 0);
+          start_now = '1;
+          waited = 0;
+          while (!dut.u_store.accept && waited < 2000) begin
+            if (dut.u_store.start && dut.u_store.start_slave) start_now = dut.u_slave.now_reg;
+            @(negedge clk);
+            waited++;
+          end
+          if (start_now <= deadline && deadline <= dut.u_slave.now_reg) hits++;
+        end
+        repeat (300) @(posedge clk);
+        deadline_phase = 0;
+        reg_read_word(sync_reg(0, 'h20), timeouts_after);
+        $display("tb_sync: %0d of %0d Syncs loaded their record across the deadline, %0d timeouts fired", hits,
+                 DEADLINE_ATTEMPTS, deadline_timeouts);
+        if (timeouts_after - timeouts_before != 32'(deadline_timeouts)) begin
+          error($sformatf("RECEIPT_TIMEOUT moved by %0d for %0d timeouts", timeouts_after - timeouts_before,
+                          deadline_timeouts));
+        end
+        if (hits == 0) error("no Sync loaded its record across the receipt deadline");
+        reg_write_word(sync_reg(0, 'h0C), 4 * UPSTREAM_EVERY);
       end
     end
 
