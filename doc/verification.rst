@@ -822,9 +822,9 @@ a one-step Sync is accepted, while its slave record is still being written
 back and its pair runs. The pair must send no sample, the slave record must stay
 invalid, ``LAST_SEQ`` must read invalid, and a Sync with the same sequenceId
 must then be accepted and give a sample. Then, with ``SYNC_RECEIPT_TIMEOUT`` at
-1,000 cycles, 40 one-step Syncs follow each other, each pushed one cycle
-earlier before the receipt deadline of the one before, so that some load their
-slave record across that deadline. At least one must do so, every receipt
+1,000 cycles, 40 one-step Syncs follow each other, each pushed so that its
+slave record load should start 2 cycles before the receipt deadline of the one
+before, from the latency the previous Sync showed. At least one must do so, every receipt
 timeout must come a whole timeout or more after the last accepted Sync, and
 ``RECEIPT_TIMEOUT`` must move by the timeouts seen. The engine and front end checkers are bound in, so the job length
 and the service bound of the interface specification are checked in every

@@ -16,7 +16,7 @@ module tb_sync;
   localparam int ROUNDS = 60;
   localparam int WATCHDOG = 400_000;
   localparam int DEADLINE_TIMEOUT = 1000;
-  localparam int DEADLINE_LEAD = 20;
+  localparam int DEADLINE_LEAD = 40;
   localparam int DEADLINE_ATTEMPTS = 40;
   localparam logic [79:0] UPSTREAM_ID = 80'h00_1B_19_FF_FE_00_00_A0_0001;
   localparam atw_ivl_t TOLERANCE = 1;
@@ -32,6 +32,7 @@ module tb_sync;
   logic rst_n = 0;
   logic [ND-1:0] dom_rst = '0;
   bit deadline_phase = 0;
+  bit noise_on = 1;
   int deadline_timeouts = 0;
   logic [31:0] last_accept_now = '0;
   logic [ND*`ATW_EPOCH_W-1:0] dom_epoch = '0;
@@ -493,14 +494,15 @@ module tb_sync;
     end
   endtask
 
-  // Syncs from other ports keep the descriptor class busy
+  // Syncs from other ports keep the descriptor class busy, in domain 0 and
+  // the grandmaster domain by turns so that the engine switches slave records
   task automatic noise();
     forever begin
       @(posedge clk);
       for (int p = 1; p < NP; p++) begin
-        if (u_desc.size(p) < 4) begin
-          u_desc.push(p, descriptor(`ATW_MSG_SYNC, 0, 16'(noise_sent), 1, 0, local_at(cycle),
-                                             local_at(cycle), '0, 80'h55, p));
+        if (noise_on && u_desc.size(p) < 4) begin
+          u_desc.push(p, descriptor(`ATW_MSG_SYNC, (noise_sent % 2) * GM_DOMAIN, 16'(noise_sent), 1, 0,
+                                    local_at(cycle), local_at(cycle), '0, 80'h55, p));
           noise_sent++;
         end
       end
@@ -667,7 +669,14 @@ module tb_sync;
       end
 
       // Reset domain 0 in the cycle after a one-step Sync is accepted, while
-      // its slave record is still being written back and its pair runs
+      // its slave record is still being written back and its pair runs. The
+      // noise stops first, so that the next Sync finds the reset record in
+      // the working register.
+      noise_on = 0;
+      for (int p = 1; p < NP; p++) begin
+        while (u_desc.size(p) != 0) @(negedge clk);
+      end
+      repeat (300) @(posedge clk);
       begin
         logic [31:0] last;
         int samples_before;
@@ -714,6 +723,8 @@ module tb_sync;
         logic [15:0] next_seq;
         int hits;
         int waited;
+        int lead;
+        lead = DEADLINE_LEAD;
         $display("tb_sync: Syncs at the receipt deadline, RECEIPT_TIMEOUT %0d cycles", DEADLINE_TIMEOUT);
         reg_write_word(sync_reg(0, 'h0C), DEADLINE_TIMEOUT);
         reg_read_word(sync_reg(0, 'h20), timeouts_before);
@@ -731,8 +742,8 @@ module tb_sync;
           deadline_phase = 1;
           @(negedge clk);
 
-          // Push the next Sync a little earlier on every attempt
-          while (dut.u_slave.now_reg + 32'(DEADLINE_LEAD + attempt) < deadline) @(negedge clk);
+          // Push the next Sync so that its load starts just before the deadline
+          while (dut.u_slave.now_reg + 32'(lead) < deadline) @(negedge clk);
           next_seq++;
           upstream_sync(next_seq, 0);
           start_now = '1;
@@ -743,6 +754,8 @@ module tb_sync;
             waited++;
           end
           if (start_now <= deadline && deadline <= dut.u_slave.now_reg) hits++;
+          if (start_now != '1) lead = lead + int'(start_now - deadline) + 2;
+          if (lead < 1 || lead > DEADLINE_TIMEOUT / 2) lead = DEADLINE_LEAD;
         end
         repeat (300) @(posedge clk);
         deadline_phase = 0;
