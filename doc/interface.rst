@@ -1044,9 +1044,10 @@ reset clears the relay entries of the port, and a domain reset clears every
 record of the domain. A write-back sets the bit with its last word only if the
 port and domain epochs that the job read at its start are still current. A
 read of a record whose bit is clear, the read from the working register
-included, returns zero, the reset value of every field. A record still due to
-be written back by a job whose epochs are current counts as valid. Epochs wrap,
-so the valid bit and not an epoch compare decides.
+included, returns zero, the reset value of every field. A reset also clears
+the record's copy in the working register, so a load that a reset interrupts
+reads zero in every word. Epochs wrap, so the valid bit and not an epoch
+compare decides.
 
 The following state stays in flip-flops, because another unit or the timer
 service reads it in every cycle or because a reset must not restart it:

@@ -143,7 +143,6 @@ module atw_sync_store #(
     reg  [   ADDR_W-1:0] ram_addr;
     wire [   WORD_W-1:0] ram_rdata;
 
-    wire [      DPW-1:0] start_index;
     wire [      DPW-1:0] held_index;
     wire                 entry_hit;
     wire                 slave_hit;
@@ -153,9 +152,6 @@ module atw_sync_store #(
     wire                 context_read;
     wire [NUM_SLOTS-1:0] start_plan;
     wire                 capture_live;
-    wire                 entry_dirty;
-    wire                 slave_dirty;
-    wire                 context_dirty;
     wire [       EW-1:0] port_epoch_held;
     wire [       EW-1:0] entry_dom_epoch_held;
     wire [       EW-1:0] slave_epoch_held;
@@ -166,12 +162,6 @@ module atw_sync_store #(
     reg                  entry_left;
     reg                  slave_left;
     reg                  context_left;
-    wire                 entry_pending;
-    wire                 slave_pending;
-    wire                 context_pending;
-    wire                 entry_keep;
-    wire                 slave_keep;
-    wire                 context_keep;
     wire [ RECORD_W-1:0] accept_record;
     wire [ RECORD_W-1:0] publish_record;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -232,7 +222,6 @@ module atw_sync_store #(
 
     assign dom_live = ~dom_rst;
 
-    assign start_index = entry_index(start_dom, start_port);
     assign held_index = entry_index(entry_dom_reg, entry_port_reg);
 
     // Take a record from the working register when it already holds it
@@ -328,18 +317,6 @@ module atw_sync_store #(
     assign entry_dom_epoch_held = dom_epoch_of(entry_dom_reg);
     assign slave_epoch_held = dom_epoch_of(slave_dom_reg);
     assign context_epoch_held = dom_epoch_of(context_dom_reg);
-    assign entry_dirty = dirty_reg[SLOT_ENTRY];
-    assign slave_dirty = dirty_reg[SLOT_CONTEXT-1:SLOT_SLAVE] != {RECORD_WORDS{1'b0}};
-    assign context_dirty = dirty_reg[NUM_SLOTS-1:SLOT_CONTEXT] != {RECORD_WORDS{1'b0}};
-
-    // A held record is current while its valid bit is set or its write-back
-    // is still due from a job whose epochs have not moved
-    assign entry_pending = entry_dirty && entry_current;
-    assign slave_pending = slave_dirty && slave_current;
-    assign context_pending = context_dirty && context_current;
-    assign entry_keep = (entry_valid_reg[start_index] || entry_pending) && entry_live[start_index];
-    assign slave_keep = (slave_valid_reg[start_dom] || slave_pending) && dom_live[start_dom];
-    assign context_keep = (context_valid_reg[start_dom] || context_pending) && dom_live[start_dom];
 
     assign accept_record = {
         {(RECORD_W - SLAVE_USED) {1'b0}}, acc_corr, acc_step, acc_t_dom, acc_t_local, acc_src
@@ -385,29 +362,16 @@ module atw_sync_store #(
             entry_port_next       = start_port;
             entry_port_epoch_next = port_epoch_of(start_port);
             entry_dom_epoch_next  = dom_epoch_of(start_dom);
-            if (entry_hit && !entry_keep) begin
-                word_next[SLOT_ENTRY] = {WORD_W{1'b0}};
-            end
         end
         if (start && start_slave) begin
             slave_held_next  = 1'b1;
             slave_dom_next   = start_dom;
             slave_epoch_next = dom_epoch_of(start_dom);
-            if (slave_hit && !slave_keep) begin
-                for (s = SLOT_SLAVE; s < SLOT_CONTEXT; s = s + 1) begin
-                    word_next[s] = {WORD_W{1'b0}};
-                end
-            end
         end
         if (start && start_context) begin
             context_held_next  = 1'b1;
             context_dom_next   = start_dom;
             context_epoch_next = dom_epoch_of(start_dom);
-            if (context_hit && !context_keep) begin
-                for (s = SLOT_CONTEXT; s < NUM_SLOTS; s = s + 1) begin
-                    word_next[s] = {WORD_W{1'b0}};
-                end
-            end
         end
 
         // Two-step record of a relay entry
@@ -437,6 +401,22 @@ module atw_sync_store #(
             for (s = 0; s < RECORD_WORDS; s = s + 1) begin
                 word_next[SLOT_CONTEXT+s]  = publish_record[s*WORD_W+:WORD_W];
                 dirty_next[SLOT_CONTEXT+s] = 1'b1;
+            end
+        end
+
+        // A reset also clears the held copy, so a load that spans it reads
+        // the reset value in every word and not only in those after it
+        if (!entry_live[entry_index(entry_dom_next, entry_port_next)]) begin
+            word_next[SLOT_ENTRY] = {WORD_W{1'b0}};
+        end
+        if (!dom_live[slave_dom_next]) begin
+            for (s = SLOT_SLAVE; s < SLOT_CONTEXT; s = s + 1) begin
+                word_next[s] = {WORD_W{1'b0}};
+            end
+        end
+        if (!dom_live[context_dom_next]) begin
+            for (s = SLOT_CONTEXT; s < NUM_SLOTS; s = s + 1) begin
+                word_next[s] = {WORD_W{1'b0}};
             end
         end
     end
