@@ -1043,10 +1043,11 @@ Each record has a valid bit in flip-flops. Core reset clears every bit, a port
 reset clears the relay entries of the port, and a domain reset clears every
 record of the domain. A write-back sets the bit with its last word only if the
 port and domain epochs that the job read at its start are still current. A
-read of a record whose bit is clear, the read from the working register
-included, returns zero, the reset value of every field. A reset also clears
-the record's copy in the working register, so a load that a reset interrupts
-reads zero in every word. Epochs wrap, so the valid bit and not an epoch
+read from memory of a record whose bit is clear returns zero, the reset value
+of every field. The working register holds the latest value of its records,
+and a reset of a record's port or domain clears that copy as well, so a read
+from the working register after the reset, or a load that the reset
+interrupts, also returns zero. Epochs wrap, so the valid bit and not an epoch
 compare decides.
 
 The following state stays in flip-flops, because another unit or the timer
