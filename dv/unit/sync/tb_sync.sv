@@ -15,6 +15,9 @@ module tb_sync;
   localparam int UPSTREAM_EVERY = 2500;
   localparam int ROUNDS = 60;
   localparam int WATCHDOG = 400_000;
+  localparam int DEADLINE_TIMEOUT = 1000;
+  localparam int DEADLINE_LEAD = 40;
+  localparam int DEADLINE_ATTEMPTS = 40;
   localparam logic [79:0] UPSTREAM_ID = 80'h00_1B_19_FF_FE_00_00_A0_0001;
   localparam atw_ivl_t TOLERANCE = 1;
 
@@ -27,6 +30,12 @@ module tb_sync;
 
   logic clk = 0;
   logic rst_n = 0;
+  logic [ND-1:0] dom_rst = '0;
+  bit deadline_phase = 0;
+  bit noise_on = 1;
+  int deadline_timeouts = 0;
+  logic [31:0] last_accept_now = '0;
+  logic [ND*`ATW_EPOCH_W-1:0] dom_epoch = '0;
   longint cycle = 0;
   int errors = 0;
 
@@ -86,8 +95,8 @@ module tb_sync;
       .rst_n            (rst_n),
       .port_rst         ('0),
       .port_epoch       ('0),
-      .dom_rst          ('0),
-      .dom_epoch        ('0),
+      .dom_rst          (dom_rst),
+      .dom_epoch        (dom_epoch),
       .reg_valid        (reg_valid),
       .reg_write        (reg_write),
       .reg_addr         (reg_addr),
@@ -191,6 +200,7 @@ module tb_sync;
     flags[`ATW_FLAG_TWO_STEP] = two_step;
     word[`ATW_DS_TYPE] = msg_type;
     word[`ATW_DS_DOM] = 2'(dom);
+    word[`ATW_DS_DOM_EPOCH] = dom_epoch[dom*`ATW_EPOCH_W+:`ATW_EPOCH_W];
     word[`ATW_DS_SEQ] = seq;
     word[`ATW_DS_FLAGS] = flags;
     word[`ATW_DS_CORR] = corr;
@@ -302,6 +312,13 @@ module tb_sync;
       if (rst_n && fu_valid[p] && fu_ready[p]) take_fu(p, fu_data[p*QW+:QW]);
     end
     if (rst_n && smp_valid) check_sample(smp_data);
+    if (rst_n && dut.u_slave.cmd_accept && dut.u_slave.cmd_dom == 0) last_accept_now = dut.u_slave.now_reg;
+    if (rst_n && deadline_phase && dut.u_slave.cmd_rx_timeout && dut.u_slave.cmd_dom == 0) begin
+      deadline_timeouts++;
+      if (dut.u_slave.now_reg - last_accept_now < DEADLINE_TIMEOUT) begin
+        error($sformatf("receipt timeout %0d cycles after the last accepted Sync", dut.u_slave.now_reg - last_accept_now));
+      end
+    end
   end
 
   function automatic void take_sync(int p, logic [QW-1:0] request);
@@ -477,14 +494,15 @@ module tb_sync;
     end
   endtask
 
-  // Syncs from other ports keep the descriptor class busy
+  // Syncs from other ports keep the descriptor class busy, in domain 0 and
+  // the grandmaster domain by turns so that the engine switches slave records
   task automatic noise();
     forever begin
       @(posedge clk);
       for (int p = 1; p < NP; p++) begin
-        if (u_desc.size(p) < 4) begin
-          u_desc.push(p, descriptor(`ATW_MSG_SYNC, 0, 16'(noise_sent), 1, 0, local_at(cycle),
-                                             local_at(cycle), '0, 80'h55, p));
+        if (noise_on && u_desc.size(p) < 4) begin
+          u_desc.push(p, descriptor(`ATW_MSG_SYNC, (noise_sent % 2) * GM_DOMAIN, 16'(noise_sent), 1, 0,
+                                    local_at(cycle), local_at(cycle), '0, 80'h55, p));
           noise_sent++;
         end
       end
@@ -648,6 +666,108 @@ module tb_sync;
           error($sformatf("LAST_SEQ %h after a Sync %0d of another port epoch, expected valid %0d", last, seq + 3,
                           seq + 1));
         end
+      end
+
+      // Reset domain 0 in the cycle after a one-step Sync is accepted, while
+      // its slave record is still being written back and its pair runs. The
+      // noise stops first, so that the next Sync finds the reset record in
+      // the working register.
+      noise_on = 0;
+      for (int p = 1; p < NP; p++) begin
+        while (u_desc.size(p) != 0) @(negedge clk);
+      end
+      repeat (300) @(posedge clk);
+      begin
+        logic [31:0] last;
+        int samples_before;
+        int waited;
+        $display("tb_sync: domain 0 reset inside the pair job of one-step Sync %0d", seq + 4);
+        samples_before = samples;
+        upstream_sync(seq + 16'd4, 0);
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!dut.u_store.accept && waited < 2000);
+        if (waited >= 2000) error("one-step Sync was not accepted");
+        @(posedge clk);
+        dom_rst[0] <= 1'b1;
+        @(posedge clk);
+        dom_rst[0] <= 1'b0;
+        dom_epoch[0+:`ATW_EPOCH_W] <= dom_epoch[0+:`ATW_EPOCH_W] + 1'b1;
+        repeat (500) @(posedge clk);
+        if (samples != samples_before) error("the pair cut by the domain reset sent a sample");
+        if (dut.u_store.slave_valid_reg[0]) error("slave record of domain 0 valid after the reset in its job");
+        reg_read_word(sync_reg(0, 'h48), last);
+        if (last[16]) error($sformatf("LAST_SEQ %h valid after the domain reset", last));
+
+        // The same sequenceId is accepted again and its pair completes
+        upstream_sync(seq + 16'd4, 0);
+        repeat (500) @(posedge clk);
+        if (samples != samples_before + 1) error("no sample from the Sync after the domain reset");
+        reg_read_word(sync_reg(0, 'h48), last);
+        if (last[16:0] != {1'b1, seq + 16'd4}) begin
+          error($sformatf("LAST_SEQ %h after the domain reset, expected valid %0d", last, seq + 4));
+        end
+        if (!dut.u_store.slave_valid_reg[0]) error("slave record of domain 0 not valid after its next Sync");
+      end
+
+      // Syncs taken in the cycles around the receipt deadline of the one
+      // before, some while their own job loads the slave record. A timeout
+      // may fire only when the last accepted Sync is a whole timeout old.
+      begin
+        logic [31:0] timeouts_before;
+        logic [31:0] timeouts_after;
+        logic [31:0] deadline;
+        logic [31:0] start_now;
+        logic [15:0] next_seq;
+        int hits;
+        int waited;
+        int lead;
+        lead = DEADLINE_LEAD;
+        $display("tb_sync: Syncs at the receipt deadline, RECEIPT_TIMEOUT %0d cycles", DEADLINE_TIMEOUT);
+        reg_write_word(sync_reg(0, 'h0C), DEADLINE_TIMEOUT);
+        reg_read_word(sync_reg(0, 'h20), timeouts_before);
+        hits = 0;
+        next_seq = seq + 16'd10;
+        upstream_sync(next_seq, 0);
+        for (int attempt = 0; attempt < DEADLINE_ATTEMPTS; attempt++) begin
+          waited = 0;
+          while (!dut.u_store.accept && waited < 2000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 2000) error("a Sync at the receipt deadline was not accepted");
+          deadline = dut.u_slave.now_reg + DEADLINE_TIMEOUT;
+          deadline_phase = 1;
+          @(negedge clk);
+
+          // Push the next Sync so that its load starts just before the deadline
+          while (dut.u_slave.now_reg + 32'(lead) < deadline) @(negedge clk);
+          next_seq++;
+          upstream_sync(next_seq, 0);
+          start_now = '1;
+          waited = 0;
+          while (!dut.u_store.accept && waited < 2000) begin
+            if (dut.u_store.start && dut.u_store.start_slave) start_now = dut.u_slave.now_reg;
+            @(negedge clk);
+            waited++;
+          end
+          if (start_now <= deadline && deadline <= dut.u_slave.now_reg) hits++;
+          if (start_now != '1) lead = lead + int'(start_now - deadline) + 2;
+          if (lead < 1 || lead > DEADLINE_TIMEOUT / 2) lead = DEADLINE_LEAD;
+        end
+        repeat (300) @(posedge clk);
+        deadline_phase = 0;
+        reg_read_word(sync_reg(0, 'h20), timeouts_after);
+        $display("tb_sync: %0d of %0d Syncs loaded their record across the deadline, %0d timeouts fired", hits,
+                 DEADLINE_ATTEMPTS, deadline_timeouts);
+        if (timeouts_after - timeouts_before != 32'(deadline_timeouts)) begin
+          error($sformatf("RECEIPT_TIMEOUT moved by %0d for %0d timeouts", timeouts_after - timeouts_before,
+                          deadline_timeouts));
+        end
+        if (hits == 0) error("no Sync loaded its record across the receipt deadline");
+        reg_write_word(sync_reg(0, 'h0C), 4 * UPSTREAM_EVERY);
       end
     end
 
