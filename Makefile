@@ -15,7 +15,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test test-long model formal formal-long regress coverage mutants synth clean
+.PHONY: all lint elab test test-long model formal formal-long regress coverage mutants synth pnr clean
 
 all: lint elab test
 
@@ -121,3 +121,15 @@ synth:
 	syn/units.py $(SYNTH_RESULTS)/1_2_yosys.v > $(SYNTH_REPORTS)/units.txt
 	@cat $(SYNTH_REPORTS)/units.txt
 	@grep "^sta: worst setup slack" $(SYNTH_REPORTS)/sta.log
+
+# Lay out one unit (UNIT=<module>, SIZE=default or small) and report it (not in CI)
+UNIT ?=
+SIZE ?= default
+PNR_WORK = $(abspath $(BUILD)/pnr)
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: give UNIT=<module>, for example UNIT=atw_mon"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT) at size $(SIZE) on $(JOBS) cores, logs in $(PNR_WORK)/logs/ihp-sg13g2/$(UNIT)/$(SIZE)"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) SIZE=$(SIZE) \
+	  WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
+	scripts/pnr_report.py --work $(PNR_WORK) --size $(SIZE) $(UNIT)

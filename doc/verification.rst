@@ -1846,12 +1846,9 @@ not proved. Those results are compared with the reference model in the
   ``eof``, held until ready, with ``sof`` on the first beat only.
 - No arithmetic client raises ``valid`` in the first cycle after core reset,
   because every client request comes from a reset register. The task
-  ``mul3_exit`` drops that assumption in a bounded run of 8 cycles and fails
-  in cycle 4 (known issues). Client 2 raises ``valid`` in the first cycle
-  after reset, which ``atw_arith`` does not accept because ``active_reg`` is
-  still low, clients 0 and 1 follow in cycles 1 and 2 and are served first,
-  and client 2 is accepted in cycle 3, 3 cycles after its ``valid`` against a
-  longest wait of ``NUM_MUL`` - 1 = 2.
+  ``mul3_exit`` drops that assumption in a bounded run of 8 cycles, in which
+  a request raised in the first cycle after reset is accepted within the
+  longest wait of ``NUM_MUL`` - 1 = 2 cycles.
 - ``INC_NS`` is written with 2 or more for the domain clock. Below 2 ns the
   frequency adjust (up to 0.5 ns) and a backward slew (up to 1 ns) can exceed
   the increment, which then wraps and moves the clock forward by about 64 ns.

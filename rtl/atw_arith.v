@@ -40,19 +40,10 @@ module atw_arith #(
     localparam MIW = (NUM_MUL > 1) ? $clog2(NUM_MUL) : 1;
     localparam DIW = (NUM_DIV > 1) ? $clog2(NUM_DIV) : 1;
 
-    // Hold off every client until reset has ended. The reset input gates
-    // the flag directly because the flag itself is unknown in the first
-    // cycle of reset.
-    reg  active_reg;
-    wire active = active_reg && rst_n;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            active_reg <= 1'b0;
-        end else begin
-            active_reg <= 1'b1;
-        end
-    end
+    // Hold off every client in reset. The reset input gates the grants
+    // directly, so a request raised in the first cycle after reset is
+    // served like any other.
+    wire               active = rst_n;
 
     // Multiplier
 

@@ -256,7 +256,6 @@ module atw_arith_fv #(
     always @(*) begin
         if (CHECK_MUL && started_reg) begin
             assert (dut.u_mul_arb.pointer_reg < NUM_MUL);
-            assert (dut.active_reg == out_of_reset_reg);
             assert (dut.mul1_client_reg == mul_expect_reg[0+:NUM_MUL]);
             assert (dut.mul2_client_reg == mul_expect_reg[NUM_MUL+:NUM_MUL]);
             assert (dut.mul3_client_reg == mul_expect_reg[2*NUM_MUL+:NUM_MUL]);
@@ -274,7 +273,6 @@ module atw_arith_fv #(
         end
         if (CHECK_DIV && started_reg) begin
             assert (dut.u_div_arb.pointer_reg < NUM_DIV);
-            assert (dut.active_reg == out_of_reset_reg);
             assert (div_age_reg <= DIV_LATENCY);
             assert ((div_owner_reg == {NUM_DIV{1'b0}}) == (div_age_reg == 6'd0));
             assert ((div_owner_reg & (div_owner_reg - 1'b1)) == {NUM_DIV{1'b0}});

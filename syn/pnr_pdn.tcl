@@ -1,0 +1,37 @@
+# Atwater-PTP unit power grid
+
+# Connect cells and SRAM macros to the core nets
+add_global_connection -net {VDD} -pin_pattern {^VDD$} -power
+add_global_connection -net {VDD} -pin_pattern {^VDDPE$}
+add_global_connection -net {VDD} -pin_pattern {^VDDCE$}
+add_global_connection -net {VDD} -pin_pattern {^VDD!$}
+add_global_connection -net {VDD} -pin_pattern {^VDDARRAY!$}
+add_global_connection -net {VSS} -pin_pattern {^VSS$} -ground
+add_global_connection -net {VSS} -pin_pattern {^VSSE$}
+add_global_connection -net {VSS} -pin_pattern {^VSS!$}
+global_connect
+
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# Build the standard cell grid
+define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
+add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
+  -core_offsets {4.5} -connect_to_pads
+add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} -followpins \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
+  -extend_to_core_ring
+add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
+add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
+
+# Join the macro supply pins on Metal4 through Metal5 stripes. The stripes
+# run across the macro rows, so every VDD!, VDDARRAY! and VSS! pin is met.
+if {[llength [find_macros]] > 0} {
+  define_pdn_grid -macro -name {sram} -cells {RM_IHPSG13_.*} -voltage_domains {CORE} \
+    -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
+  add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.200} -pitch {10.0} -offset {5.0}
+  add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
+  add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
+}
