@@ -92,3 +92,6 @@ export TNS_END_PERCENT = 100
 
 # Time the reset net once placement has buffered it
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/pnr_post_floorplan.tcl
+
+# Count the routed nets and time each corner after extraction
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final_report.tcl

@@ -6,9 +6,8 @@ set unit $::env(DESIGN_NAME)
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port budgets as fractions of the period, see the layout section of the
-# interface specification. The driver's share, the receiver's share and a
-# tenth for the wire make up one period in every class.
+# Port budgets as fractions of the period. In every class the driver's
+# share, the receiver's share and a tenth for the wire make up one period.
 set data_input_max [expr {0.40 * $clk_period}]
 set data_output_max [expr {0.70 * $clk_period}]
 set request_input_max [expr {0.25 * $clk_period}]

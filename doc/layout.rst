@@ -1,0 +1,153 @@
+Atwater-PTP unit layout
+=======================
+
+Atwater-PTP is laid out unit by unit with the stock OpenROAD-flow-scripts flow
+for IHP SG13G2. Every unit that ``atw_ptp`` instantiates is its own design, and
+``atw_port`` is laid out for one port with its port index as an input pin. The
+top is not assembled. All units share one flow configuration (syn/pnr.mk) and
+one set of constraints (syn/unit.sdc), so the port budgets below are the only
+contract between two units.
+
+Running a layout
+----------------
+
+You lay out one unit with ``make pnr UNIT=<module>``, for example::
+
+    make pnr UNIT=atw_mon BUILD=/path/to/build JOBS=2
+
+``JOBS`` sets the cores of the flow. ``SIZE=small`` builds the unit at 2 ports,
+1 domain and a FIFO depth of 8, and ``SIZE=large`` at 8, 4 and 64; the default
+is 4, 4 and 16. A unit of more than about 60,000 cells at the default size is
+laid out at ``SIZE=small``. The flow writes everything under
+``$(BUILD)/pnr`` (logs, reports and results by platform, unit and size), and
+the target ends with ``scripts/pnr_report.py``, which prints one table row per
+unit and fails when a report is missing or a line of it cannot be read.
+
+The row gives the routed signal nets and those without wires, the violations
+left by the detailed router, the worst and total setup and hold slack at the
+slow and fast corners after extraction, the standard cells, macros, cell area,
+utilization and the wall time of the flow, summed over its steps. A unit passes
+when every net is routed, no router violation is left and no slack is negative
+at either corner. ``make pnr`` is not part of CI.
+
+The flow settings differ from the platform defaults in these points:
+
+======================== ======================================================
+Setting                  Value
+======================== ======================================================
+Synthesis                As ``make synth``: slang front end, ``-noabc``, one ABC
+                         run per unit of 2,000 cells or more, ABC area script
+Corners                  ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C)
+Floorplan                40 % core utilization, placement density 0.60, core
+                         20 um inside the die
+Power grid               Platform grid and ring (syn/pnr_pdn.tcl). The macro
+                         pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` on Metal4
+                         join the grid through Metal5 stripes over each macro.
+Hold                     Repaired with 0.2 ns of margin
+Fill                     ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
+                         the decap cells break rule M1.b
+Reset                    ``rst_n`` is not timed in the floorplan step, because
+                         it is one unbuffered net until placement, and is timed
+                         as a data input from placement on
+                         (syn/pnr_post_floorplan.tcl)
+======================== ======================================================
+
+Port budgets
+------------
+
+Every unit port has a maximum input or output delay at 80 MHz (12.5 ns). The
+budget of a connection is split between the driving unit, the wire and the
+receiving unit, and the wire always keeps 10 % of the period. A unit meets its
+constraints in isolation exactly when its share of every connection is met, so
+two units that each meet them also meet 80 MHz together, provided the wire
+between them fits in 1.25 ns.
+
+Most ports carry data, which is launched from a flop near the port and may pass
+through logic on the receiving side. The two ports of a same-cycle handshake,
+in which a server turns a request into its grant in the cycle of the request,
+have their own split. The client drives the request from a flop, and the
+server's path from request to grant has 5.0 ns.
+
+========= ============== ===== ================ ========== ==========
+Class     Driver's share Wire  Receiver's share Input      Output
+                                                delay      delay
+========= ============== ===== ================ ========== ==========
+Data      30 % (3.75 ns) 10 %  60 % (7.5 ns)    5.0 ns     8.75 ns
+Request   15 % (1.875 ns) 10 % 75 % (9.375 ns)  3.125 ns   10.625 ns
+Grant     65 % (8.125 ns) 10 % 25 % (3.125 ns)  9.375 ns   4.375 ns
+========= ============== ===== ================ ========== ==========
+
+The input delay is the period less the receiver's share, and the output delay
+is the period less the driver's share. For hold, every input has a minimum
+input delay of 0.5 ns and every output a minimum output delay of -0.5 ns, so
+every unit output changes no earlier than 0.5 ns after the clock edge, and no
+unit relies on an input holding for longer.
+
+These ports are in the handshake classes:
+
+============== ======================================= =========================
+Unit           Request                                 Grant
+============== ======================================= =========================
+``atw_arith``  ``mul_req_valid``, ``div_req_valid``    ``mul_req_ready``,
+               (inputs, server)                        ``div_req_ready``
+                                                       (outputs, server)
+``atw_port``   ``mul_req_valid`` (output, client)      ``mul_req_ready`` (input)
+``atw_pdelay`` ``mul_req_valid``, ``div_req_valid``    ``mul_req_ready``,
+               (outputs, client)                       ``div_req_ready`` (inputs)
+``atw_sync``   ``mul_req_valid`` (output, client)      ``mul_req_ready`` (input)
+``atw_servo``  ``mul_req_valid`` (output, client)      ``mul_req_ready`` (input)
+``atw_io``     ``div_req_valid`` (output, client)      ``div_req_ready`` (input)
+============== ======================================= =========================
+
+``pps_in`` and ``event_in`` are asynchronous, enter through ``atw_cdc_sync`` and
+carry no budget.
+
+Paths through a unit
+--------------------
+
+A path from an input to an output of the same unit has the period less both
+delays, which is negative for every class pair except request to grant. Such a
+path can only close timing as a same-cycle handshake in the table above, or
+after a skid buffer or credits remove it. ``scripts/pnr_paths.py`` lists these
+paths with Yosys, following the logic from each input to the outputs and
+stopping at flops and SRAM macros::
+
+    scripts/pnr_paths.py atw_arith -G NUM_MUL=7 -G NUM_DIV=2
+
+It found the paths below in every unit at the default size.
+
+============== ============================================= ===================================
+Unit           Inputs                                        Outputs reached
+============== ============================================= ===================================
+``atw_arith``  ``mul_req_valid``, ``rst_n``                  ``mul_req_ready``
+``atw_arith``  ``div_req_valid``, ``rst_n``                  ``div_req_ready``
+``atw_pdelay`` ``rec_valid``, ``desc_valid``                 ``rec_ready``
+``atw_pdelay`` ``port_rst``                                  ``body_valid``, ``rec_ready``
+``atw_sync``   ``rec_valid``, ``desc_valid``, ``is_gm``      ``rec_ready``
+``atw_sync``   ``dom_epoch``, ``dom_step_epoch``, ``dom_rst`` ``smp_valid``
+``atw_sync``   ``port_rst``                                  ``body_valid``
+``atw_bmca``   ``port_rst``                                  ``body_valid``
+``atw_trace``  ``alloc_req``, ``hold_valid``, ``hold_port``  ``alloc_grant``, ``alloc_slot``
+``atw_trace``  ``rd_valid``, ``rd_port``                     ``rd_ready``
+``atw_trace``  ``port_rst``                                  ``alloc_grant``, ``alloc_slot``,
+                                                             ``rd_ready``
+``atw_port``   ``body_valid``                                ``body_ready``
+``atw_port``   ``txq_valid``, ``txq_data``                   ``txq_ready``
+``atw_port``   ``desc_req``                                  ``desc_grant``
+``atw_port``   ``port_epoch``                                ``desc_word_drop``, ``txq_ready``
+``atw_port``   ``port_rst``                                  ``body_ready``, ``desc_grant``,
+                                                             ``desc_word_drop``,
+                                                             ``s_mac_tx_ready``,
+                                                             ``tr_rd_valid``, ``txq_ready``
+============== ============================================= ===================================
+
+``atw_mon``, ``atw_servo``, ``atw_clk``, ``atw_regs`` and ``atw_io`` have no
+such path. Of the others only the multiplier and divider grants of
+``atw_arith`` are in a handshake class. The reset input of ``atw_arith`` reaches
+both grants through one gate, which fits the 3.125 ns that a data input leaves
+before a grant output. Every other path in the table misses its budget by
+construction and must be removed in its unit before the units are assembled.
+Two of them run through three units in one cycle: a port reset (from
+``atw_regs``) reaches ``body_valid`` of an engine, which ``atw_port`` turns
+into ``body_ready`` for the same engine, and it reaches ``tr_rd_valid`` of
+``atw_port``, which ``atw_trace`` turns into ``rd_ready``.

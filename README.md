@@ -115,6 +115,7 @@ make lint elab formal test mutants
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
+| `make pnr UNIT=<module>` | Layout of one unit of atw_ptp with the OpenROAD-flow-scripts flow for IHP SG13G2 (syn/pnr.mk, syn/unit.sdc; `SIZE=small` for the 2/1/8 size), then scripts/pnr_report.py prints its row: routed and unrouted nets, router violations, setup and hold slack at the slow and fast corners, cells, area, utilization and wall time; it fails on a missing report or a violation. Budgets and flow settings are in doc/layout.rst. Not part of CI |
 | `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
