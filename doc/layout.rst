@@ -65,8 +65,10 @@ between them fits in 1.25 ns.
 Most ports carry data, which is launched from a flop near the port and may pass
 through logic on the receiving side. The two ports of a same-cycle handshake,
 in which a server turns a request into its grant in the cycle of the request,
-have their own split. The client drives the request from a flop, and the
-server's path from request to grant has 5.0 ns.
+have their own split. The client drives the request from a flop or a small
+decode of its state, and the server's path from request to grant has 5.0 ns.
+The client's operands stay in the data class and must hold while the request
+waits.
 
 ========= ============== ===== ================ ========== ==========
 Class     Driver's share Wire  Receiver's share Input      Output

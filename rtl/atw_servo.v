@@ -109,6 +109,8 @@ module atw_servo #(
     reg     [                 1:0] eng_job_next;
     reg     [              AW-1:0] eng_operand_reg;
     reg     [              AW-1:0] eng_operand_next;
+    reg     [    `ATW_MUL_B_W-1:0] eng_gain_reg;
+    reg     [    `ATW_MUL_B_W-1:0] eng_gain_next;
     reg     [              PW-1:0] eng_prop_reg;
     reg     [              PW-1:0] eng_prop_next;
     reg                            eng_prop_valid_reg;
@@ -349,13 +351,13 @@ module atw_servo #(
             ENG_MUL_P: begin
                 req_valid = 1'b1;
                 req_a     = eng_operand_reg;
-                req_b     = {1'b0, cur_kp};
+                req_b     = eng_gain_reg;
                 req_kind  = KIND_PROP;
             end
             ENG_MUL_I: begin
                 req_valid = 1'b1;
                 req_a     = eng_operand_reg;
-                req_b     = {1'b0, cur_ki};
+                req_b     = eng_gain_reg;
                 req_kind  = KIND_INT;
             end
             default: begin
@@ -387,6 +389,7 @@ module atw_servo #(
         eng_index_next          = eng_index_reg;
         eng_job_next            = eng_job_reg;
         eng_operand_next        = eng_operand_reg;
+        eng_gain_next           = eng_gain_reg;
         eng_prop_next           = eng_prop_reg;
         eng_prop_valid_next     = eng_prop_valid_reg;
         eng_integral_next       = eng_integral_reg;
@@ -487,12 +490,14 @@ module atw_servo #(
                     eng_state_next = ENG_IDLE;
                 end else begin
                     eng_operand_next = pi_input;
+                    eng_gain_next    = {1'b0, cur_kp};
                     eng_state_next   = ENG_MUL_P;
                 end
             end
 
             ENG_MUL_P: begin
                 if (mul_req_ready) begin
+                    eng_gain_next  = {1'b0, cur_ki};
                     eng_state_next = ENG_MUL_I;
                 end
             end
@@ -736,6 +741,7 @@ module atw_servo #(
         eng_full_reg     <= eng_full_next;
         eng_sat_reg      <= eng_sat_next;
         eng_operand_reg  <= eng_operand_next;
+        eng_gain_reg     <= eng_gain_next;
         eng_prop_reg     <= eng_prop_next;
         eng_integral_reg <= eng_integral_next;
         eng_adjust_reg   <= eng_adjust_next;
