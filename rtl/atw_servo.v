@@ -240,8 +240,24 @@ module atw_servo #(
     wire [NS_W-1:0] eng_ns = eng_full_reg[`ATW_TIME_NS];
     wire [15:0] eng_frac_high = eng_full_reg[31:16];
 
+    // Register the multiplier response before any arithmetic on it, because
+    // the saturation and the integral update take most of a cycle
+    reg rsp_valid_reg;
+    reg [PW-1:0] rsp_product_reg;
+    reg [TW-1:0] rsp_tag_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rsp_valid_reg <= 1'b0;
+        end else begin
+            rsp_valid_reg <= mul_rsp_valid;
+        end
+        rsp_product_reg <= mul_rsp_product;
+        rsp_tag_reg     <= mul_rsp_tag;
+    end
+
     // Convert seconds times 1e9 to a 64-bit interval
-    wire signed [95:0] sec_scaled = {{16{mul_rsp_product[PW-1]}}, mul_rsp_product} <<< 16;
+    wire signed [95:0] sec_scaled = {{16{rsp_product_reg[PW-1]}}, rsp_product_reg} <<< 16;
     wire signed [95:0] sub_second = {48'd0, 2'b00, eng_ns, eng_frac_high};
     wire signed [95:0] wide_offset = sec_scaled + sub_second;
     wire wide_fits = (wide_offset[95:63] == {33{1'b0}}) || (wide_offset[95:63] == {33{1'b1}});
@@ -309,7 +325,7 @@ module atw_servo #(
     wire signed [PW:0] integral_sum = $signed(
         {{(PW - AW + 1) {cur_integral[AW-1]}}, cur_integral}
     ) - $signed(
-        {mul_rsp_product[PW-1], mul_rsp_product}
+        {rsp_product_reg[PW-1], rsp_product_reg}
     );
     wire signed [PW:0] integral_limit = $signed({{(PW - 46) {1'b0}}, cur_clamp, 16'd0});
     wire [AW-1:0]       integral_clamped = (integral_sum > integral_limit) ? integral_limit[AW-1:0] :
@@ -331,50 +347,56 @@ module atw_servo #(
                                          (adjust_raw < -adjust_limit) ? (~{1'b0, cur_clamp} + 1'b1) :
                                          adjust_raw[31:0];
 
-    // Multiplier requests
-    reg req_valid;
+    // Multiplier requests, valid from a flop because a request has only a
+    // small share of the cycle before the multiplier grants it
+    reg req_valid_reg;
     reg [AW-1:0] req_a;
     reg [`ATW_MUL_B_W-1:0] req_b;
     reg [1:0] req_kind;
     always @(*) begin
-        req_valid = 1'b0;
-        req_a     = {AW{1'b0}};
-        req_b     = {`ATW_MUL_B_W{1'b0}};
-        req_kind  = KIND_SEC;
+        req_a    = {AW{1'b0}};
+        req_b    = {`ATW_MUL_B_W{1'b0}};
+        req_kind = KIND_SEC;
         case (eng_state_reg)
             ENG_MUL_SEC: begin
-                req_valid = 1'b1;
-                req_a     = eng_sec;
-                req_b     = ONE_SECOND_NS;
-                req_kind  = KIND_SEC;
+                req_a    = eng_sec;
+                req_b    = ONE_SECOND_NS;
+                req_kind = KIND_SEC;
             end
             ENG_MUL_P: begin
-                req_valid = 1'b1;
-                req_a     = eng_operand_reg;
-                req_b     = eng_gain_reg;
-                req_kind  = KIND_PROP;
+                req_a    = eng_operand_reg;
+                req_b    = eng_gain_reg;
+                req_kind = KIND_PROP;
             end
             ENG_MUL_I: begin
-                req_valid = 1'b1;
-                req_a     = eng_operand_reg;
-                req_b     = eng_gain_reg;
-                req_kind  = KIND_INT;
+                req_a    = eng_operand_reg;
+                req_b    = eng_gain_reg;
+                req_kind = KIND_INT;
             end
             default: begin
-                req_valid = 1'b0;
+                req_kind = KIND_SEC;
             end
         endcase
     end
 
-    assign mul_req_valid = req_valid;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            req_valid_reg <= 1'b0;
+        end else begin
+            req_valid_reg <= (eng_state_next == ENG_MUL_SEC) || (eng_state_next == ENG_MUL_P) ||
+                             (eng_state_next == ENG_MUL_I);
+        end
+    end
+
+    assign mul_req_valid = req_valid_reg;
     assign mul_req_a     = req_a;
     assign mul_req_b     = req_b;
     assign mul_req_tag   = {{(TW - 4) {1'b0}}, eng_job_reg, req_kind};
 
-    wire rsp_ours = mul_rsp_valid && (mul_rsp_tag[TW-1:2] == {{(TW - 4) {1'b0}}, eng_job_reg});
-    wire rsp_sec = rsp_ours && (mul_rsp_tag[1:0] == KIND_SEC);
-    wire rsp_prop = rsp_ours && (mul_rsp_tag[1:0] == KIND_PROP);
-    wire rsp_int = rsp_ours && (mul_rsp_tag[1:0] == KIND_INT);
+    wire rsp_ours = rsp_valid_reg && (rsp_tag_reg[TW-1:2] == {{(TW - 4) {1'b0}}, eng_job_reg});
+    wire rsp_sec = rsp_ours && (rsp_tag_reg[1:0] == KIND_SEC);
+    wire rsp_prop = rsp_ours && (rsp_tag_reg[1:0] == KIND_PROP);
+    wire rsp_int = rsp_ours && (rsp_tag_reg[1:0] == KIND_INT);
 
     assign smp_ready = (eng_state_reg == ENG_IDLE);
 
@@ -504,7 +526,7 @@ module atw_servo #(
 
             ENG_MUL_I: begin
                 if (rsp_prop) begin
-                    eng_prop_next       = mul_rsp_product;
+                    eng_prop_next       = rsp_product_reg;
                     eng_prop_valid_next = 1'b1;
                 end
                 if (mul_req_ready) begin
@@ -514,7 +536,7 @@ module atw_servo #(
 
             ENG_WAIT_PI: begin
                 if (rsp_prop) begin
-                    eng_prop_next       = mul_rsp_product;
+                    eng_prop_next       = rsp_product_reg;
                     eng_prop_valid_next = 1'b1;
                 end
                 if (rsp_int) begin

@@ -104,6 +104,7 @@ module atw_servo_dom #(
 
     reg [SW-1:0] state_reg;
     reg [SW-1:0] state_next;
+    reg [SW-1:0] state_prev_reg;
     reg [2:0] count_reg;
     reg [2:0] count_next;
     reg [2:0] write_ptr_reg;
@@ -319,6 +320,7 @@ module atw_servo_dom #(
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg        <= `ATW_SERVO_FREE;
+            state_prev_reg   <= `ATW_SERVO_FREE;
             count_reg        <= 3'd0;
             write_ptr_reg    <= 3'd0;
             median_reg       <= 3'd0;
@@ -336,6 +338,7 @@ module atw_servo_dom #(
             hold_adjust_reg  <= 32'd0;
         end else begin
             state_reg        <= state_next;
+            state_prev_reg   <= state_reg;
             count_reg        <= count_next;
             write_ptr_reg    <= write_ptr_next;
             median_reg       <= median_next;
@@ -428,7 +431,7 @@ module atw_servo_dom #(
 
     assign reg_value    = read_value;
     assign state        = state_reg;
-    assign state_change = (state_next != state_reg);
+    assign state_change = (state_reg != state_prev_reg);
     assign unusable     = unusable_reg;
     assign count        = count_reg;
     assign median       = median_reg;
