@@ -146,10 +146,45 @@ Unit           Inputs                                        Outputs reached
 ``atw_mon``, ``atw_servo``, ``atw_clk``, ``atw_regs`` and ``atw_io`` have no
 such path. Of the others only the multiplier and divider grants of
 ``atw_arith`` are in a handshake class. The reset input of ``atw_arith`` reaches
-both grants through one gate, which fits the 3.125 ns that a data input leaves
-before a grant output. Every other path in the table misses its budget by
-construction and must be removed in its unit before the units are assembled.
+both grants through the reset buffer tree and one gate, and a data input leaves
+3.125 ns before a grant output for it. Every other path in the table misses its
+budget by construction and must be removed in its unit before the units are
+assembled.
 Two of them run through three units in one cycle: a port reset (from
 ``atw_regs``) reaches ``body_valid`` of an engine, which ``atw_port`` turns
 into ``body_ready`` for the same engine, and it reaches ``tr_rd_valid`` of
 ``atw_port``, which ``atw_trace`` turns into ``rd_ready``.
+
+Results
+-------
+
+The runs below used two cores each, two at a time, on a shared machine. They
+were cut off before the detailed router had finished, so ``scripts/pnr_report.py``
+has no row for them yet. The figures are from the last finished step, global
+route, with parasitics estimated from the global routes.
+
+============= ====== ========== ======== ======== ======== ======== ===========
+Unit          Cells  Area       Setup    Hold     Setup    Hold     Worst path
+              (GRT)  (um2)      slow     slow     fast     fast
+============= ====== ========== ======== ======== ======== ======== ===========
+``atw_mon``   15,671 186,364    0.427    0.219    2.786    0.209    ``smp_offset`` to
+                                                                    ``MAX_TE`` register
+``atw_arith`` 24,310 257,694    0.693    0.225    2.122    0.200    ``rst_n`` to
+                                                                    ``mul_req_ready``
+============= ====== ========== ======== ======== ======== ======== ===========
+
+Slack is in ns, and the total negative slack is zero in every column. Both units
+are at about 44 % utilization. Global route took 18 minutes for ``atw_mon``,
+and its detailed route had 5,799 violations left after the second of its
+iterations.
+
+The first run of ``atw_servo`` (65,659 instances after placement) missed
+setup. After placement the worst slack was -1.63 ns, on the saturation of
+``mul_rsp_product`` within the input's share of the cycle. The setup repair
+after clock tree synthesis started at -1.12 ns (the state change interrupt,
+formed from the next state of every domain), stood at -0.77 ns on
+``mul_req_valid`` (decoded from the engine state) and reported that it could
+not repair every violation. ``atw_servo`` now drives ``mul_req_valid`` and the
+gain operand from flops, registers the multiplier response, and forms the state
+change from the registered states. After synthesis its worst path at the slow
+corner with ideal wires has 1.55 ns of slack. It has not been laid out again.
