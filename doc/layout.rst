@@ -70,14 +70,14 @@ decode of its state, and the server's path from request to grant has 5.0 ns.
 The client's operands stay in the data class and must hold while the request
 waits.
 
-========= ============== ===== ================ ========== ==========
-Class     Driver's share Wire  Receiver's share Input      Output
-                                                delay      delay
-========= ============== ===== ================ ========== ==========
-Data      30 % (3.75 ns) 10 %  60 % (7.5 ns)    5.0 ns     8.75 ns
-Request   15 % (1.875 ns) 10 % 75 % (9.375 ns)  3.125 ns   10.625 ns
-Grant     65 % (8.125 ns) 10 % 25 % (3.125 ns)  9.375 ns   4.375 ns
-========= ============== ===== ================ ========== ==========
+========= =============== ===== ================ ========== ==========
+Class     Driver's share  Wire  Receiver's share Input      Output
+                                                 delay      delay
+========= =============== ===== ================ ========== ==========
+Data      30 % (3.75 ns)  10 %  60 % (7.5 ns)    5.0 ns     8.75 ns
+Request   15 % (1.875 ns) 10 %  75 % (9.375 ns)  3.125 ns   10.625 ns
+Grant     65 % (8.125 ns) 10 %  25 % (3.125 ns)  9.375 ns   4.375 ns
+========= =============== ===== ================ ========== ==========
 
 The input delay is the period less the receiver's share, and the output delay
 is the period less the driver's share. For hold, every input has a minimum
@@ -118,30 +118,30 @@ stopping at flops and SRAM macros::
 
 It found the paths below in every unit at the default size.
 
-============== ============================================= ===================================
-Unit           Inputs                                        Outputs reached
-============== ============================================= ===================================
-``atw_arith``  ``mul_req_valid``, ``rst_n``                  ``mul_req_ready``
-``atw_arith``  ``div_req_valid``, ``rst_n``                  ``div_req_ready``
-``atw_pdelay`` ``rec_valid``, ``desc_valid``                 ``rec_ready``
-``atw_pdelay`` ``port_rst``                                  ``body_valid``, ``rec_ready``
-``atw_sync``   ``rec_valid``, ``desc_valid``, ``is_gm``      ``rec_ready``
-``atw_sync``   ``dom_epoch``, ``dom_step_epoch``, ``dom_rst`` ``smp_valid``
-``atw_sync``   ``port_rst``                                  ``body_valid``
-``atw_bmca``   ``port_rst``                                  ``body_valid``
-``atw_trace``  ``alloc_req``, ``hold_valid``, ``hold_port``  ``alloc_grant``, ``alloc_slot``
-``atw_trace``  ``rd_valid``, ``rd_port``                     ``rd_ready``
-``atw_trace``  ``port_rst``                                  ``alloc_grant``, ``alloc_slot``,
-                                                             ``rd_ready``
-``atw_port``   ``body_valid``                                ``body_ready``
-``atw_port``   ``txq_valid``, ``txq_data``                   ``txq_ready``
-``atw_port``   ``desc_req``                                  ``desc_grant``
-``atw_port``   ``port_epoch``                                ``desc_word_drop``, ``txq_ready``
-``atw_port``   ``port_rst``                                  ``body_ready``, ``desc_grant``,
-                                                             ``desc_word_drop``,
-                                                             ``s_mac_tx_ready``,
-                                                             ``tr_rd_valid``, ``txq_ready``
-============== ============================================= ===================================
+============== ================================================ ===================================
+Unit           Inputs                                           Outputs reached
+============== ================================================ ===================================
+``atw_arith``  ``mul_req_valid``, ``rst_n``                     ``mul_req_ready``
+``atw_arith``  ``div_req_valid``, ``rst_n``                     ``div_req_ready``
+``atw_pdelay`` ``rec_valid``, ``desc_valid``                    ``rec_ready``
+``atw_pdelay`` ``port_rst``                                     ``body_valid``, ``rec_ready``
+``atw_sync``   ``rec_valid``, ``desc_valid``, ``is_gm``         ``rec_ready``
+``atw_sync``   ``dom_epoch``, ``dom_step_epoch``, ``dom_rst``   ``smp_valid``
+``atw_sync``   ``port_rst``                                     ``body_valid``
+``atw_bmca``   ``port_rst``                                     ``body_valid``
+``atw_trace``  ``alloc_req``, ``hold_valid``, ``hold_port``     ``alloc_grant``, ``alloc_slot``
+``atw_trace``  ``rd_valid``, ``rd_port``                        ``rd_ready``
+``atw_trace``  ``port_rst``                                     ``alloc_grant``, ``alloc_slot``,
+                                                                ``rd_ready``
+``atw_port``   ``body_valid``                                   ``body_ready``
+``atw_port``   ``txq_valid``, ``txq_data``                      ``txq_ready``
+``atw_port``   ``desc_req``                                     ``desc_grant``
+``atw_port``   ``port_epoch``                                   ``desc_word_drop``, ``txq_ready``
+``atw_port``   ``port_rst``                                     ``body_ready``, ``desc_grant``,
+                                                                ``desc_word_drop``,
+                                                                ``s_mac_tx_ready``,
+                                                                ``tr_rd_valid``, ``txq_ready``
+============== ================================================ ===================================
 
 ``atw_mon``, ``atw_servo``, ``atw_clk``, ``atw_regs`` and ``atw_io`` have no
 such path. Of the others only the multiplier and divider grants of
