@@ -435,12 +435,35 @@ Register access
 ---------------
 
 Registers are 32 bits wide at word-aligned addresses. An access takes the APB
-setup cycle and three access cycles (``s_apb_pready`` is low in the first two).
-A read or write of an address that no register decodes, and a write with
+setup cycle and six access cycles, so ``s_apb_pready`` is low in the first five
+(five wait states) and ``s_apb_prdata`` and ``s_apb_pslverr`` are valid in the
+sixth. A read or write of an address that no register decodes, and a write with
 ``s_apb_pstrb`` other than 4'hF, completes with ``s_apb_pslverr`` high and has
-no effect. Counters are 32 bits, saturate at all ones and are cleared by a
-write of any value, a write of 0 included. Every counter is marked RC in the
-tables below.
+no effect.
+
+The access passes through three registers on its way to the decode of a unit,
+so no path runs from the APB port into a unit:
+
+============== ===================================================================
+Access cycle   Step
+============== ===================================================================
+setup          ``atw_regs`` registers address, direction and write data
+1              the global registers decode the access; the window (address bits
+               [15:10]) selects one unit, whose own bus register is loaded
+2              the unit decodes its bus register
+3 to 5         each unit answers in one of these cycles; ``atw_regs`` collects
+               the answers in one read data register
+6              ``s_apb_pready`` high with the read data and ``s_apb_pslverr``
+============== ===================================================================
+
+Each of the seven shared units and each port has its own bus register, so the
+bus fans out from ``atw_regs`` to eleven registers at the default size. A unit
+decodes the access in access cycle 2, so a write is in effect from cycle 3 and
+a read returns the register as it stands in cycle 2. The global registers do
+the same one cycle earlier.
+
+Counters are 32 bits, saturate at all ones and are cleared by a write of any
+value, a write of 0 included. Every counter is marked RC in the tables below.
 
 A level register (``SW_TS_LEVEL``, ``EVENT_LEVEL``) gives the number of entries
 its FIFO holds, from 0 to ``FIFO_DEPTH``. An entry that arrives while the level

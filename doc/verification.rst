@@ -112,7 +112,7 @@ MAC model                    Sends contiguous MAC TX frames paced only by
                              ``ready``; checks MAC RX against PHY RX and the
                              ingress timestamp sideband
 APB master                   ``apb_write`` and ``apb_read`` tasks, checks the
-                             three access cycles; register names from
+                             six access cycles; register names from
                              ``atw_regs_pkg`` (``DOM_CFG(d)``, ``NRR(p)`` and
                              so on)
 ============================ =================================================

@@ -96,17 +96,27 @@ module atw_ptp #(
     localparam TSW = `ATW_TRACE_SLOT_W;
     localparam RW = `ATW_REC_W;
     localparam TAGW = `ATW_ARITH_TAG_W;
-    localparam NUM_UNITS = 8 + NUM_PORTS;
+    localparam NUM_UNITS = 7 + NUM_PORTS;
+    localparam AW = `ATW_REG_ADDR_W;
+    localparam DW = `ATW_REG_DATA_W;
 
-    // Register bus
-    wire                                    reg_valid;
-    wire                                    reg_write;
-    wire [             `ATW_REG_ADDR_W-1:0] reg_addr;
-    wire [             `ATW_REG_DATA_W-1:0] reg_wdata;
-    wire [   NUM_UNITS*`ATW_REG_DATA_W-1:0] unit_rdata;
+    // Units on the register bus, each at the window 0x400 x (index + 1)
+    localparam UNIT_CLK = 0;
+    localparam UNIT_SERVO = 1;
+    localparam UNIT_SYNC = 2;
+    localparam UNIT_BMCA = 3;
+    localparam UNIT_PDELAY = 4;
+    localparam UNIT_MON = 5;
+    localparam UNIT_IO = 6;
+    localparam UNIT_PORT0 = 7;
+
+    // Register bus of each unit
+    wire [                   NUM_UNITS-1:0] unit_valid;
+    wire [                   NUM_UNITS-1:0] unit_write;
+    wire [                NUM_UNITS*AW-1:0] unit_addr;
+    wire [                NUM_UNITS*DW-1:0] unit_wdata;
+    wire [                NUM_UNITS*DW-1:0] unit_rdata;
     wire [                   NUM_UNITS-1:0] unit_hit;
-    reg  [             `ATW_REG_DATA_W-1:0] reg_rdata;
-    wire                                    reg_hit;
 
     // Global configuration and resets
     wire [                `ATW_CLKID_W-1:0] cfg_clock_id;
@@ -277,16 +287,6 @@ module atw_ptp #(
     genvar c;
     integer u;
 
-    // Merge register responses, every unit drives zero when not addressed
-    always @(*) begin
-        reg_rdata = {`ATW_REG_DATA_W{1'b0}};
-        for (u = 0; u < NUM_UNITS; u = u + 1) begin
-            reg_rdata = reg_rdata | unit_rdata[u*`ATW_REG_DATA_W+:`ATW_REG_DATA_W];
-        end
-    end
-
-    assign reg_hit = |unit_hit;
-
     // Merge interrupt sources
     always @(*) begin
         irq_event = irq_clk | irq_pdelay | irq_sync | irq_servo | irq_bmca | irq_mon | irq_io;
@@ -298,7 +298,8 @@ module atw_ptp #(
     atw_regs #(
         .NUM_PORTS  (NUM_PORTS),
         .NUM_DOMAINS(NUM_DOMAINS),
-        .FIFO_DEPTH (FIFO_DEPTH)
+        .FIFO_DEPTH (FIFO_DEPTH),
+        .NUM_UNITS  (NUM_UNITS)
     ) u_regs (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -313,14 +314,12 @@ module atw_ptp #(
         .s_apb_pready     (s_apb_pready),
         .s_apb_pslverr    (s_apb_pslverr),
         .irq              (irq),
-        .reg_valid        (reg_valid),
-        .reg_write        (reg_write),
-        .reg_addr         (reg_addr),
-        .reg_wdata        (reg_wdata),
-        .reg_rdata        (reg_rdata),
-        .reg_hit          (reg_hit),
-        .regs_rdata       (unit_rdata[0+:`ATW_REG_DATA_W]),
-        .regs_hit         (unit_hit[0]),
+        .unit_valid       (unit_valid),
+        .unit_write       (unit_write),
+        .unit_addr        (unit_addr),
+        .unit_wdata       (unit_wdata),
+        .unit_rdata       (unit_rdata),
+        .unit_hit         (unit_hit),
         .port_link_up     (port_link_up),
         .irq_event        (irq_event),
         .cfg_clock_id     (cfg_clock_id),
@@ -341,12 +340,12 @@ module atw_ptp #(
         .clk           (clk),
         .rst_n         (rst_n),
         .dom_rst       (dom_rst),
-        .reg_valid     (reg_valid),
-        .reg_write     (reg_write),
-        .reg_addr      (reg_addr),
-        .reg_wdata     (reg_wdata),
-        .reg_rdata     (unit_rdata[1*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit       (unit_hit[1]),
+        .reg_valid     (unit_valid[UNIT_CLK]),
+        .reg_write     (unit_write[UNIT_CLK]),
+        .reg_addr      (unit_addr[UNIT_CLK*AW+:AW]),
+        .reg_wdata     (unit_wdata[UNIT_CLK*DW+:DW]),
+        .reg_rdata     (unit_rdata[UNIT_CLK*DW+:DW]),
+        .reg_hit       (unit_hit[UNIT_CLK]),
         .cmd_valid     (clk_cmd_valid),
         .cmd_dom       (clk_cmd_dom),
         .cmd_op        (clk_cmd_op),
@@ -394,12 +393,12 @@ module atw_ptp #(
         .rst_n          (rst_n),
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
-        .reg_valid      (reg_valid),
-        .reg_write      (reg_write),
-        .reg_addr       (reg_addr),
-        .reg_wdata      (reg_wdata),
-        .reg_rdata      (unit_rdata[2*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit        (unit_hit[2]),
+        .reg_valid      (unit_valid[UNIT_PDELAY]),
+        .reg_write      (unit_write[UNIT_PDELAY]),
+        .reg_addr       (unit_addr[UNIT_PDELAY*AW+:AW]),
+        .reg_wdata      (unit_wdata[UNIT_PDELAY*DW+:DW]),
+        .reg_rdata      (unit_rdata[UNIT_PDELAY*DW+:DW]),
+        .reg_hit        (unit_hit[UNIT_PDELAY]),
         .cfg_clock_id   (cfg_clock_id),
         .desc_valid     (class_valid[`ATW_CLASS_PDELAY*NP+:NP]),
         .desc_req       (class_req[`ATW_CLASS_PDELAY*NP+:NP]),
@@ -458,12 +457,12 @@ module atw_ptp #(
         .port_epoch       (port_epoch),
         .dom_rst          (dom_rst),
         .dom_epoch        (dom_epoch),
-        .reg_valid        (reg_valid),
-        .reg_write        (reg_write),
-        .reg_addr         (reg_addr),
-        .reg_wdata        (reg_wdata),
-        .reg_rdata        (unit_rdata[3*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit          (unit_hit[3]),
+        .reg_valid        (unit_valid[UNIT_SYNC]),
+        .reg_write        (unit_write[UNIT_SYNC]),
+        .reg_addr         (unit_addr[UNIT_SYNC*AW+:AW]),
+        .reg_wdata        (unit_wdata[UNIT_SYNC*DW+:DW]),
+        .reg_rdata        (unit_rdata[UNIT_SYNC*DW+:DW]),
+        .reg_hit          (unit_hit[UNIT_SYNC]),
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
         .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
@@ -518,12 +517,12 @@ module atw_ptp #(
         .rst_n          (rst_n),
         .dom_rst        (dom_rst),
         .dom_epoch      (dom_epoch),
-        .reg_valid      (reg_valid),
-        .reg_write      (reg_write),
-        .reg_addr       (reg_addr),
-        .reg_wdata      (reg_wdata),
-        .reg_rdata      (unit_rdata[4*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit        (unit_hit[4]),
+        .reg_valid      (unit_valid[UNIT_SERVO]),
+        .reg_write      (unit_write[UNIT_SERVO]),
+        .reg_addr       (unit_addr[UNIT_SERVO*AW+:AW]),
+        .reg_wdata      (unit_wdata[UNIT_SERVO*DW+:DW]),
+        .reg_rdata      (unit_rdata[UNIT_SERVO*DW+:DW]),
+        .reg_hit        (unit_hit[UNIT_SERVO]),
         .dom_step_epoch (dom_step_epoch),
         .smp_valid      (smp_valid),
         .smp_data       (smp_data),
@@ -560,12 +559,12 @@ module atw_ptp #(
         .port_epoch       (port_epoch),
         .dom_rst          (dom_rst),
         .dom_epoch        (dom_epoch),
-        .reg_valid        (reg_valid),
-        .reg_write        (reg_write),
-        .reg_addr         (reg_addr),
-        .reg_wdata        (reg_wdata),
-        .reg_rdata        (unit_rdata[5*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit          (unit_hit[5]),
+        .reg_valid        (unit_valid[UNIT_BMCA]),
+        .reg_write        (unit_write[UNIT_BMCA]),
+        .reg_addr         (unit_addr[UNIT_BMCA*AW+:AW]),
+        .reg_wdata        (unit_wdata[UNIT_BMCA*DW+:DW]),
+        .reg_rdata        (unit_rdata[UNIT_BMCA*DW+:DW]),
+        .reg_hit          (unit_hit[UNIT_BMCA]),
         .cfg_clock_id     (cfg_clock_id),
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
@@ -647,12 +646,12 @@ module atw_ptp #(
         .clk           (clk),
         .rst_n         (rst_n),
         .dom_rst       (dom_rst),
-        .reg_valid     (reg_valid),
-        .reg_write     (reg_write),
-        .reg_addr      (reg_addr),
-        .reg_wdata     (reg_wdata),
-        .reg_rdata     (unit_rdata[6*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit       (unit_hit[6]),
+        .reg_valid     (unit_valid[UNIT_MON]),
+        .reg_write     (unit_write[UNIT_MON]),
+        .reg_addr      (unit_addr[UNIT_MON*AW+:AW]),
+        .reg_wdata     (unit_wdata[UNIT_MON*DW+:DW]),
+        .reg_rdata     (unit_rdata[UNIT_MON*DW+:DW]),
+        .reg_hit       (unit_hit[UNIT_MON]),
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
         .pps_in        (pps_in),
@@ -670,12 +669,12 @@ module atw_ptp #(
         .clk           (clk),
         .rst_n         (rst_n),
         .dom_rst       (dom_rst),
-        .reg_valid     (reg_valid),
-        .reg_write     (reg_write),
-        .reg_addr      (reg_addr),
-        .reg_wdata     (reg_wdata),
-        .reg_rdata     (unit_rdata[7*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-        .reg_hit       (unit_hit[7]),
+        .reg_valid     (unit_valid[UNIT_IO]),
+        .reg_write     (unit_write[UNIT_IO]),
+        .reg_addr      (unit_addr[UNIT_IO*AW+:AW]),
+        .reg_wdata     (unit_wdata[UNIT_IO*DW+:DW]),
+        .reg_rdata     (unit_rdata[UNIT_IO*DW+:DW]),
+        .reg_hit       (unit_hit[UNIT_IO]),
         .local_time    (local_time),
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
@@ -771,12 +770,12 @@ module atw_ptp #(
                 .cfg_dom_number      (cfg_dom_number),
                 .cfg_dom_major_sdo   (cfg_dom_major_sdo),
                 .cfg_dom_minor_sdo   (cfg_dom_minor_sdo),
-                .reg_valid           (reg_valid),
-                .reg_write           (reg_write),
-                .reg_addr            (reg_addr),
-                .reg_wdata           (reg_wdata),
-                .reg_rdata           (unit_rdata[(8+p)*`ATW_REG_DATA_W+:`ATW_REG_DATA_W]),
-                .reg_hit             (unit_hit[8+p]),
+                .reg_valid           (unit_valid[UNIT_PORT0+p]),
+                .reg_write           (unit_write[UNIT_PORT0+p]),
+                .reg_addr            (unit_addr[(UNIT_PORT0+p)*AW+:AW]),
+                .reg_wdata           (unit_wdata[(UNIT_PORT0+p)*DW+:DW]),
+                .reg_rdata           (unit_rdata[(UNIT_PORT0+p)*DW+:DW]),
+                .reg_hit             (unit_hit[UNIT_PORT0+p]),
                 .port_speed          (port_speed[p]),
                 .s_phy_rx_valid      (s_phy_rx_valid[p]),
                 .s_phy_rx_data       (s_phy_rx_data[p*`ATW_BEAT_W+:`ATW_BEAT_W]),

@@ -5,7 +5,8 @@
 module atw_regs #(
     parameter NUM_PORTS   = 4,
     parameter NUM_DOMAINS = 4,
-    parameter FIFO_DEPTH  = 16
+    parameter FIFO_DEPTH  = 16,
+    parameter NUM_UNITS   = 7 + NUM_PORTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,14 +25,13 @@ module atw_regs #(
     output wire                       s_apb_pslverr,
     output wire                       irq,
 
-    output wire                       reg_valid,
-    output wire                       reg_write,
-    output wire [`ATW_REG_ADDR_W-1:0] reg_addr,
-    output wire [`ATW_REG_DATA_W-1:0] reg_wdata,
-    input  wire [`ATW_REG_DATA_W-1:0] reg_rdata,
-    input  wire                       reg_hit,
-    output wire [`ATW_REG_DATA_W-1:0] regs_rdata,
-    output wire                       regs_hit,
+    // Register bus of unit u, the window at 0x400 x (u + 1)
+    output wire [                NUM_UNITS-1:0] unit_valid,
+    output wire [                NUM_UNITS-1:0] unit_write,
+    output wire [NUM_UNITS*`ATW_REG_ADDR_W-1:0] unit_addr,
+    output wire [NUM_UNITS*`ATW_REG_DATA_W-1:0] unit_wdata,
+    input  wire [NUM_UNITS*`ATW_REG_DATA_W-1:0] unit_rdata,
+    input  wire [                NUM_UNITS-1:0] unit_hit,
 
     input wire [ NUM_PORTS-1:0] port_link_up,
     input wire [`ATW_IRQ_W-1:0] irq_event,
@@ -54,11 +54,16 @@ module atw_regs #(
     localparam AW = `ATW_REG_ADDR_W;
     localparam EW = `ATW_EPOCH_W;
 
-    // Access phases after the setup cycle
-    localparam [1:0] PHASE_IDLE = 2'd0;
-    localparam [1:0] PHASE_BUS = 2'd1;
-    localparam [1:0] PHASE_MERGE = 2'd2;
-    localparam [1:0] PHASE_FINISH = 2'd3;
+    localparam NU = NUM_UNITS;
+    localparam OW = 10;
+
+    // Access cycles after the setup cycle. The units see their bus in the
+    // second, answer in the third to fifth, and PREADY is high in the sixth.
+    localparam STEP_W = 3;
+    localparam [STEP_W-1:0] STEP_IDLE = 3'd0;
+    localparam [STEP_W-1:0] STEP_FIRST_ANSWER = 3'd2;
+    localparam [STEP_W-1:0] STEP_LAST_ANSWER = 3'd5;
+    localparam [STEP_W-1:0] STEP_READY = 3'd6;
 
     localparam [AW-1:0] CFG_BASE = `ATW_R_DOM_CFG0;
     localparam [AW-5:0] CFG_ROW = CFG_BASE[AW-1:4];
@@ -71,8 +76,8 @@ module atw_regs #(
     localparam [3:0] PARAM_DOMAINS = DOMAINS_INT[3:0];
     localparam [7:0] PARAM_DEPTH = DEPTH_INT[7:0];
 
-    reg     [             1:0] phase_reg;
-    reg     [             1:0] phase_next;
+    reg     [      STEP_W-1:0] step_reg;
+    reg     [      STEP_W-1:0] step_next;
     reg                        bus_valid_reg;
     reg                        bus_write_reg;
     reg     [          AW-1:0] bus_addr_reg;
@@ -81,6 +86,16 @@ module atw_regs #(
     reg     [          DW-1:0] prdata_reg;
     reg                        pready_reg;
     reg                        pslverr_reg;
+    reg                        hit_seen_reg;
+
+    // Unit bus pipeline
+    reg     [          NU-1:0] unit_valid_reg;
+    reg     [          NU-1:0] unit_write_reg;
+    reg     [       NU*OW-1:0] unit_offset_reg;
+    reg     [       NU*DW-1:0] unit_wdata_reg;
+    reg     [          DW-1:0] answer_data;
+    reg                        answer_hit;
+    wire                       answer_seen = hit_seen_reg || answer_hit;
 
     // Global register state
     reg     [          DW-1:0] scratch_reg;
@@ -109,46 +124,49 @@ module atw_regs #(
     reg     [          DW-1:0] regs_rdata_reg;
     reg                        regs_hit_reg;
 
-    wire                       setup = s_apb_psel && !s_apb_penable && (phase_reg == PHASE_IDLE);
+    wire                       setup = s_apb_psel && !s_apb_penable && (step_reg == STEP_IDLE);
     wire                       strobe_error = s_apb_pwrite && (s_apb_pstrb != 4'hF);
 
     integer                    p;
     integer                    d;
+    integer                    u;
 
-    // Step through the three access cycles
+    // Count the access cycles
     always @(*) begin
-        phase_next = phase_reg;
-        case (phase_reg)
-            PHASE_IDLE: begin
-                if (setup) begin
-                    phase_next = PHASE_BUS;
-                end
-            end
-            PHASE_BUS: begin
-                phase_next = PHASE_MERGE;
-            end
-            PHASE_MERGE: begin
-                phase_next = PHASE_FINISH;
-            end
-            default: begin
-                phase_next = PHASE_IDLE;
-            end
-        endcase
+        step_next = step_reg;
+        if (setup) begin
+            step_next = step_reg + 1'b1;
+        end else if (step_reg == STEP_READY) begin
+            step_next = STEP_IDLE;
+        end else if (step_reg != STEP_IDLE) begin
+            step_next = step_reg + 1'b1;
+        end
+    end
+
+    // Merge the answers of this block and the units
+    always @(*) begin
+        answer_data = regs_rdata_reg;
+        answer_hit  = regs_hit_reg;
+        for (u = 0; u < NU; u = u + 1) begin
+            answer_data = answer_data | unit_rdata[u*DW+:DW];
+            answer_hit  = answer_hit | unit_hit[u];
+        end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            phase_reg        <= PHASE_IDLE;
+            step_reg         <= STEP_IDLE;
             bus_valid_reg    <= 1'b0;
             bus_write_reg    <= 1'b0;
             bus_addr_reg     <= {AW{1'b0}};
             bus_wdata_reg    <= {DW{1'b0}};
             strobe_error_reg <= 1'b0;
             prdata_reg       <= {DW{1'b0}};
+            hit_seen_reg     <= 1'b0;
             pready_reg       <= 1'b0;
             pslverr_reg      <= 1'b0;
         end else begin
-            phase_reg     <= phase_next;
+            step_reg      <= step_next;
 
             // Issue the bus access, a write with partial strobes stays here
             bus_valid_reg <= setup && !strobe_error;
@@ -159,23 +177,50 @@ module atw_regs #(
                 strobe_error_reg <= strobe_error;
             end
 
-            // Collect the merged response
-            pready_reg <= (phase_reg == PHASE_MERGE);
-            if (phase_reg == PHASE_MERGE) begin
-                prdata_reg  <= bus_write_reg ? {DW{1'b0}} : reg_rdata;
-                pslverr_reg <= strobe_error_reg || !reg_hit;
+            // Collect the answers into the read data register
+            if ((step_reg >= STEP_FIRST_ANSWER) && (step_reg <= STEP_LAST_ANSWER)) begin
+                prdata_reg   <= prdata_reg | (bus_write_reg ? {DW{1'b0}} : answer_data);
+                hit_seen_reg <= hit_seen_reg | answer_hit;
             end else begin
-                prdata_reg  <= {DW{1'b0}};
-                pslverr_reg <= 1'b0;
+                prdata_reg   <= {DW{1'b0}};
+                hit_seen_reg <= 1'b0;
             end
+            pready_reg  <= (step_reg == STEP_LAST_ANSWER);
+            pslverr_reg <= (step_reg == STEP_LAST_ANSWER) && (strobe_error_reg || !answer_seen);
         end
     end
 
-    assign reg_valid     = bus_valid_reg;
-    assign reg_write     = bus_write_reg;
-    assign reg_addr      = bus_addr_reg;
-    assign reg_wdata     = bus_wdata_reg;
-    assign s_apb_prdata  = prdata_reg;
+    // Register the bus of each unit in its own window
+    genvar g;
+    generate
+        for (g = 0; g < NU; g = g + 1) begin : g_unit
+            localparam [AW-OW-1:0] WINDOW = g + 1;
+            wire select = bus_valid_reg && (bus_addr_reg[AW-1:OW] == WINDOW);
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    unit_valid_reg[g]         <= 1'b0;
+                    unit_write_reg[g]         <= 1'b0;
+                    unit_offset_reg[g*OW+:OW] <= {OW{1'b0}};
+                    unit_wdata_reg[g*DW+:DW]  <= {DW{1'b0}};
+                end else begin
+                    unit_valid_reg[g] <= select;
+                    if (select) begin
+                        unit_write_reg[g]         <= bus_write_reg;
+                        unit_offset_reg[g*OW+:OW] <= bus_addr_reg[OW-1:0];
+                        unit_wdata_reg[g*DW+:DW]  <= bus_wdata_reg;
+                    end
+                end
+            end
+
+            assign unit_addr[g*AW+:AW] = {WINDOW, unit_offset_reg[g*OW+:OW]};
+        end
+    endgenerate
+
+    assign unit_valid    = unit_valid_reg;
+    assign unit_write    = unit_write_reg;
+    assign unit_wdata    = unit_wdata_reg;
+    assign s_apb_prdata  = pready_reg ? prdata_reg : {DW{1'b0}};
     assign s_apb_pready  = pready_reg;
     assign s_apb_pslverr = pslverr_reg;
 
@@ -258,9 +303,6 @@ module atw_regs #(
             regs_rdata_reg <= (bus_valid_reg && local_hit && !bus_write_reg) ? local_rdata : {DW{1'b0}};
         end
     end
-
-    assign regs_rdata = regs_rdata_reg;
-    assign regs_hit   = regs_hit_reg;
 
     // Keep an event that meets its own clear
     always @(*) begin

@@ -13,6 +13,7 @@ module atw_regs_chk (
     input logic        s_apb_pslverr,
     input logic        reg_valid,
     input logic        reg_write,
+    input logic [31:0] unit_valid,
     input logic [63:0] cfg_clock_id,
     input logic        cfg_clock_id_set
 );
@@ -38,17 +39,23 @@ module atw_regs_chk (
     assert property (s_apb_psel && !s_apb_penable |=> s_apb_penable)
         else $error("atw_regs: setup cycle not followed by the access phase");
 
-    // Three access cycles, ready in the last
-    assert property (s_apb_psel && !s_apb_penable |=> !s_apb_pready ##1 !s_apb_pready ##1 s_apb_pready)
-        else $error("atw_regs: access did not take exactly three cycles");
+    // Six access cycles, ready in the last
+    assert property (s_apb_psel && !s_apb_penable |=> !s_apb_pready [*5] ##1 s_apb_pready)
+        else $error("atw_regs: access did not take exactly six cycles");
 
     // One bus pulse per accepted access, none for a partial write
     assert property (reg_valid |=> !reg_valid)
         else $error("atw_regs: reg_valid longer than one cycle");
     assert property (s_apb_psel && !s_apb_penable && !(s_apb_pwrite && s_apb_pstrb != 4'hF) |=> reg_valid && reg_write == $past(s_apb_pwrite))
         else $error("atw_regs: access not issued on the register bus");
-    assert property (s_apb_psel && !s_apb_penable && s_apb_pwrite && s_apb_pstrb != 4'hF |=> !reg_valid ##2 s_apb_pslverr)
+    assert property (s_apb_psel && !s_apb_penable && s_apb_pwrite && s_apb_pstrb != 4'hF |=> !reg_valid ##5 s_apb_pslverr)
         else $error("atw_regs: partial write reached the register bus or was accepted");
+
+    // Each unit bus pulse follows the access by one cycle, in one window only
+    assert property ($onehot0(unit_valid))
+        else $error("atw_regs: two units addressed at once");
+    assert property (|unit_valid |-> $past(reg_valid))
+        else $error("atw_regs: unit bus pulse without an access");
 
     // Identity locked until the core reset
     assert property (cfg_clock_id_set |=> cfg_clock_id_set && $stable(cfg_clock_id))
@@ -67,8 +74,9 @@ bind atw_regs atw_regs_chk u_atw_regs_chk (
     .s_apb_pstrb     (s_apb_pstrb),
     .s_apb_pready    (s_apb_pready),
     .s_apb_pslverr   (s_apb_pslverr),
-    .reg_valid       (reg_valid),
-    .reg_write       (reg_write),
+    .reg_valid       (bus_valid_reg),
+    .reg_write       (bus_write_reg),
+    .unit_valid      (32'(unit_valid)),
     .cfg_clock_id    (cfg_clock_id),
     .cfg_clock_id_set(cfg_clock_id_set)
 );

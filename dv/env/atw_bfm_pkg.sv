@@ -18,6 +18,8 @@ package atw_bfm_pkg;
   localparam int NP = `ATW_TB_PORTS;
   localparam int ND = `ATW_TB_DOMAINS;
   localparam int MAC_DELAY = 6;
+  // Access cycles of every APB transfer, PREADY high in the last
+  localparam int ACCESS_CYCLES = 6;
   localparam atw_fine_t CYCLE_FINE = atw_fine_t'(64'd12_5) * ATW_FINE_PER_NS / 10;
   localparam atw_fine_t PHASE_FINE = atw_fine_t'(`ATW_PHASE_STEP) <<< 16;
 
@@ -90,10 +92,10 @@ package atw_bfm_pkg;
           active.data = active.write ? active.data : vif.prdata;
           active.slverr = vif.pslverr;
           active.cycles = wait_cycles;
-          if (check_timing && wait_cycles != 3) begin
+          if (check_timing && wait_cycles != ACCESS_CYCLES) begin
             errors++;
-            $display("ERROR %s: APB access to %h took %0d access cycles, expected 3", name,
-                     active.addr, wait_cycles);
+            $display("ERROR %s: APB access to %h took %0d access cycles, expected %0d", name,
+                     active.addr, wait_cycles, ACCESS_CYCLES);
           end
           phase = 3;
         end else if (wait_cycles > 64) begin

@@ -6,6 +6,8 @@ module tb_regs;
     localparam ND = 4;
     localparam WATCHDOG = 200000;
     localparam ROUNDS = 3000;
+    localparam NU = 7 + NP;
+    localparam ACCESS_CYCLES = 6;
 
     logic clk = 1'b0;
     logic rst_n = 1'b0;
@@ -23,12 +25,19 @@ module tb_regs;
     logic        pslverr;
     logic        irq;
 
-    logic        reg_valid;
-    logic        reg_write;
-    logic [15:0] reg_addr;
-    logic [31:0] reg_wdata;
-    logic [31:0] regs_rdata;
-    logic        regs_hit;
+    // Unit buses, unit 0 is the clock window
+    logic [NU-1:0]    unit_valid;
+    logic [NU-1:0]    unit_write;
+    logic [NU*16-1:0] unit_addr;
+    logic [NU*32-1:0] unit_wdata;
+    logic [NU*32-1:0] unit_rdata;
+    logic [NU-1:0]    unit_hit;
+
+    // Every access the global block takes, as seen inside it
+    wire        reg_valid = dut.bus_valid_reg;
+    wire        reg_write = dut.bus_write_reg;
+    wire [15:0] reg_addr = dut.bus_addr_reg;
+    wire [31:0] reg_wdata = dut.bus_wdata_reg;
 
     logic [NP-1:0]    link_up = '1;
     logic [`ATW_IRQ_W-1:0] irq_event = '0;
@@ -48,22 +57,58 @@ module tb_regs;
     logic        other_hit;
     logic [31:0] other_value;
 
+    wire        other_valid = unit_valid[0];
+    wire        other_write = unit_write[0];
+    wire [15:0] other_addr = unit_addr[15:0];
+    wire [31:0] other_wdata = unit_wdata[31:0];
+
     always @(posedge clk) begin
         if (!rst_n) begin
             other_hit <= 1'b0;
             other_rdata <= '0;
             other_value <= 32'h0404_0404;
         end else begin
-            other_hit <= reg_valid && reg_addr == 16'h0404;
-            other_rdata <= (reg_valid && reg_addr == 16'h0404 && !reg_write) ? other_value : '0;
-            if (reg_valid && reg_write && reg_addr == 16'h0404) other_value <= reg_wdata;
+            other_hit <= other_valid && other_addr == 16'h0404;
+            other_rdata <= (other_valid && other_addr == 16'h0404 && !other_write) ? other_value : '0;
+            if (other_valid && other_write && other_addr == 16'h0404) other_value <= other_wdata;
         end
+    end
+
+    // The other units stay silent
+    always @(*) begin
+        unit_rdata = '0;
+        unit_hit = '0;
+        unit_rdata[31:0] = other_rdata;
+        unit_hit[0] = other_hit;
+    end
+
+    // Each unit sees exactly the accesses of its own window, one cycle later
+    logic        last_valid = 1'b0;
+    logic        last_write;
+    logic [15:0] last_addr;
+    logic [31:0] last_wdata;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            for (int u = 0; u < NU; u++) begin
+                if (unit_valid[u] !== (last_valid && last_addr[15:10] == u + 1))
+                    fail($sformatf("unit %0d bus valid %b after access to %h", u, unit_valid[u], last_addr));
+                if (unit_valid[u] && (unit_addr[u*16 +: 16] !== last_addr || unit_write[u] !== last_write ||
+                                      unit_wdata[u*32 +: 32] !== last_wdata))
+                    fail($sformatf("unit %0d bus differs from the access", u));
+            end
+        end
+        last_valid <= rst_n && reg_valid;
+        last_write <= reg_write;
+        last_addr <= reg_addr;
+        last_wdata <= reg_wdata;
     end
 
     atw_regs #(
         .NUM_PORTS  (NP),
         .NUM_DOMAINS(ND),
-        .FIFO_DEPTH (16)
+        .FIFO_DEPTH (16),
+        .NUM_UNITS  (NU)
     ) dut (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -78,14 +123,12 @@ module tb_regs;
         .s_apb_pready     (pready),
         .s_apb_pslverr    (pslverr),
         .irq              (irq),
-        .reg_valid        (reg_valid),
-        .reg_write        (reg_write),
-        .reg_addr         (reg_addr),
-        .reg_wdata        (reg_wdata),
-        .reg_rdata        (regs_rdata | other_rdata),
-        .reg_hit          (regs_hit | other_hit),
-        .regs_rdata       (regs_rdata),
-        .regs_hit         (regs_hit),
+        .unit_valid       (unit_valid),
+        .unit_write       (unit_write),
+        .unit_addr        (unit_addr),
+        .unit_wdata       (unit_wdata),
+        .unit_rdata       (unit_rdata),
+        .unit_hit         (unit_hit),
         .port_link_up     (link_up),
         .irq_event        (irq_event),
         .cfg_clock_id     (clock_id),
@@ -154,7 +197,7 @@ module tb_regs;
         penable = 0;
         accesses++;
         checks++;
-        if (cycles != 3) fail($sformatf("access to %h took %0d access cycles", addr, cycles));
+        if (cycles != ACCESS_CYCLES) fail($sformatf("access to %h took %0d access cycles", addr, cycles));
         if (error) slverr_seen++;
     endtask
 
@@ -260,6 +303,25 @@ module tb_regs;
         end
     end
 
+    // Reset values of the register model
+    task automatic model_reset();
+        m_scratch = '0;
+        m_status = '0;
+        m_enable = '0;
+        m_irq = 0;
+        m_clock_id = '0;
+        m_clock_id_set = 0;
+        m_port_reset = '0;
+        m_dom_reset = '0;
+        m_port_rst = '1;
+        m_dom_rst = '1;
+        for (int d = 0; d < ND; d++) begin
+            m_dom_cfg[d] = {4'd0, 8'd0, 4'd1, 8'(d), 8'd0};
+            m_dom_epoch[d] = '0;
+        end
+        for (int p = 0; p < NP; p++) m_port_epoch[p] = '0;
+    endtask
+
     // Watchdog
     initial begin
         repeat (WATCHDOG) @(posedge clk);
@@ -288,21 +350,7 @@ module tb_regs;
         void'($urandom(seed));
         $display("tb_regs: seed %0d, %0d ports, %0d domains", seed, NP, ND);
 
-        m_scratch = '0;
-        m_status = '0;
-        m_enable = '0;
-        m_irq = 0;
-        m_clock_id = '0;
-        m_clock_id_set = 0;
-        m_port_reset = '0;
-        m_dom_reset = '0;
-        m_port_rst = '1;
-        m_dom_rst = '1;
-        for (int d = 0; d < ND; d++) begin
-            m_dom_cfg[d] = {4'd0, 8'd0, 4'd1, 8'(d), 8'd0};
-            m_dom_epoch[d] = '0;
-        end
-        for (int p = 0; p < NP; p++) m_port_epoch[p] = '0;
+        model_reset();
 
         // Resets are high and nothing is issued during core reset
         repeat (4) @(posedge clk);
