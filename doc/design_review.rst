@@ -210,3 +210,16 @@ without a test says so.
        software timestamps are in SRAM macros at every depth
        (``FORCE_MACRO``).
      - ``make synth``, figures in the README
+   * - DR-25
+     - Statistics counters in memory with pending counts: a one-cycle core
+       reset clears the pending counts but not the memory words, so a read in
+       the first cycle after it returns the old count and later flushes add to
+       it. From power-up the words are random.
+     - high
+     - Each counter in memory has a zero flag in flops, set by core reset and
+       by a clear. While it is set, reads and the flush take zero in place of
+       the memory word, and the next flush clears it.
+     - ``regs``: every counter read in the first access after a core reset in
+       mid-traffic and after clears, with increments in the cycle of the read,
+       of the clear and of the flush, against the testbench's own count. The
+       storm counter balance on these counters is not run.

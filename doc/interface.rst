@@ -304,7 +304,8 @@ Clients of the divider          Round robin, one divide at a time; a client
 Parser and builder on one       Parser writes first through a two-entry
 pathTrace store                 buffer; a builder read waits.
 APB access and a counter        The counter value read is the one before the
-increment in the same cycle     increment; no increment is lost.
+increment in the same cycle     increment; no increment is lost (see
+                                Counters).
 Servo step and samples of the   Every sample of the domain is dropped and
 same domain already queued      counted in ``STALE_DROP`` until the step
                                 epoch has advanced.
@@ -462,8 +463,62 @@ decodes the access in access cycle 2, so a write is in effect from cycle 3 and
 a read returns the register as it stands in cycle 2. The global registers do
 the same one cycle earlier.
 
+Counters
+~~~~~~~~
+
 Counters are 32 bits, saturate at all ones and are cleared by a write of any
-value, a write of 0 included. Every counter is marked RC in the tables below.
+value, a write of 0 included. Every counter is marked RC in the tables below. A
+read or clear of a counter takes effect in access cycle 3: a read returns every
+increment of the cycles before it, and a clear keeps the increment of its own
+cycle, so the counter restarts from that increment. No increment is lost or
+counted twice. A counter in memory answers in access cycle 5.
+
+The counters of the peer delay, sync and BMCA blocks are kept in one two-port
+memory per block when the block has 28 counters or more, and in flops
+otherwise. A Yosys synthesis of the counter store alone, mapped to the typical
+IHP library, gave the macro (52,621 um2 for 64 x 32) and the pending counts an
+advantage over flops of 672 um2 at 24 counters, 8,562 um2 at 28 and 18,240 um2
+at 32, which sets the limit. The port counters (RX, TSU, TX and editor, at
+most 16 per port) are in flops.
+
+========= ========== ========== ========== ======================================
+Block     Counters   2/1/8      4/4/16     8/4/64
+========= ========== ========== ========== ======================================
+pdelay    10 x NP    flops      64 x 32    256 x 32
+sync      10 x ND    flops      64 x 32    64 x 32
+BMCA      8 x ND     flops      64 x 32    64 x 32
+========= ========== ========== ========== ======================================
+
+A counter in memory has a pending count and a zero flag in flops. Its
+increments add to the pending count. A flusher visits the counters in turn, one
+a cycle: it reads the memory word, adds the pending count, writes the sum back
+and restarts the pending count from the increment of the visit cycle. A read
+takes the flusher for one cycle and visits the counter read, so it returns the
+memory word plus the pending count. Core reset and a clear set the zero flag
+and restart the pending count; while the flag is set, the flusher and a read
+take zero in place of the memory word, and the next visit clears the flag. The
+memory words need no reset and are never read before they are written.
+
+Register accesses reach a unit at most once every seven cycles, so between two
+visits of a counter the flusher passes at most *N* + floor(*N* / 6) + 1
+cycles, where *N* is the number of counters of the block. A counter takes at most one
+increment a cycle, except TX_SYNC and TX_FU, which take one for each port that
+takes a request in the cycle (up to NUM_PORTS). The pending count holds the
+increments of that many cycles:
+
+========= ========== ================ ================= ==========================
+Block     *N*        Visit bound      Most increments   Pending bits
+========= ========== ================ ================= ==========================
+pdelay    40 (80)    47 (94) cycles   47 (94)           6 (7)
+sync      40         47 cycles        47, TX_SYNC and   6, TX_SYNC and TX_FU 8 (9)
+                                      TX_FU 188 (376)
+BMCA      32         38 cycles        38                6
+========= ========== ================ ================= ==========================
+
+Figures in parentheses are for 8/4/64. A bound SystemVerilog checker
+(``atw_count_store_chk``) asserts that no pending count overflows, that reads
+arrive at least seven cycles apart, and that every read equals a shadow count
+kept from the increments and clears.
 
 A level register (``SW_TS_LEVEL``, ``EVENT_LEVEL``) gives the number of entries
 its FIFO holds, from 0 to ``FIFO_DEPTH``. An entry that arrives while the level

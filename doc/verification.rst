@@ -850,6 +850,33 @@ every value from -10^9 - 3 to -10^9 + 4, with and without a fraction borrow,
 and on each side of 0 and 10^9, followed by 20,000 random samples with
 corrections up to 2^29 ns of either sign.
 
+regs (unit)
+~~~~~~~~~~~
+
+The unit testbench dv/unit/regs/tb_regs.sv drives ``atw_regs`` through an APB
+master (``make test TEST=regs``) and keeps its own model of the global
+registers, the derived port and domain resets and the epochs, checked every
+cycle. Every access must take six access cycles, and each unit bus must carry
+exactly the accesses of its own window one cycle after the global block. A
+model unit answers one word in the clock window.
+
+Two counter units stand in the servo and sync windows, each an
+``atw_count_store`` behind a one-word-per-counter decode: 40 counters in memory
+and 10 in flops, with counters 5 and 6 of each ten taking up to four
+increments a cycle. After 3,000 random accesses, 4,000 rounds read and clear
+counters under no, sparse, dense and full increments (every counter at its
+largest step in every cycle), a clear often followed at once by a read of the
+same counter. Four times the core reset goes low for one cycle in mid-traffic, and
+every counter is read from the first cycle after it. The testbench counts the
+increments itself and applies a read or clear at access cycle 3, as the
+interface specification states, and checks every read against that count. It
+also counts, from the store's own signals, the increments that land in the
+cycle of a read, of a clear and of a flusher visit, the reads with the zero
+flag set and the reads of a sum still on its way to the memory, and fails when
+any of them stays below its minimum. The bound checker ``atw_count_store_chk``
+runs in the same build and checks every read against its shadow count and
+every pending count for overflow.
+
 tsu (unit)
 ~~~~~~~~~~
 
@@ -1625,7 +1652,7 @@ Row  Unit          Test                    Result
 5    bmca          bmca                    killed (assertion)
 6    port_tx       pdelay_flood            killed
 7    io            io_out                  killed (cycle watchdog)
-9    pdelay_regs   pdelay_select           killed
+9    count_store   pdelay_select           killed
 10   clk           clk                     killed
 11   edit_calc     edit                    killed (assertion)
 13   tx_build      relay                   killed
@@ -1635,7 +1662,7 @@ Row  Unit          Test                    Result
 17   servo_dom     servo                   killed
 18   rx_parse      corpus                  killed
 19   io            gate_large              killed
-20   pdelay_regs   pdelay_select           killed
+20   count_store   pdelay_select           killed
 21   regs          passthrough             equivalent
 23   port_tx       pdelay_flood            killed
 24   fifo          passthrough             killed (assertion)
@@ -1724,6 +1751,20 @@ corpus file was not found from a build folder outside the checkout. The
 runner now passes it, and the corpus test now ends a run at its first error
 under ``+STOP_ON_ERROR``. ``make mutants ROWS="51 52 ... 81"`` then killed all
 31 rows.
+
+Rows 9 and 20 were written on the flop counters of rtl/atw_pdelay_regs.v
+(increment index and saturating add). Those counters moved into
+rtl/atw_count_store.v, and the rows now sit on the store's lines that do the
+same job. Rows 601 to 611 were placed by hand on the store: the flusher held
+during a read (601), the forwarding of a sum still on its way to the memory
+(602), the zero flag set by a clear (603), at reset (604) and used by the
+flush (605), the pending count restarted at a visit (606) and at a clear
+(607), the pending width of a narrow (608) and of a wide counter (609), the
+read answered with the memory word alone (610) and the clear of a counter in
+flops (611). Each names ``regs``. ``make mutants ROWS="3 30 34 76 601 602 ...
+611"`` killed all 15 rows, each of 601 to 611 by an assertion of the bound
+checker: 601 by a pending count overflow, the others by a read that differs
+from the shadow count.
 
 Row 19 changes the gate index of a register access only at 8 ports, where
 the index is 4 bits wide, and the copy equals the design at 2 and 4 ports. It

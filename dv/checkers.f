@@ -19,3 +19,4 @@ dv/checkers/atw_port_tx_chk.sv
 dv/checkers/atw_edit_chk.sv
 dv/checkers/atw_smp_mon.sv
 dv/checkers/atw_tx_store_chk.sv
+dv/checkers/atw_count_store_chk.sv

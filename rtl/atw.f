@@ -6,6 +6,7 @@ rtl/atw_fifo.v
 rtl/atw_desc_store.v
 rtl/atw_ram_1p.v
 rtl/atw_ram_2p.v
+rtl/atw_count_store.v
 rtl/atw_cdc_sync.v
 rtl/atw_crc32_16.v
 rtl/atw_rr_arb.v

@@ -14,7 +14,7 @@ module atw_bmca_regs #(
     input  wire                       reg_write,
     input  wire [`ATW_REG_ADDR_W-1:0] reg_addr,
     input  wire [`ATW_REG_DATA_W-1:0] reg_wdata,
-    output reg  [`ATW_REG_DATA_W-1:0] reg_rdata,
+    output wire [`ATW_REG_DATA_W-1:0] reg_rdata,
     output reg                        reg_hit,
 
     // Configuration per domain
@@ -53,6 +53,7 @@ module atw_bmca_regs #(
     localparam DW = `ATW_REG_DATA_W;
     localparam NUM_COUNTERS = 8;
     localparam [2:0] ND_LIMIT = ND[2:0];
+    localparam INDEX_W = $clog2(ND * NUM_COUNTERS);
 
     // Word offsets inside a domain block
     localparam [4:0] W_BMCA_CFG = 5'h00;
@@ -86,38 +87,42 @@ module atw_bmca_regs #(
     localparam [31:0] RESET_TIME_SOURCE = 32'h08A0_0025;
     localparam [31:0] RESET_SIG_TIMEOUT = 32'd720_000_000;
 
-    wire                             in_window;
-    wire    [                   1:0] reg_dom;
-    wire    [                   4:0] reg_word;
-    wire                             decoded;
-    reg                              word_known;
-    reg                              hit_next;
-    reg     [                DW-1:0] rdata_next;
+    wire                  in_window;
+    wire    [        1:0] reg_dom;
+    wire    [        4:0] reg_word;
+    wire                  decoded;
+    reg                   word_known;
+    reg                   hit_next;
+    reg     [     DW-1:0] rdata_next;
+    reg     [     DW-1:0] rdata_reg;
 
-    reg     [ND*NUM_COUNTERS*32-1:0] counter_reg;
-    reg     [ND*NUM_COUNTERS*32-1:0] counter_next;
-    reg     [             ND*32-1:0] id_high_reg;
-    reg     [             ND*32-1:0] id_high_next;
+    wire                  counter_hit;
+    wire    [INDEX_W-1:0] counter_index;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire    [        4:0] counter_number;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire    [     DW-1:0] counter_rdata;
+    reg     [  ND*32-1:0] id_high_reg;
+    reg     [  ND*32-1:0] id_high_next;
 
-    reg     [                ND-1:0] cfg_gm_next;
-    reg     [                ND-1:0] cfg_sig_enable_next;
-    reg     [                ND-1:0] cfg_auto_next;
-    reg     [                ND-1:0] cfg_sig_required_next;
-    reg     [              ND*8-1:0] cfg_priority1_next;
-    reg     [              ND*8-1:0] cfg_priority2_next;
-    reg     [             ND*32-1:0] cfg_quality_next;
-    reg     [           ND*NP*2-1:0] cfg_port_role_next;
-    reg     [             ND*32-1:0] cfg_ann_interval_next;
-    reg     [              ND*8-1:0] cfg_ann_log_interval_next;
-    reg     [             ND*32-1:0] cfg_ann_timeout_next;
-    reg     [             ND*16-1:0] cfg_steps_limit_next;
-    reg     [             ND*32-1:0] cfg_time_source_next;
-    reg     [             ND*32-1:0] cfg_sig_interval_next;
-    reg     [              ND*8-1:0] cfg_sig_log_interval_next;
-    reg     [             ND*32-1:0] cfg_sig_timeout_next;
+    reg     [     ND-1:0] cfg_gm_next;
+    reg     [     ND-1:0] cfg_sig_enable_next;
+    reg     [     ND-1:0] cfg_auto_next;
+    reg     [     ND-1:0] cfg_sig_required_next;
+    reg     [   ND*8-1:0] cfg_priority1_next;
+    reg     [   ND*8-1:0] cfg_priority2_next;
+    reg     [  ND*32-1:0] cfg_quality_next;
+    reg     [ND*NP*2-1:0] cfg_port_role_next;
+    reg     [  ND*32-1:0] cfg_ann_interval_next;
+    reg     [   ND*8-1:0] cfg_ann_log_interval_next;
+    reg     [  ND*32-1:0] cfg_ann_timeout_next;
+    reg     [  ND*16-1:0] cfg_steps_limit_next;
+    reg     [  ND*32-1:0] cfg_time_source_next;
+    reg     [  ND*32-1:0] cfg_sig_interval_next;
+    reg     [   ND*8-1:0] cfg_sig_log_interval_next;
+    reg     [  ND*32-1:0] cfg_sig_timeout_next;
 
-    integer                          d;
-    integer                          k;
+    integer               d;
 
     // Decode the BMCA window
     assign in_window = ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_BMCA);
@@ -160,11 +165,7 @@ module atw_bmca_regs #(
                     W_GM_TIME_SOURCE: rdata_next = gm_time_source[d*32+:32];
                     W_NBR_STATUS: rdata_next = nbr_status[d*32+:32];
                     W_SIG_TIMEOUT: rdata_next = cfg_sig_timeout[d*32+:32];
-                    default: begin
-                        if (reg_word >= W_COUNTER0) begin
-                            rdata_next = counter_reg[(d*NUM_COUNTERS + {29'd0, reg_word[2:0]})*32 +: 32];
-                        end
-                    end
+                    default: ;
                 endcase
             end
         end
@@ -223,26 +224,27 @@ module atw_bmca_regs #(
         end
     end
 
-    // Count events, a write clears and the same cycle's event still counts
-    always @(*) begin
-        counter_next = counter_reg;
-        for (d = 0; d < ND; d = d + 1) begin
-            for (k = 0; k < NUM_COUNTERS; k = k + 1) begin
-                if (decoded && reg_write && (reg_dom == d[1:0]) && (reg_word == (W_COUNTER0 + k[4:0]))) begin
-                    counter_next[(d*NUM_COUNTERS+k)*32+:32] = {31'd0, count_inc[d*NUM_COUNTERS+k]};
-                end else if (count_inc[d*NUM_COUNTERS + k] &&
-                             (counter_reg[(d*NUM_COUNTERS + k)*32 +: 32] != 32'hFFFF_FFFF)) begin
-                    counter_next[(d*NUM_COUNTERS + k)*32 +: 32] = counter_reg[(d*NUM_COUNTERS + k)*32 +: 32] + 32'd1;
-                end
-            end
-        end
-    end
+    // Count in the counter store, a write clears and the same cycle's event still counts
+    assign counter_hit    = decoded && (reg_word >= W_COUNTER0);
+    assign counter_number = {reg_dom, reg_word[2:0]};
+    assign counter_index  = counter_number[INDEX_W-1:0];
+
+    atw_count_store #(
+        .NUM_COUNTERS(ND * NUM_COUNTERS)
+    ) u_counters (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .inc      (count_inc),
+        .cmd_read (counter_hit && !reg_write),
+        .cmd_clear(counter_hit && reg_write),
+        .cmd_index(counter_index),
+        .rd_data  (counter_rdata)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            reg_rdata            <= {DW{1'b0}};
+            rdata_reg            <= {DW{1'b0}};
             reg_hit              <= 1'b0;
-            counter_reg          <= {ND * NUM_COUNTERS * 32{1'b0}};
             id_high_reg          <= {ND * 32{1'b0}};
             cfg_gm               <= {ND{1'b0}};
             cfg_sig_enable       <= {ND{1'b0}};
@@ -261,9 +263,8 @@ module atw_bmca_regs #(
             cfg_sig_log_interval <= {ND * 8{1'b0}};
             cfg_sig_timeout      <= {ND{RESET_SIG_TIMEOUT}};
         end else begin
-            reg_rdata            <= rdata_next;
+            rdata_reg            <= rdata_next;
             reg_hit              <= hit_next;
-            counter_reg          <= counter_next;
             id_high_reg          <= id_high_next;
             cfg_gm               <= cfg_gm_next;
             cfg_sig_enable       <= cfg_sig_enable_next;
@@ -283,5 +284,7 @@ module atw_bmca_regs #(
             cfg_sig_timeout      <= cfg_sig_timeout_next;
         end
     end
+
+    assign reg_rdata = rdata_reg | counter_rdata;
 
 endmodule

@@ -41,6 +41,9 @@ module atw_pdelay_regs #(
     localparam NP = NUM_PORTS;
     localparam IW = `ATW_IVL_W;
     localparam CNT_BASE = 4;
+    localparam INDEX_W = $clog2(NUM_PORTS * NUM_CNT);
+    localparam [INDEX_W-1:0] INDEX_STRIDE = NUM_CNT;
+    localparam [INDEX_W-1:0] INDEX_BASE = CNT_BASE;
 
     // Global offsets
     localparam [9:0] R_CFG = 10'h000;
@@ -93,8 +96,6 @@ module atw_pdelay_regs #(
     reg  [             NP-1:0] one_step_next;
     reg  [               31:0] delay_high_reg;
     reg  [               31:0] delay_high_next;
-    reg  [               31:0] counter_reg        [0:NP*NUM_CNT-1];
-    reg  [               31:0] counter_next       [0:NP*NUM_CNT-1];
     reg  [`ATW_REG_DATA_W-1:0] rdata_reg;
     reg  [`ATW_REG_DATA_W-1:0] rdata_next;
     reg                        hit_reg;
@@ -106,13 +107,9 @@ module atw_pdelay_regs #(
     wire [               31:0] port_block;
     wire [               31:0] port_word;
     wire                       global_write;
-
-    function automatic [31:0] saturating_inc;
-        input [31:0] value;
-        begin
-            saturating_inc = value + {31'd0, ~&value};
-        end
-    endfunction
+    wire                       counter_hit;
+    wire [        INDEX_W-1:0] counter_index;
+    wire [               31:0] counter_rdata;
 
     // Decode the window
     assign window_hit = reg_valid && ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_PDELAY);
@@ -175,24 +172,22 @@ module atw_pdelay_regs #(
         end
     end
 
-    // Count events, clear a counter on any write
-    always @(*) begin : counter_update
-        integer p;
-        integer k;
+    // Count events in the counter store, any write clears a counter
+    assign counter_hit = window_hit && port_space && (port_block < NP) && (reg_addr[1:0] == 2'b00) &&
+        (port_word >= CNT_BASE) && (port_word < NUM_CNT + CNT_BASE);
+    assign counter_index = port_block[INDEX_W-1:0] * INDEX_STRIDE + port_word[INDEX_W-1:0] - INDEX_BASE;
 
-        for (p = 0; p < NP; p = p + 1) begin
-            for (k = 0; k < NUM_CNT; k = k + 1) begin
-                counter_next[p*NUM_CNT+k] = counter_reg[p*NUM_CNT+k];
-                if (window_hit && reg_write && port_space && (port_block == p)
-                    && (port_word == k + CNT_BASE)) begin
-                    counter_next[p*NUM_CNT+k] = 32'd0;
-                end
-                if (count_inc[p*NUM_CNT+k]) begin
-                    counter_next[p*NUM_CNT+k] = saturating_inc(counter_next[p*NUM_CNT+k]);
-                end
-            end
-        end
-    end
+    atw_count_store #(
+        .NUM_COUNTERS(NP * NUM_CNT)
+    ) u_counters (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .inc      (count_inc),
+        .cmd_read (counter_hit && !reg_write),
+        .cmd_clear(counter_hit && reg_write),
+        .cmd_index(counter_index),
+        .rd_data  (counter_rdata)
+    );
 
     // Latch the upper delay word when the lower one is read
     always @(*) begin : delay_latch
@@ -242,12 +237,7 @@ module atw_pdelay_regs #(
                     R_P_STATUS:   rdata_next = port_status[p*32+:32];
                     R_P_PORT_CFG: rdata_next = {31'd0, one_step_reg[p]};
                     default: begin
-                        if ((port_word >= CNT_BASE) && (port_word < NUM_CNT + CNT_BASE)
-                            && (reg_addr[1:0] == 2'b00)) begin
-                            rdata_next = counter_reg[p*NUM_CNT+port_word-CNT_BASE];
-                        end else begin
-                            hit_next = 1'b0;
-                        end
+                        hit_next = counter_hit;
                     end
                 endcase
             end
@@ -255,8 +245,6 @@ module atw_pdelay_regs #(
     end
 
     always @(posedge clk) begin : registers
-        integer i;
-
         if (!rst_n) begin
             enable_reg        <= 1'b1;
             interval_reg      <= 32'd80000000;
@@ -275,9 +263,6 @@ module atw_pdelay_regs #(
             delay_high_reg    <= 32'd0;
             rdata_reg         <= {`ATW_REG_DATA_W{1'b0}};
             hit_reg           <= 1'b0;
-            for (i = 0; i < NP * NUM_CNT; i = i + 1) begin
-                counter_reg[i] <= 32'd0;
-            end
         end else begin
             enable_reg        <= enable_next;
             interval_reg      <= interval_next;
@@ -296,13 +281,10 @@ module atw_pdelay_regs #(
             delay_high_reg    <= delay_high_next;
             rdata_reg         <= rdata_next;
             hit_reg           <= hit_next;
-            for (i = 0; i < NP * NUM_CNT; i = i + 1) begin
-                counter_reg[i] <= counter_next[i];
-            end
         end
     end
 
-    assign reg_rdata         = rdata_reg;
+    assign reg_rdata         = rdata_reg | counter_rdata;
     assign reg_hit           = hit_reg;
     assign cfg_enable        = enable_reg;
     assign cfg_interval      = interval_reg;

@@ -38,6 +38,23 @@ module atw_sync_regs #(
     localparam NP = NUM_PORTS;
     localparam ND = NUM_DOMAINS;
     localparam NCT = NUM_DOMAINS * NUM_CNT;
+    localparam STEP_W = 4;
+    localparam INDEX_W = (NCT > 1) ? $clog2(NCT) : 1;
+
+    // Mark the transmit counters of every domain
+    function automatic [NCT-1:0] transmit_counters;
+        input integer domains;
+        integer d;
+        begin
+            transmit_counters = {NCT{1'b0}};
+            for (d = 0; d < domains; d = d + 1) begin
+                transmit_counters[d*NUM_CNT+CNT_TX_SYNC] = 1'b1;
+                transmit_counters[d*NUM_CNT+CNT_TX_FU]   = 1'b1;
+            end
+        end
+    endfunction
+
+    localparam [NCT-1:0] WIDE = transmit_counters(NUM_DOMAINS);
 
     // Register offsets inside a domain block
     localparam [6:0] R_CFG = 7'h00;
@@ -59,41 +76,36 @@ module atw_sync_regs #(
     localparam [7:0] LOG_INTERVAL_RESET = 8'hFD;
     localparam [31:0] TIMEOUT_RESET = 32'd30000000;
 
-    reg  [   ND-1:0] relay_reg;
-    reg  [   ND-1:0] relay_next;
-    reg  [   ND-1:0] sample_reg;
-    reg  [   ND-1:0] sample_next;
-    reg  [ND*32-1:0] interval_reg;
-    reg  [ND*32-1:0] interval_next;
-    reg  [ ND*8-1:0] log_interval_reg;
-    reg  [ ND*8-1:0] log_interval_next;
-    reg  [ND*32-1:0] timeout_reg;
-    reg  [ND*32-1:0] timeout_next;
-    reg  [   NP-1:0] one_step_tx_reg;
-    reg  [   NP-1:0] one_step_tx_next;
-    reg  [   NP-1:0] one_step_rx_reg;
-    reg  [   NP-1:0] one_step_rx_next;
-    reg  [     31:0] counter_reg       [0:NCT-1];
-    reg  [     31:0] counter_next      [0:NCT-1];
-    reg  [     31:0] rdata_reg;
-    reg  [     31:0] rdata_next;
-    reg              hit_reg;
-    reg              hit_next;
+    reg  [        ND-1:0] relay_reg;
+    reg  [        ND-1:0] relay_next;
+    reg  [        ND-1:0] sample_reg;
+    reg  [        ND-1:0] sample_next;
+    reg  [     ND*32-1:0] interval_reg;
+    reg  [     ND*32-1:0] interval_next;
+    reg  [      ND*8-1:0] log_interval_reg;
+    reg  [      ND*8-1:0] log_interval_next;
+    reg  [     ND*32-1:0] timeout_reg;
+    reg  [     ND*32-1:0] timeout_next;
+    reg  [        NP-1:0] one_step_tx_reg;
+    reg  [        NP-1:0] one_step_tx_next;
+    reg  [        NP-1:0] one_step_rx_reg;
+    reg  [        NP-1:0] one_step_rx_next;
+    reg  [NCT*STEP_W-1:0] counter_step;
+    reg  [          31:0] rdata_reg;
+    reg  [          31:0] rdata_next;
+    reg                   hit_reg;
+    reg                   hit_next;
 
-    wire             window_hit;
-    wire             port_cfg_hit;
-    wire [     31:0] reg_dom;
-    wire [      6:0] reg_offset;
-
-    function automatic [31:0] saturating_add;
-        input [31:0] value;
-        input [3:0] amount;
-        reg [32:0] sum;
-        begin
-            sum            = {1'b0, value} + {29'd0, amount};
-            saturating_add = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
-        end
-    endfunction
+    wire                  window_hit;
+    wire                  port_cfg_hit;
+    wire [          31:0] reg_dom;
+    wire [           6:0] reg_offset;
+    wire                  counter_hit;
+    wire [   INDEX_W-1:0] counter_index;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [          31:0] counter_number;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [          31:0] counter_rdata;
 
     assign window_hit   = reg_valid && ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_SYNC);
     assign port_cfg_hit = window_hit && (reg_addr[9:0] == R_ONE_STEP_CFG);
@@ -136,31 +148,44 @@ module atw_sync_regs #(
         end
     end
 
-    // Count events, clear a counter on any write
-    always @(*) begin : counter_update
+    // Gather the counter steps, the transmit counters take one step per port
+    always @(*) begin : counter_steps
         integer d;
         integer k;
 
         for (d = 0; d < ND; d = d + 1) begin
             for (k = 0; k < NUM_CNT; k = k + 1) begin
                 if (k == CNT_TX_SYNC) begin
-                    counter_next[d*NUM_CNT+k] =
-                        saturating_add(counter_reg[d*NUM_CNT+k], tx_sync_count[d*4+:4]);
+                    counter_step[(d*NUM_CNT+k)*STEP_W+:STEP_W] = tx_sync_count[d*4+:4];
                 end else if (k == CNT_TX_FU) begin
-                    counter_next[d*NUM_CNT+k] =
-                        saturating_add(counter_reg[d*NUM_CNT+k], tx_fu_count[d*4+:4]);
+                    counter_step[(d*NUM_CNT+k)*STEP_W+:STEP_W] = tx_fu_count[d*4+:4];
                 end else begin
-                    counter_next[d*NUM_CNT+k] =
-                        saturating_add(counter_reg[d*NUM_CNT+k], {3'd0, count_inc[d*NUM_CNT+k]});
-                end
-
-                if (window_hit && reg_write && (reg_dom == d)
-                    && ({25'd0, reg_offset} == {25'd0, R_COUNTER0} + k * 4)) begin
-                    counter_next[d*NUM_CNT+k] = 32'd0;
+                    counter_step[(d*NUM_CNT+k)*STEP_W+:STEP_W] = {3'd0, count_inc[d*NUM_CNT+k]};
                 end
             end
         end
     end
+
+    // Count in the counter store, any write clears a counter
+    assign counter_hit = window_hit && !port_cfg_hit && (reg_dom < ND) && (reg_offset >= R_COUNTER0) &&
+        (reg_offset < R_COUNTER0 + NUM_CNT * 4) && (reg_offset[1:0] == 2'b00);
+    assign counter_number = reg_dom * NUM_CNT + {27'd0, reg_offset[6:2]} - 32'd4;
+    assign counter_index = counter_number[INDEX_W-1:0];
+
+    atw_count_store #(
+        .NUM_COUNTERS(NCT),
+        .STEP_W      (STEP_W),
+        .MAX_STEP    (NP),
+        .WIDE        (WIDE)
+    ) u_counters (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .inc      (counter_step),
+        .cmd_read (counter_hit && !reg_write),
+        .cmd_clear(counter_hit && reg_write),
+        .cmd_index(counter_index),
+        .rd_data  (counter_rdata)
+    );
 
     // Decode reads
     always @(*) begin : read_decode
@@ -185,14 +210,7 @@ module atw_sync_regs #(
                         R_SLAVE_PORT:      rdata_next = slave_status[d*32+:32];
                         R_LAST_SEQ:        rdata_next = last_seq_status[d*32+:32];
                         R_ONE_STEP_OPER:   rdata_next[NP-1:0] = one_step_oper[d*NP+:NP];
-                        default: begin
-                            if ((reg_offset >= R_COUNTER0) && (reg_offset < R_COUNTER0 + NUM_CNT * 4)
-                                && (reg_offset[1:0] == 2'b00)) begin
-                                rdata_next = counter_reg[d*NUM_CNT+{27'd0, reg_offset[6:2]}-4];
-                            end else begin
-                                hit_next = 1'b0;
-                            end
-                        end
+                        default:           hit_next = counter_hit;
                     endcase
                 end
             end
@@ -201,7 +219,6 @@ module atw_sync_regs #(
 
     always @(posedge clk) begin : regs
         integer d;
-        integer k;
 
         if (!rst_n) begin
             relay_reg       <= {ND{1'b1}};
@@ -215,9 +232,6 @@ module atw_sync_regs #(
                 log_interval_reg[d*8+:8] <= LOG_INTERVAL_RESET;
                 timeout_reg[d*32+:32]    <= TIMEOUT_RESET;
             end
-            for (k = 0; k < NCT; k = k + 1) begin
-                counter_reg[k] <= 32'd0;
-            end
         end else begin
             relay_reg        <= relay_next;
             sample_reg       <= sample_next;
@@ -228,13 +242,10 @@ module atw_sync_regs #(
             one_step_rx_reg  <= one_step_rx_next;
             rdata_reg        <= rdata_next;
             hit_reg          <= hit_next;
-            for (k = 0; k < NCT; k = k + 1) begin
-                counter_reg[k] <= counter_next[k];
-            end
         end
     end
 
-    assign reg_rdata        = rdata_reg;
+    assign reg_rdata        = rdata_reg | counter_rdata;
     assign reg_hit          = hit_reg;
     assign cfg_relay        = relay_reg;
     assign cfg_sample       = sample_reg;

@@ -1,6 +1,9 @@
 rtl/atw_rr_arb.v
 rtl/atw_ram_1p.v
 -f dv/models.f
+rtl/atw_ram_2p.v
+rtl/atw_count_store.v
+dv/checkers/atw_count_store_chk.sv
 rtl/atw_bmca_regs.v
 rtl/atw_bmca_cmp.v
 rtl/atw_bmca_qual.v

@@ -251,6 +251,9 @@ module tb_bmca;
         reg_valid = 1'b0;
         reg_write = 1'b0;
         if (!reg_hit) fail($sformatf("write to %h not decoded", reg_addr));
+
+        // Leave the seven cycles per access of atw_regs
+        repeat (6) @(negedge clk);
     endtask
 
     task automatic reg_read_word(input int dom, input logic [15:0] offset, output logic [31:0] value);
@@ -261,7 +264,14 @@ module tb_bmca;
         @(negedge clk);
         reg_valid = 1'b0;
         if (!reg_hit) fail($sformatf("read of %h not decoded", reg_addr));
+
+        // A counter answers in the third cycle after the read
         value = reg_rdata;
+        repeat (2) begin
+            @(negedge clk);
+            value = value | reg_rdata;
+        end
+        repeat (4) @(negedge clk);
     endtask
 
     task automatic expect_reg(input string name, input int dom, input logic [15:0] offset, input logic [31:0] want);

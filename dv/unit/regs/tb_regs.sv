@@ -1,13 +1,71 @@
-// APB slave and global register testbench
+// APB slave, global register and counter store testbench
+
+// A unit of counters behind the counter store, decoding one word per counter
+module tb_regs_counters #(
+    parameter int N = 40,
+    parameter int STEP_W = 1,
+    parameter int MAX_STEP = 1,
+    parameter logic [N-1:0] WIDE = '0
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              valid,
+    input  logic              write,
+    input  logic [15:0]       addr,
+    input  logic [N*STEP_W-1:0] inc,
+    output logic [31:0]       rdata,
+    output logic              hit
+);
+    localparam int INDEX_W = $clog2(N);
+
+    wire select = valid && addr[9:0] < 10'(4 * N) && addr[1:0] == 2'b00;
+
+    always @(posedge clk) hit <= rst_n && select;
+
+    atw_count_store #(
+        .NUM_COUNTERS(N),
+        .STEP_W      (STEP_W),
+        .MAX_STEP    (MAX_STEP),
+        .WIDE        (WIDE)
+    ) u_store (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .inc      (inc),
+        .cmd_read (select && !write),
+        .cmd_clear(select && write),
+        .cmd_index(addr[INDEX_W+1:2]),
+        .rd_data  (rdata)
+    );
+endmodule
 
 module tb_regs;
 
     localparam NP = 4;
     localparam ND = 4;
-    localparam WATCHDOG = 200000;
+    localparam WATCHDOG = 500000;
     localparam ROUNDS = 3000;
     localparam NU = 7 + NP;
     localparam ACCESS_CYCLES = 6;
+    localparam COUNT_ROUNDS = 4000;
+
+    // Counter units: 40 counters in memory in the servo window (unit 1), 10 in
+    // flops in the sync window (unit 2); counters 5 and 6 of each ten take up
+    // to one step per port in a cycle. Unit u decodes the window u + 1.
+    localparam CN_MEM = 40;
+    localparam CN_FLOP = 10;
+    localparam STEP_W = 4;
+    localparam MAX_STEP = NP;
+    localparam int COUNTER_WINDOW[2] = '{2, 3};
+    localparam int COUNTERS[2] = '{CN_MEM, CN_FLOP};
+
+    function automatic logic [CN_MEM-1:0] wide_mask(int n);
+        logic [CN_MEM-1:0] mask = '0;
+        for (int k = 0; k < n; k++) mask[k] = (k % 10 == 5) || (k % 10 == 6);
+        return mask;
+    endfunction
+
+    localparam logic [CN_MEM-1:0] WIDE_MEM = wide_mask(CN_MEM);
+    localparam logic [CN_FLOP-1:0] WIDE_FLOP = CN_FLOP'(wide_mask(CN_FLOP));
 
     logic clk = 1'b0;
     logic rst_n = 1'b0;
@@ -74,12 +132,56 @@ module tb_regs;
         end
     end
 
-    // The other units stay silent
+    // Counter units and their increments
+    logic [CN_MEM*STEP_W-1:0]  inc_mem = '0;
+    logic [CN_FLOP*STEP_W-1:0] inc_flop = '0;
+    logic [31:0] mem_rdata;
+    logic        mem_hit;
+    logic [31:0] flop_rdata;
+    logic        flop_hit;
+
+    tb_regs_counters #(
+        .N       (CN_MEM),
+        .STEP_W  (STEP_W),
+        .MAX_STEP(MAX_STEP),
+        .WIDE    (WIDE_MEM)
+    ) u_cnt_mem (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(unit_valid[1]),
+        .write(unit_write[1]),
+        .addr (unit_addr[16 +: 16]),
+        .inc  (inc_mem),
+        .rdata(mem_rdata),
+        .hit  (mem_hit)
+    );
+
+    tb_regs_counters #(
+        .N       (CN_FLOP),
+        .STEP_W  (STEP_W),
+        .MAX_STEP(MAX_STEP),
+        .WIDE    (WIDE_FLOP)
+    ) u_cnt_flop (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(unit_valid[2]),
+        .write(unit_write[2]),
+        .addr (unit_addr[32 +: 16]),
+        .inc  (inc_flop),
+        .rdata(flop_rdata),
+        .hit  (flop_hit)
+    );
+
+    // The remaining units stay silent
     always @(*) begin
         unit_rdata = '0;
         unit_hit = '0;
         unit_rdata[31:0] = other_rdata;
         unit_hit[0] = other_hit;
+        unit_rdata[32 +: 32] = mem_rdata;
+        unit_hit[1] = mem_hit;
+        unit_rdata[64 +: 32] = flop_rdata;
+        unit_hit[2] = flop_hit;
     end
 
     // Each unit sees exactly the accesses of its own window, one cycle later
@@ -206,6 +308,7 @@ module tb_regs;
         if (addr inside {16'h0000, 16'h0004, 16'h0008, 16'h0010, 16'h0014, 16'h0020, 16'h0024,
                          16'h0030, 16'h0034, 16'h0050, 16'h0054}) return 1;
         if (addr >= 16'h0040 && addr < 16'h0040 + 4 * ND && addr[1:0] == 0) return 1;
+        if (counter_unit(addr) >= 0) return 1;
         return 0;
     endfunction
 
@@ -303,6 +406,114 @@ module tb_regs;
         end
     end
 
+    // Counter model. A counter access takes effect in the third access cycle:
+    // a read returns every increment of the cycles before it, and a clear keeps
+    // the increment of its own cycle.
+    int unsigned m_count[2][CN_MEM];
+    int          cycle = 0;
+    int          traffic = 0;
+    bit          ev_valid = 0;
+    bit          ev_write;
+    int          ev_unit;
+    int          ev_index;
+    int          ev_cycle;
+    bit          ev_expect_valid = 0;
+    int unsigned ev_expect;
+    int          counter_reads = 0;
+    int          cov_read_step = 0;
+    int          cov_clear_step = 0;
+    int          cov_flush_step = 0;
+    int          cov_read_zero = 0;
+    int          cov_read_bypass = 0;
+    int          cov_reset_read = 0;
+    int          after_reset = 0;
+
+    function automatic int counter_unit(logic [15:0] addr);
+        for (int c = 0; c < 2; c++)
+            if (addr[15:10] == COUNTER_WINDOW[c] && addr[9:0] < 10'(4 * COUNTERS[c]) && addr[1:0] == 0) return c;
+        return -1;
+    endfunction
+
+    function automatic int unsigned step_of(int c, int k);
+        if (c == 0) return WIDE_MEM[k] ? int'(inc_mem[k*STEP_W +: STEP_W]) : int'(inc_mem[k*STEP_W]);
+        return WIDE_FLOP[k] ? int'(inc_flop[k*STEP_W +: STEP_W]) : int'(inc_flop[k*STEP_W]);
+    endfunction
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            foreach (m_count[c, k]) m_count[c][k] = 0;
+            ev_valid = 0;
+            ev_expect_valid = 0;
+            after_reset = 0;
+        end else begin
+            // Note an access to a counter in its setup cycle
+            if (psel && !penable && !(pwrite && pstrb != 4'hF) && counter_unit(paddr) >= 0) begin
+                ev_valid = 1;
+                ev_write = pwrite;
+                ev_unit = counter_unit(paddr);
+                ev_index = paddr[9:2];
+                ev_cycle = cycle + 3;
+                if (after_reset == 0 && !pwrite) cov_reset_read++;
+            end
+            if (ev_valid && ev_cycle == cycle) begin
+                if (step_of(ev_unit, ev_index) != 0) begin
+                    if (ev_write) cov_clear_step++;
+                    else cov_read_step++;
+                end
+                if (!ev_write) begin
+                    ev_expect = m_count[ev_unit][ev_index];
+                    ev_expect_valid = 1;
+                    counter_reads++;
+                end else begin
+                    m_count[ev_unit][ev_index] = 0;
+                end
+                ev_valid = 0;
+            end
+            for (int c = 0; c < 2; c++) begin
+                for (int k = 0; k < COUNTERS[c]; k++) begin
+                    longint unsigned next;
+                    next = longint'(m_count[c][k]) + step_of(c, k);
+                    m_count[c][k] = (next > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : next[31:0];
+                end
+            end
+            if (pready && ev_expect_valid) begin
+                checks++;
+                if (prdata !== ev_expect)
+                    fail($sformatf("counter %0d in window %0d read %0d, model %0d", ev_index, COUNTER_WINDOW[ev_unit], prdata, ev_expect));
+                ev_expect_valid = 0;
+            end
+            after_reset++;
+
+            // Count the coincidences the test must reach, from the store's own view
+            for (int k = 0; k < CN_MEM; k++) begin
+                if (u_cnt_mem.u_store.visit_hit[k] && !u_cnt_mem.u_store.cmd_read_reg && step_of(0, k) != 0)
+                    cov_flush_step++;
+            end
+            if (u_cnt_mem.u_store.cmd_read_reg && u_cnt_mem.u_store.zero_flag[u_cnt_mem.u_store.cmd_index_reg])
+                cov_read_zero++;
+            if (u_cnt_mem.u_store.g_memory.fetch_read_reg && u_cnt_mem.u_store.g_memory.last_valid_reg &&
+                u_cnt_mem.u_store.g_memory.last_index_reg == u_cnt_mem.u_store.g_memory.fetch_index_reg &&
+                !u_cnt_mem.u_store.g_memory.fetch_zero_reg)
+                cov_read_bypass++;
+        end
+        cycle++;
+    end
+
+    // Increments: none, sparse, dense, or every counter at its largest step
+    always @(negedge clk) begin
+        for (int k = 0; k < CN_MEM; k++) begin
+            int unsigned value;
+            case (traffic)
+                1: value = ($urandom % 8 == 0) ? 1 + $urandom % MAX_STEP : 0;
+                2: value = ($urandom % 2 == 0) ? 1 + $urandom % MAX_STEP : 0;
+                3: value = MAX_STEP;
+                default: value = 0;
+            endcase
+            inc_mem[k*STEP_W +: STEP_W] <= WIDE_MEM[k] ? STEP_W'(value) : STEP_W'(value != 0);
+            if (k < CN_FLOP) inc_flop[k*STEP_W +: STEP_W] <= WIDE_FLOP[k] ? STEP_W'(value) : STEP_W'(value != 0);
+        end
+    end
+
     // Reset values of the register model
     task automatic model_reset();
         m_scratch = '0;
@@ -321,6 +532,24 @@ module tb_regs;
         end
         for (int p = 0; p < NP; p++) m_port_epoch[p] = '0;
     endtask
+
+    // Pull the core reset low for one cycle; the next access starts in the
+    // first cycle after it
+    task automatic core_reset();
+        @(negedge clk);
+        rst_n = 0;
+        model_reset();
+        fork
+            begin
+                @(negedge clk);
+                rst_n = 1;
+            end
+        join_none
+    endtask
+
+    function automatic logic [15:0] counter_addr(int c, int k);
+        return 16'(COUNTER_WINDOW[c] * 'h400 + 4 * k);
+    endfunction
 
     // Watchdog
     initial begin
@@ -391,12 +620,55 @@ module tb_regs;
             checks++;
             if (error !== (!decoded(addr) || (write && strobe != 4'hF)))
                 fail($sformatf("%s %h strobe %h: PSLVERR %b", write ? "write" : "read", addr, strobe, error));
-            if (!write && decoded(addr) && addr != 16'h0010 && addr != 16'h0050 && addr != 16'h0054 && rdata !== expect_data)
+            if (!write && decoded(addr) && counter_unit(addr) < 0 && addr != 16'h0010 && addr != 16'h0050 && addr != 16'h0054 && rdata !== expect_data)
                 fail($sformatf("read %h gave %h, model %h", addr, rdata, expect_data));
             if (!write && addr == 16'h0010 && rdata !== m_status_read)
                 fail($sformatf("IRQ_STATUS read %h, model %h", rdata, m_status_read));
             if (write && rdata !== 0) fail("PRDATA not zero on a write");
             if (round % 1000 == 0) $display("tb_regs: round %0d, %0d checks, %0d errors", round, checks, errors);
+        end
+
+        // Counter reads and clears under every density of increments, with a
+        // core reset in mid-traffic followed by a read of every counter
+        $display("tb_regs: counter reads and clears under increments");
+        for (int round = 0; round < COUNT_ROUNDS; round++) begin
+            int c;
+            int k;
+            if (round % 100 == 0) traffic = $urandom % 4;
+            if (round % 1000 == 500) begin
+                traffic = 3 - (round / 1000) % 2;
+                core_reset();
+                for (int r = 0; r < 2; r++) begin
+                    for (int n = 0; n < COUNTERS[r]; n++) begin
+                        apb(0, counter_addr(r, n), 32'd0, 4'h0, rdata, error);
+                        if (error) fail($sformatf("read of counter %0d in window %0d failed", n, COUNTER_WINDOW[r]));
+                    end
+                end
+            end
+            c = ($urandom % 4 == 0) ? 1 : 0;
+            k = $urandom % COUNTERS[c];
+            addr = counter_addr(c, k);
+            case ($urandom % 8)
+                0, 1: begin
+                    apb(1, addr, $urandom, 4'hF, rdata, error);
+                    apb(0, addr, 32'd0, 4'h0, rdata, error);
+                end
+                2: apb(1, addr, $urandom, 4'hF, rdata, error);
+                default: apb(0, addr, 32'd0, 4'h0, rdata, error);
+            endcase
+            if (error) fail($sformatf("access to counter %0d in window %0d failed", k, COUNTER_WINDOW[c]));
+            if (round % 1000 == 0) $display("tb_regs: counter round %0d, %0d reads, %0d errors", round, counter_reads, errors);
+        end
+        traffic = 0;
+        repeat (8) @(posedge clk);
+        $display("tb_regs: %0d counter reads; increments in the cycle of %0d reads, %0d clears and %0d flushes",
+                 counter_reads, cov_read_step, cov_clear_step, cov_flush_step);
+        $display("tb_regs: %0d reads with the zero flag set, %0d of a sum still on its way to memory, %0d first accesses after reset",
+                 cov_read_zero, cov_read_bypass, cov_reset_read);
+        if (counter_reads < COUNT_ROUNDS / 2 || cov_read_step < 100 || cov_clear_step < 50 || cov_flush_step < 10000 ||
+            cov_read_zero < 50 || cov_read_bypass < 5 || cov_reset_read < 4) begin
+            $display("ERROR: too few counter coincidences");
+            errors++;
         end
 
         $display("tb_regs: %0d accesses, %0d with PSLVERR, %0d checks, %0d errors", accesses, slverr_seen, checks, errors);

@@ -1,3 +1,4 @@
+-f dv/models.f
 rtl/atw_rr_arb.v
 rtl/atw_pick_lowest.v
 rtl/atw_eng_front.v
@@ -9,6 +10,9 @@ rtl/atw_tx_stage.v
 rtl/atw_interval_step.v
 rtl/atw_sync_slave.v
 rtl/atw_sync_relay.v
+rtl/atw_ram_2p.v
+rtl/atw_count_store.v
+dv/checkers/atw_count_store_chk.sv
 rtl/atw_sync_regs.v
 rtl/atw_sync_offset.v
 dv/checkers/atw_eng_front_chk.sv

@@ -205,7 +205,7 @@ module tb_sync;
     return word;
   endfunction
 
-  // Register bus of one access, answered a cycle later
+  // Register bus of one access, at most one every seven cycles as atw_regs issues them
   task automatic reg_write_word(logic [15:0] addr, logic [31:0] data);
     @(posedge clk);
     reg_valid <= 1;
@@ -215,19 +215,27 @@ module tb_sync;
     @(posedge clk);
     reg_valid <= 0;
     reg_write <= 0;
-    @(posedge clk);
+    repeat (5) @(posedge clk);
   endtask
 
+  // A read is answered in one of the three cycles after it, a counter in the third
   task automatic reg_read_word(logic [15:0] addr, output logic [31:0] data);
+    logic hit;
     @(posedge clk);
     reg_valid <= 1;
     reg_write <= 0;
     reg_addr <= addr;
     @(posedge clk);
     reg_valid <= 0;
-    @(posedge clk);
-    data = reg_rdata;
-    if (!reg_hit) error($sformatf("register %h not decoded", addr));
+    data = '0;
+    hit = 0;
+    repeat (3) begin
+      @(posedge clk);
+      data = data | reg_rdata;
+      hit = hit | reg_hit;
+    end
+    repeat (2) @(posedge clk);
+    if (!hit) error($sformatf("register %h not decoded", addr));
   endtask
 
   function automatic logic [15:0] sync_reg(int d, int offset);
