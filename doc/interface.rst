@@ -473,6 +473,16 @@ increment of the cycles before it, and a clear keeps the increment of its own
 cycle, so the counter restarts from that increment. No increment is lost or
 counted twice. A counter in memory answers in access cycle 5.
 
+A read returns one counter as it stands at its own access cycle 3. No two
+counters are read at one instant, so a relation between counters holds between
+two reads only if no event counts in between. RX_FRAMES and RX_PTP, for example,
+count a frame in the same cycle, and RX_FRAMES is never below RX_PTP. A read of
+RX_FRAMES followed by a read of RX_PTP can still show RX_PTP above RX_FRAMES,
+by the PTP frames that end between the two reads. When you read counters of
+one port while frames arrive, read the one that counts a frame last first (the
+port RX counters from the highest address down): then RX_FRAMES is at least
+RX_PTP, and RX_PTP at least RX_GOOD plus the eight RX_ERR counters.
+
 The counters of the peer delay, sync and BMCA blocks are kept in one two-port
 memory per block when the block has 28 counters or more, and in flops
 otherwise. A Yosys synthesis of the counter store alone, mapped to the typical

@@ -383,7 +383,16 @@ module tb_top;
     apb_read(i, SERVO_STEPS(0), value[11]);
     for (int p = 0; p < 2; p++) begin
       logic [31:0] rx[14];
-      for (int k = 0; k < 14; k++) apb_read(i, PORT_REG(p, 4 * k), rx[k]);
+      longint unsigned verdicts;
+      // Read the counters that count a frame last first. A read sees one
+      // counter only, so in this order frames that end between the reads
+      // can raise RX_PTP and RX_FRAMES but never put them below the others.
+      for (int k = 13; k >= 0; k--) apb_read(i, PORT_REG(p, 4 * k), rx[k]);
+      verdicts = 0;
+      for (int k = 2; k <= 10; k++) verdicts += rx[k];
+      if (rx[0] < rx[1] || rx[1] < verdicts)
+        inst[i].error($sformatf("port %0d read RX_FRAMES %0d, RX_PTP %0d, RX_GOOD plus errors %0d, not in falling order",
+                                p, rx[0], rx[1], verdicts));
       $display("inst%0d port %0d RX_FRAMES %0d RX_PTP %0d RX_GOOD %0d errors fcs %0d trunc %0d version %0d type %0d length %0d domain %0d sdo %0d reserved %0d drops %0d/%0d/%0d",
                i, p, rx[0], rx[1], rx[2], rx[3], rx[4], rx[5], rx[6], rx[7], rx[8], rx[9], rx[10],
                rx[11], rx[12], rx[13]);
