@@ -468,12 +468,13 @@ Counters
 
 Counters are 32 bits, saturate at all ones and are cleared by a write of any
 value, a write of 0 included. Every counter is marked RC in the tables below. A
-read or clear of a counter takes effect in access cycle 3: a read returns every
-increment of the cycles before it, and a clear keeps the increment of its own
-cycle, so the counter restarts from that increment. No increment is lost or
-counted twice. A counter in memory answers in access cycle 5.
+read or clear of a peer delay, sync or BMCA counter takes effect in access
+cycle 3, and of any other counter in access cycle 2. A read returns every
+increment of the cycles before that cycle, and a clear keeps the increment of
+its own cycle, so the counter restarts from that increment. No increment is
+lost or counted twice. A counter in memory answers in access cycle 5.
 
-A read returns one counter as it stands at its own access cycle 3. No two
+A read returns one counter as it stands in that access cycle. No two
 counters are read at one instant, so a relation between counters holds between
 two reads only if no event counts in between. RX_FRAMES and RX_PTP, for example,
 count a frame in the same cycle, and RX_FRAMES is never below RX_PTP. A read of
@@ -485,11 +486,11 @@ RX_PTP, and RX_PTP at least RX_GOOD plus the eight RX_ERR counters.
 
 The counters of the peer delay, sync and BMCA blocks are kept in one two-port
 memory per block when the block has 28 counters or more, and in flops
-otherwise. A Yosys synthesis of the counter store alone, mapped to the typical
-IHP library, gave the macro (52,621 um2 for 64 x 32) and the pending counts an
-advantage over flops of 672 um2 at 24 counters, 8,562 um2 at 28 and 18,240 um2
-at 32, which sets the limit. The port counters (RX, TSU, TX and editor, at
-most 16 per port) are in flops.
+otherwise. In a Yosys synthesis of the counter store alone, mapped to the
+typical IHP library, the macro (52,621 um2 for 64 x 32) with the pending counts
+took 1,278 um2 more than flop counters at 24 counters, and 6,570 um2 less at 28
+and 16,393 um2 less at 32, which sets the limit. The port counters (RX, TSU, TX
+and editor, at most 16 per port) are in flops.
 
 ========= ========== ========== ========== ======================================
 Block     Counters   2/1/8      4/4/16     8/4/64
@@ -507,14 +508,15 @@ takes the flusher for one cycle and visits the counter read, so it returns the
 memory word plus the pending count. Core reset and a clear set the zero flag
 and restart the pending count; while the flag is set, the flusher and a read
 take zero in place of the memory word, and the next visit clears the flag. The
-memory words need no reset and are never read before they are written.
+memory words need no reset, because a word is used only after the flusher has
+written it.
 
 Register accesses reach a unit at most once every seven cycles, so between two
 visits of a counter the flusher passes at most *N* + floor(*N* / 6) + 1
-cycles, where *N* is the number of counters of the block. A counter takes at most one
-increment a cycle, except TX_SYNC and TX_FU, which take one for each port that
-takes a request in the cycle (up to NUM_PORTS). The pending count holds the
-increments of that many cycles:
+cycles, where *N* is the number of counters of the block. A counter takes at
+most one increment a cycle, except TX_SYNC and TX_FU, which take one for each
+port that takes a request in the cycle (up to NUM_PORTS). The pending count
+holds the increments of that many cycles:
 
 ========= ========== ================ ================= ==========================
 Block     *N*        Visit bound      Most increments   Pending bits
