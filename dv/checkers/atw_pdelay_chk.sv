@@ -209,7 +209,9 @@ module atw_pdelay_init_chk #(
     input logic [NUM_PORTS-1:0]    rec_hit
 );
 
-    localparam TIMER_WAIT_MAX = 3 * NUM_PORTS;
+    // Timers get one turn of the three classes per port, and a turn lasts
+    // up to 27 cycles when it holds a descriptor read
+    localparam TIMER_WAIT_MAX = 27 * NUM_PORTS;
 
     default clocking cb @(posedge clk);
     endclocking
