@@ -304,7 +304,8 @@ Clients of the divider          Round robin, one divide at a time; a client
 Parser and builder on one       Parser writes first through a two-entry
 pathTrace store                 buffer; a builder read waits.
 APB access and a counter        The counter value read is the one before the
-increment in the same cycle     increment; no increment is lost.
+increment in the same cycle     increment; no increment is lost (see
+                                Counters).
 Servo step and samples of the   Every sample of the domain is dropped and
 same domain already queued      counted in ``STALE_DROP`` until the step
                                 epoch has advanced.
@@ -435,12 +436,101 @@ Register access
 ---------------
 
 Registers are 32 bits wide at word-aligned addresses. An access takes the APB
-setup cycle and three access cycles (``s_apb_pready`` is low in the first two).
-A read or write of an address that no register decodes, and a write with
+setup cycle and six access cycles, so ``s_apb_pready`` is low in the first five
+(five wait states) and ``s_apb_prdata`` and ``s_apb_pslverr`` are valid in the
+sixth. A read or write of an address that no register decodes, and a write with
 ``s_apb_pstrb`` other than 4'hF, completes with ``s_apb_pslverr`` high and has
-no effect. Counters are 32 bits, saturate at all ones and are cleared by a
-write of any value, a write of 0 included. Every counter is marked RC in the
-tables below.
+no effect.
+
+The access passes through three registers on its way to the decode of a unit,
+so no path runs from the APB port into a unit:
+
+============== ===================================================================
+Access cycle   Step
+============== ===================================================================
+setup          ``atw_regs`` registers address, direction and write data
+1              the global registers decode the access; the window (address bits
+               [15:10]) selects one unit, whose own bus register is loaded
+2              the unit decodes its bus register
+3 to 5         each unit answers in one of these cycles; ``atw_regs`` collects
+               the answers in one read data register
+6              ``s_apb_pready`` high with the read data and ``s_apb_pslverr``
+============== ===================================================================
+
+Each of the seven shared units and each port has its own bus register, so the
+bus fans out from ``atw_regs`` to eleven registers at the default size. A unit
+decodes the access in access cycle 2, so a write is in effect from cycle 3 and
+a read returns the register as it stands in cycle 2. The global registers do
+the same one cycle earlier.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits, saturate at all ones and are cleared by a write of any
+value, a write of 0 included. Every counter is marked RC in the tables below. A
+read or clear of a peer delay, sync or BMCA counter takes effect in access
+cycle 3, and of any other counter in access cycle 2. A read returns every
+increment of the cycles before that cycle, and a clear keeps the increment of
+its own cycle, so the counter restarts from that increment. No increment is
+lost or counted twice. A counter in memory answers in access cycle 5.
+
+A read returns one counter as it stands in that access cycle. No two
+counters are read at one instant, so a relation between counters holds between
+two reads only if no event counts in between. RX_FRAMES and RX_PTP, for example,
+count a frame in the same cycle, and RX_FRAMES is never below RX_PTP. A read of
+RX_FRAMES followed by a read of RX_PTP can still show RX_PTP above RX_FRAMES,
+by the PTP frames that end between the two reads. When you read counters of
+one port while frames arrive, read the one that counts a frame last first (the
+port RX counters from the highest address down): then RX_FRAMES is at least
+RX_PTP, and RX_PTP at least RX_GOOD plus the eight RX_ERR counters.
+
+The counters of the peer delay, sync and BMCA blocks are kept in one two-port
+memory per block when the block has 28 counters or more, and in flops
+otherwise. In a Yosys synthesis of the counter store alone, mapped to the
+typical IHP library, the macro (52,621 um2 for 64 x 32) with the pending counts
+took 1,278 um2 more than flop counters at 24 counters, and 6,570 um2 less at 28
+and 16,393 um2 less at 32, which sets the limit. The port counters (RX, TSU, TX
+and editor, at most 16 per port) are in flops.
+
+========= ========== ========== ========== ======================================
+Block     Counters   2/1/8      4/4/16     8/4/64
+========= ========== ========== ========== ======================================
+pdelay    10 x NP    flops      64 x 32    256 x 32
+sync      10 x ND    flops      64 x 32    64 x 32
+BMCA      8 x ND     flops      64 x 32    64 x 32
+========= ========== ========== ========== ======================================
+
+A counter in memory has a pending count and a zero flag in flops. Its
+increments add to the pending count. A flusher visits the counters in turn, one
+a cycle: it reads the memory word, adds the pending count, writes the sum back
+and restarts the pending count from the increment of the visit cycle. A read
+takes the flusher for one cycle and visits the counter read, so it returns the
+memory word plus the pending count. Core reset and a clear set the zero flag
+and restart the pending count; while the flag is set, the flusher and a read
+take zero in place of the memory word, and the next visit clears the flag. The
+memory words need no reset, because a word is used only after the flusher has
+written it.
+
+Register accesses reach a unit at most once every seven cycles, so between two
+visits of a counter the flusher passes at most *N* + floor(*N* / 6) + 1
+cycles, where *N* is the number of counters of the block. A counter takes at
+most one increment a cycle, except TX_SYNC and TX_FU, which take one for each
+port that takes a request in the cycle (up to NUM_PORTS). The pending count
+holds the increments of that many cycles:
+
+========= ========== ================ ================= ==========================
+Block     *N*        Visit bound      Most increments   Pending bits
+========= ========== ================ ================= ==========================
+pdelay    40 (80)    47 (94) cycles   47 (94)           6 (7)
+sync      40         47 cycles        47, TX_SYNC and   6, TX_SYNC and TX_FU 8 (9)
+                                      TX_FU 188 (376)
+BMCA      32         38 cycles        38                6
+========= ========== ================ ================= ==========================
+
+Figures in parentheses are for 8/4/64. A bound SystemVerilog checker
+(``atw_count_store_chk``) asserts that no pending count overflows, that reads
+arrive at least seven cycles apart, and that every read equals a shadow count
+kept from the increments and clears.
 
 A level register (``SW_TS_LEVEL``, ``EVENT_LEVEL``) gives the number of entries
 its FIFO holds, from 0 to ``FIFO_DEPTH``. An entry that arrives while the level

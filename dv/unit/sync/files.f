@@ -1,3 +1,4 @@
+-f dv/models.f
 rtl/atw_rr_arb.v
 rtl/atw_pick_lowest.v
 rtl/atw_eng_front.v
@@ -12,6 +13,9 @@ rtl/atw_sync_relay.v
 rtl/atw_sync_store.v
 rtl/atw_ram_1p.v
 dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v
+rtl/atw_ram_2p.v
+rtl/atw_count_store.v
+dv/checkers/atw_count_store_chk.sv
 rtl/atw_sync_regs.v
 rtl/atw_sync_offset.v
 dv/checkers/atw_eng_front_chk.sv
