@@ -759,6 +759,148 @@ while waiting or while sending) reached on port 1 and on port 2, and at least
 one Announce that left after a data set change and the eight upstream
 Announces that followed it.
 
+records_reset (DR-24)
+~~~~~~~~~~~~~~~~~~~~~
+
+Instance 0 relays domain 0 from port 0 to port 1 with a median window of 3
+(``PD_SELECT``), a ``PD_INTERVAL`` of 4,000 cycles and a ``PD_TIMEOUT`` of
+2,000 cycles. Each round waits for a trigger frame on PHY RX and resets a
+given number of cycles after its ``eof`` beat, so that the reset lands inside
+the engine job the frame starts: a Pdelay_Resp_Follow_Up (the calculator job
+of the peer delay engine) or a Follow_Up (the pair job of the sync engine and
+the relayed Follow_Up job of port 1). The rounds are a core reset after each
+trigger, port 0 resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up, port 1
+resets 2 to 24 cycles after one, a port 0 and a port 1 reset after a
+Follow_Up, and 16 and 17 resets of port 0 and of port 1 one after another,
+between two exchanges. A port reset holds ``port_link_up`` low for 3 cycles.
+Before each reset the cable of the reset port (both cables for a core reset)
+is switched between 40 ns and 400 ns, so a result kept from before the reset
+differs by 360 ns from the one after it.
+
+In the first cycle after each reset ends (the second cycle after a core
+reset, because the port resets follow it one cycle later) the port receives
+the neighbour's Pdelay_Resp to the Pdelay_Req sent before the reset, and its
+Pdelay_Resp_Follow_Up follows. Both would complete the old exchange if its
+record were still taken as current. After the last reset an APB read of
+``MEAN_LINK_DELAY_LO`` of the port starts in that cycle too and must read 0.
+The peer delay model of the testbench clears the port's exchanges, window,
+results and rate reference on every port reset and core reset, and the relay
+model drops the pending Sync and stored sequenceId with the slave port.
+``EPOCHS`` must advance by the number of resets modulo 16.
+
+The first two exchanges after each reset are read 400 cycles after the model
+completes them. ``MEAN_LINK_DELAY`` must equal the model's delay within one
+LSB and ``NRR`` the model's ratio within one, 0 after the first exchange,
+with ``STATUS`` showing the delay valid and the ratio valid only after the
+second. The first Follow_Up relayed on port 1 after the reset must pass the
+relay model, which holds only the peer delay results published since the
+reset. At the end of every round both ports must match the model as in
+``pdelay``.
+
+counter_flush (DR-25)
+~~~~~~~~~~~~~~~~~~~~~
+
+Instance 0 relays domain 0 from port 0 to port 1 with MAC frames on both
+ports, and port 2 has a link without a neighbour, on which the test places
+its own frames. The test reads every RC register of the map (sync, BMCA,
+servo, clock, peer delay, monitor, timing I/O and every port's RX, TSU, TX and
+editor counters, and ``MAX_TE_LO``).
+
+Three times, after 3.5 Sync intervals of traffic, ``rst_n`` is held low for
+two cycles and every counter is read back to back, the first access starting
+in the first cycle after the reset and each round starting with another third
+of the list. The design is then unconfigured, so every counter must read 0
+except those that count frames received since the reset: the RX counters of
+each port (from the ingress checks of the reference model with no domain
+enabled) and ``RX_REQ``, ``RX_RESP`` and ``RX_RESP_FU`` of each port (the
+good Pdelay messages received). A value must lie between the count of frames
+that ended at least 8 cycles (peer delay, NUM_PORTS x 27 + 30 cycles) before
+the access and that of frames that ended by its last cycle. A frame that
+began before the reset can add one to ``RX_FRAMES`` only.
+
+With the grandmaster quiet, three probe frames on port 2 each step one
+counter in a different block: a Sync of domain 0 (``RX_SYNC``), a Pdelay_Req
+(``RX_REQ`` of port 2) and an Announce of domain 0 (``RX_ANNOUNCE``). For
+each, 65 probes are read at 0 to 63 cycles after the probe's ``eof`` and once
+1,000 cycles after it. A read must give the count before or after the probe,
+the late one the count after, and the count after the sweep must be exact. 65
+more probes are cleared by a write of 0 at the same offsets and read 1,000
+cycles later, which must give 1 or 0: 1 for a clear 0 to 2 cycles after the
+``eof`` of a Sync or Pdelay_Req (whose increment cannot come before the
+descriptor read), 0 for the late clear. Each sweep must see both outcomes at
+least once in reads and in clears, so it crossed the increment.
+
+Last, 96 bad frames, eight kinds of fault (FCS, truncated, version, type,
+length, domain, majorSdoId, reserved field) on Sync, Follow_Up, Pdelay_Req
+and Announce, go to ports 1 and 2 among the traffic. Each port's 11 RX
+counters must move exactly as the ingress checks of the reference model
+count every frame of the port, bad and good.
+
+receipt_deadline (DR-26)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Instance 0 is a slave of domain 0 on port 0 with ``SYNC_RECEIPT_TIMEOUT`` of
+4,000 cycles. The grandmaster model sends no Syncs of its own, and the test
+sends them in pairs. Sync A restarts the receipt timer, and Sync B ends
+*offset* cycles from A's ``eof`` plus the timeout, so it is accepted that many
+cycles from A's deadline: both find the engine idle, and their delays from
+``eof`` to acceptance differ by at most one descriptor read of another class
+(12 cycles). With one-step Syncs, each a pair job of its own, the deadline
+passes inside B's job for offsets of -48 to -12, and no timeout may be
+counted. With two-step Syncs and the Follow_Up right behind, the Follow_Up's
+pair job is open at the deadline for offsets of -120 to -40, and again no
+timeout may be counted. Offsets of 96 and 420 cycles must count exactly one
+timeout, and with 420 ``SLAVE_PORT`` must show PTSF-lossSync 300 cycles after
+the deadline. Offsets of -8 to 40 may count one timeout or none. After every
+B, PTSF-lossSync must be clear.
+
+same_cycle_sof (DR-28)
+~~~~~~~~~~~~~~~~~~~~~~
+
+The test runs at every size (``same_cycle_sof``, ``same_cycle_sof_small``
+and ``same_cycle_sof_large``). Instance 0 relays domain 0 from port 0 to
+every other port, each a one-step master port whose neighbour signals
+oneStepReceiveCapable, and every port answers Pdelay_Req one-step. The
+grandmaster sends a two-step Sync every 30 us. The PHY RX adapter of each
+port holds a Pdelay_Req of a requester of the test and starts it in the cycle
+in which the next ``sof`` is accepted on PHY TX of the same port, so the
+TSU of the port takes an ingress event and an egress timestamp in one cycle.
+The design answers that request one-step, and the next request meets that
+answer's ``sof``, up to 160 requests per port.
+
+Every one-step Sync on PHY TX must match the relay model as in
+``onestep_chain`` (correctionField from its own departure, ingress time and
+peer delay state within one LSB), and every one-step Pdelay_Resp must carry
+t2, the testbench's ingress time of its request in whole nanoseconds, with
+the departure minus t2 in correctionField within one LSB. Each port must send
+at least 10 one-step Syncs (master ports) and 10 one-step Pdelay_Resps whose
+``sof`` met a PHY RX ``sof`` in the same cycle.
+
+egress_commit
+~~~~~~~~~~~~~
+
+Instance 0 relays domain 0 two-step from port 0 to port 1, and the link
+partner sends Pdelay_Req to port 1, which the design answers two-step. Each
+trial waits for a frame that makes the design send on port 1 (an upstream
+Sync on port 0 or the partner's Pdelay_Req), counts the accepted beats of the
+next frame on PHY TX of port 1 and takes ``port_link_up`` of port 1 low for 3
+cycles once a given number of beats have gone, from 1 to the beat before the
+last (31 for a Sync, 35 for a Pdelay_Resp). The frame is named from its
+messageType byte, or, when it was cut before that byte, from ``SENT`` of its
+TX line having moved by one and the other line not at all. The trials run at
+1 Gb/s with intervals of 960 cycles and at 100 Mb/s with 4,000 cycles, and a
+position not reached is tried up to three times.
+
+A two-step record is committed only when its frame has left PHY TX without
+``err``, so no Follow_Up or Pdelay_Resp_Follow_Up may carry the egress time
+of a cut frame. Every Follow_Up on port 1 must follow a whole Sync of its
+sequenceId and pass the relay model, and every Pdelay_Resp_Follow_Up must
+carry exactly the egress time of a whole Pdelay_Resp of its sequenceId and
+requestingPortIdentity. After each cut the owning engine must recover: the
+next relayed Follow_Up passes the relay model, or the partner completes
+another exchange with the design's responder. At most 6 of the 132 positions
+may stay unreached.
+
 one_step_sync
 ~~~~~~~~~~~~~
 

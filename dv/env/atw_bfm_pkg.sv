@@ -275,8 +275,18 @@ package atw_bfm_pkg;
     bit master_port[NP];
     int nrr_window;
 
-    // PHY RX adapter
+    // PHY RX adapter. A frame in rx_on_tx_sof[p] is started on PHY RX in the
+    // cycle in which the next sof is accepted on PHY TX of the same port.
     atw_wire rx_wire[NP];
+    atw_wire_frame rx_on_tx_sof[NP][$];
+    int rx_same_cycle[NP];
+
+    // A frame of the test (id below 0) starts after the inter-frame gap, and
+    // a wire frame that arrives while one plays is held back behind it and
+    // starts at phase 0 (displaced), as a PHY would queue it
+    real rx_last_eof_ns[NP];
+    real rx_free_ns[NP];
+    int rx_displaced[NP];
     atw_wire_frame rx_frame[NP];
     int rx_beat[NP];
     int rx_phase[NP];
@@ -434,6 +444,10 @@ package atw_bfm_pkg;
         tx_cut_requested[p] = 0;
         local_frames_cut[p] = 0;
         rx_frames[p] = 0;
+        rx_same_cycle[p] = 0;
+        rx_last_eof_ns[p] = 0.0;
+        rx_free_ns[p] = 0.0;
+        rx_displaced[p] = 0;
         mac_active[p] = null;
         last_offered[p] = null;
         mac_ready_seen[p] = 0;
@@ -555,6 +569,7 @@ package atw_bfm_pkg;
         release_cycle = cycle;
         local_valid = 0;
         clear_pdelay();
+        clear_sync_pairing();
         clock_id_written = 0;
         for (int d = 0; d < ND; d++) tod_prev_valid[d] = 0;
       end
@@ -575,7 +590,10 @@ package atw_bfm_pkg;
       vif.port_link_up = '0;
       for (int p = 0; p < NP; p++) begin
         vif.port_link_up[p] = link_up[p];
-        if (port_reset[p] || !link_up[p]) clear_port_pdelay(p);
+        if (port_reset[p] || !link_up[p]) begin
+          clear_port_pdelay(p);
+          if (p == slave_port) clear_sync_pairing();
+        end
         vif.port_speed[p] = speed_1g[p];
         phy_rx_tick(p);
         phy_tx_tick(p);
@@ -601,6 +619,17 @@ package atw_bfm_pkg;
           real late;
           f = rx_wire[p].stream.pop_front();
           if (!link_up[p]) continue;
+          if (f.id < 0 || f.arrive_ns + fine_to_ns(atw_ivl_to_fine(rx_lat[p])) < rx_free_ns[p]) begin
+            if (edge_ns < rx_last_eof_ns[p] + 20.0 * rx_wire[p].byte_ns() || edge_ns < rx_free_ns[p]) begin
+              rx_wire[p].stream.push_front(f);
+              break;
+            end
+            if (f.id >= 0) begin
+              rx_displaced[p]++;
+              f.id = -2;
+            end
+            f.arrive_ns = edge_ns - fine_to_ns(atw_ivl_to_fine(rx_lat[p])) - 0.001;
+          end
           late = edge_ns - (f.arrive_ns + fine_to_ns(atw_ivl_to_fine(rx_lat[p])));
           rx_frame[p] = f;
           rx_beat[p] = 0;
@@ -644,6 +673,8 @@ package atw_bfm_pkg;
           if (beat.eof) begin
             rx_frame[p] = null;
             rx_frames[p]++;
+            rx_last_eof_ns[p] = edge_ns;
+            if (f.id < 0) rx_free_ns[p] = edge_ns + 20.0 * rx_wire[p].byte_ns();
             if (rx_open[p] != null) begin
               rx_open[p].data = f.data;
               rx_open[p].eof_cycle = cycle;
@@ -809,6 +840,10 @@ package atw_bfm_pkg;
         if (tx_phase[p] > 15) tx_phase[p] = 15;
         tx_sof_cycle[p] = cycle;
         for (int d = 0; d < ND; d++) tx_sof_tod[p][d] = tod_fine(d);
+        if (rx_on_tx_sof[p].size() > 0 && rx_frame[p] == null && rx_wire[p] != null && link_up[p] &&
+            edge_ns >= rx_last_eof_ns[p] + 20.0 * rx_wire[p].byte_ns()) begin
+          rx_start_now(p);
+        end
         tx_phase_due[p] = cycle + 2;
         tx_in_frame[p] = 1;
         tx_cut_cycle[p] = tx_link_rst[p] ? cycle : -1;
@@ -874,6 +909,20 @@ package atw_bfm_pkg;
 
     function atw_fine_t egress_ts(int p, longint sof_cycle, int phase);
       return local_at(sof_cycle) + atw_ivl_to_fine(tx_lat[p]) + atw_fine_t'(phase) * PHASE_FINE;
+    endfunction
+
+    // Start the held frame in this cycle, in place of the idle beat that
+    // phy_rx_tick has already driven
+    function void rx_start_now(int p);
+      atw_wire_frame f;
+      f = rx_on_tx_sof[p].pop_front();
+      f.id = -1;
+      f.arrive_ns = edge_ns - fine_to_ns(atw_ivl_to_fine(rx_lat[p])) - 0.001;
+      f.done = 1;
+      rx_wire[p].stream.push_front(f);
+      void'(rx_history[p].pop_back());
+      phy_rx_tick(p);
+      rx_same_cycle[p]++;
     endfunction
 
     // ------------------------------------------------------------------
@@ -1111,6 +1160,13 @@ package atw_bfm_pkg;
 
     function void clear_pdelay();
       for (int p = 0; p < NP; p++) clear_port_pdelay(p);
+    endfunction
+
+    // Drop the stored sequenceId and the pending Sync of every domain, as a
+    // core reset or a reset of the slave port does
+    function void clear_sync_pairing();
+      pending_valid.delete();
+      last_seq_valid.delete();
     endfunction
 
     function void pd_exchange(int p, logic [15:0] seq, atw_fine_t t3);
@@ -1420,6 +1476,35 @@ package atw_bfm_pkg;
 
     function int total_errors();
       return errors + apb.errors;
+    endfunction
+
+    // Frame helpers for the tests, kept in the class so that each is compiled
+    // once and not into every task that calls it
+
+    // messageType of a good layer-2 PTP frame, -1 for any other frame
+    function int frame_type(atw_bytes_t frame);
+      atw_parsed_t parsed;
+      if (frame.size() < 20 || !atw_fcs_ok(frame)) return -1;
+      parsed = atw_parse(frame);
+      if (!parsed.is_ptp || parsed.encap != ATW_ENC_L2) return -1;
+      return int'(parsed.msg.msg_type);
+    endfunction
+
+    function atw_msg_t frame_msg(atw_bytes_t frame);
+      atw_parsed_t parsed;
+      parsed = atw_parse(frame);
+      return parsed.msg;
+    endfunction
+
+    function atw_rx_reason_e frame_reason(atw_bytes_t frame, bit err, atw_rx_cfg_t cfg);
+      return atw_rx_check(frame, err, cfg);
+    endfunction
+
+    function atw_bytes_t frame_from(atw_msg_t msg, logic [47:0] src_mac);
+      atw_frame_cfg_t cfg;
+      cfg = atw_frame_default(ATW_ENC_L2);
+      cfg.src_mac = src_mac;
+      return atw_frame_bytes(msg, cfg);
     endfunction
   endclass
 

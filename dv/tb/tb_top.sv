@@ -871,6 +871,12 @@ module tb_top;
   `include "tests/pdelay_resp_timing_test.sv"
   `include "tests/desc_fill_test.sv"
   `include "tests/tx_body_hold_test.sv"
+  `include "tests/release_common.sv"
+  `include "tests/records_reset_test.sv"
+  `include "tests/counter_flush_test.sv"
+  `include "tests/receipt_deadline_test.sv"
+  `include "tests/same_cycle_sof_test.sv"
+  `include "tests/egress_commit_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -898,6 +904,7 @@ module tb_top;
   `ATW_RUN_TEST("fifo_full", test_fifo_full)
   `ATW_RUN_TEST("desc_fill", test_desc_fill)
   `ATW_RUN_TEST("gate", test_gate)
+  `ATW_RUN_TEST("same_cycle_sof", test_same_cycle_sof)
 
   // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
   // so that their code is not compiled
@@ -939,6 +946,10 @@ module tb_top;
   `ATW_RUN_TEST("service_flood", test_service_flood)
   `ATW_RUN_TEST("pdelay_resp_timing", test_pdelay_resp_timing)
   `ATW_RUN_TEST("tx_body_hold", test_tx_body_hold)
+  `ATW_RUN_TEST("records_reset", test_records_reset)
+  `ATW_RUN_TEST("counter_flush", test_counter_flush)
+  `ATW_RUN_TEST("receipt_deadline", test_receipt_deadline)
+  `ATW_RUN_TEST("egress_commit", test_egress_commit)
 `endif
 
 
