@@ -2158,70 +2158,103 @@ The table gives the last run of each top-level test of this document, with
 its seed, on the design as it stands. A failing test stays in the suite and
 is listed here with its first cause.
 
-============== ==== ====== ==================================================
-Test           Seed Result First cause
-============== ==== ====== ==================================================
-passthrough    1    pass   48 of 48 MAC frames per port, every ingress
-                           timestamp exact at 1 Gb/s and 100 Mb/s
-pdelay         2    pass   ``NRR`` equal to the model and
-                           ``MEAN_LINK_DELAY`` within one LSB on both ports,
-                           at both reads
-relay          3    pass   34 of 34 relayed Follow_Ups within one LSB
-servo_acquire  4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
-                           Syncs, 79 relayed Follow_Ups within one LSB
-chain (2 hops) 3    pass   max\|TE\| 0.34 ns at hop 1 and 0.88 ns at hop 2
-                           over 50 Syncs, 80 relayed Follow_Ups per hop
-                           within one LSB
-chain_h4       3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
-                           to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
-                           within one LSB
-resets         5    pass   28 relayed Follow_Ups within one LSB
-speed_change   6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
-                           responder exchanges checked by the link partner
-pdelay_select  61   pass   Each 1 us response counted once in OUTLIER and
-                           hidden by the median; with the minimum,
-                           meanLinkDelay within 0.6 ns of the link
-trace_large    71   pass   58 Announces on each of ports 1 to 7, every
-                           pathTrace equal to the model, 7 of 7 ports with
-                           the trace of each of 6 rounds, TRACE_UNDERRUN 0,
-                           168 relayed Follow_Ups within one LSB
-fifo_brim      72   pass   At 2 ports (``fifo_brim_small``) the floods
-                           brought 106 pdelay, 245 sync and 115 announce
-                           frames. Every counter balanced with no drop,
-                           where the model allows 0 pdelay and up to 110
-                           sync drops on a port. 63 relayed Follow_Ups
-                           within one LSB, recovery checks pass
-fifo_brim      72   pass   At 8 ports (``fifo_brim_large``) the floods and
-                           the recovery pass, and every sync engine wait
-                           holds its bound. With ``ENABLE`` clear,
-                           RX_DROP_PDELAY rose by 5 or 6 on every port
-                           within the 32 the service bound allows, with IRQ
-                           bit 9 set and nothing taken
-fifo_full      81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
-                           EVENT_DROPS 5 after 11 and 13 entries into the
-                           8-deep FIFOs, 9 software timestamps and 9 events
-                           exact in order, VALID clear after each drain
-fifo_full      82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
-                           EVENT_DROPS 4 after 69 and 68 entries into the
-                           64-deep FIFOs, 65 software timestamps and 65
-                           events exact in order, VALID clear after each
-                           drain
-desc_fill      211  pass   At 4 ports: 84 events balanced, 9 reads cut by
-                           a port reset counted in RX_DROP_EPOCH, 7 local
-                           frames cut too short to parse, each ended at
-                           once with ``err``
-desc_fill      212  pass   At 8 ports (``desc_fill_large``): 84 events
-                           balanced, 8 reads cut by a port reset counted
-                           in RX_DROP_EPOCH, 4 local frames cut too short
-                           to parse, at least 164 checked answers per port
-                           and 2,114 relayed Follow_Ups equal to the relay
-                           model (467 s of CPU)
-tx_body_hold   213  pass   Each of the 8 placements reached (2 to 6 times),
-                           one burst of 19 upstream Announces while an
-                           Announce waited (port 2), 22 posts answered on
-                           every master port, 66 of 66 Announces equal the
-                           model, 89 s of CPU
-============== ==== ====== ==================================================
+================ ==== ====== ==================================================
+Test             Seed Result First cause
+================ ==== ====== ==================================================
+passthrough      1    pass   48 of 48 MAC frames per port, every ingress
+                             timestamp exact at 1 Gb/s and 100 Mb/s
+pdelay           2    pass   ``NRR`` equal to the model and
+                             ``MEAN_LINK_DELAY`` within one LSB on both ports,
+                             at both reads
+relay            3    pass   34 of 34 relayed Follow_Ups within one LSB
+servo_acquire    4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
+                             Syncs, 79 relayed Follow_Ups within one LSB
+chain (2 hops)   3    pass   max\|TE\| 0.34 ns at hop 1 and 0.88 ns at hop 2
+                             over 50 Syncs, 80 relayed Follow_Ups per hop
+                             within one LSB
+chain_h4         3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
+                             to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
+                             within one LSB
+resets           5    pass   28 relayed Follow_Ups within one LSB
+speed_change     6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
+                             responder exchanges checked by the link partner
+pdelay_select    61   pass   Each 1 us response counted once in OUTLIER and
+                             hidden by the median; with the minimum,
+                             meanLinkDelay within 0.6 ns of the link
+trace_large      71   pass   58 Announces on each of ports 1 to 7, every
+                             pathTrace equal to the model, 7 of 7 ports with
+                             the trace of each of 6 rounds, TRACE_UNDERRUN 0,
+                             168 relayed Follow_Ups within one LSB
+fifo_brim        72   pass   At 2 ports (``fifo_brim_small``) the floods
+                             brought 106 pdelay, 245 sync and 115 announce
+                             frames. Every counter balanced with no drop,
+                             where the model allows 0 pdelay and up to 110
+                             sync drops on a port. 63 relayed Follow_Ups
+                             within one LSB, recovery checks pass
+fifo_brim        72   pass   At 8 ports (``fifo_brim_large``) the floods and
+                             the recovery pass, and every sync engine wait
+                             holds its bound. With ``ENABLE`` clear,
+                             RX_DROP_PDELAY rose by 5 or 6 on every port
+                             within the 32 the service bound allows, with IRQ
+                             bit 9 set and nothing taken
+fifo_full        81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
+                             EVENT_DROPS 5 after 11 and 13 entries into the
+                             8-deep FIFOs, 9 software timestamps and 9 events
+                             exact in order, VALID clear after each drain
+fifo_full        82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
+                             EVENT_DROPS 4 after 69 and 68 entries into the
+                             64-deep FIFOs, 65 software timestamps and 65
+                             events exact in order, VALID clear after each
+                             drain
+desc_fill        211  pass   At 4 ports: 84 events balanced, 9 reads cut by
+                             a port reset counted in RX_DROP_EPOCH, 7 local
+                             frames cut too short to parse, each ended at
+                             once with ``err``
+desc_fill        212  pass   At 8 ports (``desc_fill_large``): 84 events
+                             balanced, 8 reads cut by a port reset counted
+                             in RX_DROP_EPOCH, 4 local frames cut too short
+                             to parse, at least 164 checked answers per port
+                             and 2,114 relayed Follow_Ups equal to the relay
+                             model (467 s of CPU)
+tx_body_hold     213  pass   Each of the 8 placements reached (2 to 6 times),
+                             one burst of 19 upstream Announces while an
+                             Announce waited (port 2), 22 posts answered on
+                             every master port, 66 of 66 Announces equal the
+                             model, 89 s of CPU
+records_reset    241  fail   After a core reset port 0 publishes a
+                             meanLinkDelay of 7,813,448,204,688 ns, ``NRR``
+                             119,223,758 and ``STATUS`` 0x071b35ce at both
+                             exchanges (port 1 equals the model). A port 0
+                             reset 22 cycles and a port 1 reset 24 cycles
+                             after a Pdelay_Resp_Follow_Up publish the
+                             delay of the exchange before the reset (40.4 ns
+                             on the new 400 ns cable), and the new exchanges
+                             then count as outliers. The other port resets
+                             and the 16 and 17 resets pass, with the epoch
+                             back at its value after 16. 15 s of CPU
+counter_flush    242  pass   282 counters read from the first cycle after
+                             each of 3 core resets, all within the count.
+                             Reads gave the count after the probe from 25
+                             (``RX_SYNC``), 19 (``RX_REQ``) and 15
+                             (``RX_ANNOUNCE``) cycles after its ``eof``, and
+                             a clear up to 1 cycle before those kept the
+                             increment. 48 bad frames on each of ports 1 and
+                             2 balanced per reason. 32 s of CPU
+receipt_deadline 243  pass   21 trials before the deadline with no timeout
+                             and 4 after it with one. One-step: B ending 8
+                             cycles after A's end plus the timeout counted
+                             none, 16 counted one. 9 s of CPU
+same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 267 one-step
+                             Pdelay_Resps equal to the models, 30 Syncs and
+                             39 to 43 Pdelay_Resps per master port (14 on port
+                             0) left in the cycle of a PHY RX ``sof``. 7 s of
+                             CPU
+egress_commit    245  pass   182 cuts, no Follow_Up or Pdelay_Resp_Follow_Up
+                             for a cut frame, 418 Pdelay_Resp_Follow_Ups
+                             equal to their whole Pdelay_Resp and 148
+                             relayed Follow_Ups equal to the relay model. 80
+                             s of CPU
+================ ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
 exchanges, port 1 built no Pdelay_Resp_Follow_Up, and one repeated request was
