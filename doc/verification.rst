@@ -861,7 +861,8 @@ The test runs at every size (``same_cycle_sof``, ``same_cycle_sof_small``
 and ``same_cycle_sof_large``). Instance 0 relays domain 0 from port 0 to
 every other port, each a one-step master port whose neighbour signals
 oneStepReceiveCapable, and every port answers Pdelay_Req one-step. The
-grandmaster sends a two-step Sync every 30 us. The PHY RX adapter of each
+grandmaster sends a two-step Sync and a Pdelay_Req every 30 us. The PHY RX
+adapter of each
 port holds a Pdelay_Req of a requester of the test and starts it in the cycle
 in which the next ``sof`` is accepted on PHY TX of the same port, so the
 TSU of the port takes an ingress event and an egress timestamp in one cycle.
@@ -887,7 +888,9 @@ next frame on PHY TX of port 1 and takes ``port_link_up`` of port 1 low for 3
 cycles once a given number of beats have gone, from 1 to the beat before the
 last (31 for a Sync, 35 for a Pdelay_Resp). The frame is named from its
 messageType byte, or, when it was cut before that byte, from ``SENT`` of its
-TX line having moved by one and the other line not at all. The trials run at
+TX line having moved by one and the other line not at all. A reset that meets
+the last beats lets the frame leave whole, and that position counts as
+reached, with the frame's follow-up then due. The trials run at
 1 Gb/s with intervals of 960 cycles and at 100 Mb/s with 4,000 cycles, and a
 position not reached is tried up to three times.
 
@@ -2249,11 +2252,14 @@ same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 267 one-step
                              39 to 43 Pdelay_Resps per master port (14 on port
                              0) left in the cycle of a PHY RX ``sof``. 7 s of
                              CPU
-egress_commit    245  pass   182 cuts, no Follow_Up or Pdelay_Resp_Follow_Up
-                             for a cut frame, 418 Pdelay_Resp_Follow_Ups
-                             equal to their whole Pdelay_Resp and 148
-                             relayed Follow_Ups equal to the relay model. 80
-                             s of CPU
+egress_commit    245  fail   177 cuts with 129 of 132 positions reached, no
+                             Follow_Up or Pdelay_Resp_Follow_Up for a cut
+                             frame, 452 Pdelay_Resp_Follow_Ups equal to
+                             their whole Pdelay_Resp and 137 relayed
+                             Follow_Ups equal to the relay model. After the
+                             Sync cut after 27 beats at 100 Mb/s, port 1
+                             relayed no Follow_Up for 80,000 cycles. 134 s
+                             of CPU
 ================ ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

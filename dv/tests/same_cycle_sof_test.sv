@@ -148,6 +148,10 @@ task automatic test_same_cycle_sof();
   // answer to its own request's ingress time
   gm.pd_tolerance_ns = 1000.0;
   partner.pd_tolerance_ns = 1000.0;
+
+  // The slave port sends only Pdelay frames, so the grandmaster asks for a
+  // one-step answer more often to give that port's chain more starts
+  gm.pdelay_interval_ns = 30_000.0;
   gm.follow_up_gap_ns = 2000.0;
   gm.osc.set_freq_ppm(45.0);
   set_oscillator(inst[0].osc, 80.0, 0.0);
