@@ -2247,11 +2247,25 @@ receipt_deadline 243  pass   21 trials before the deadline with no timeout
                              and 4 after it with one. One-step: B ending 8
                              cycles after A's end plus the timeout counted
                              none, 16 counted one. 9 s of CPU
-same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 267 one-step
-                             Pdelay_Resps equal to the models, 30 Syncs and
-                             39 to 43 Pdelay_Resps per master port (14 on port
-                             0) left in the cycle of a PHY RX ``sof``. 7 s of
+same_cycle_sof   244  pass   At 4 ports, before the grandmaster model's
+                             Pdelay_Req went to every 30 us, 120 one-step
+                             Syncs and 267 one-step Pdelay_Resps equal to
+                             the models, 30 Syncs and 39 to 43
+                             Pdelay_Resps per master port (14 on port 0)
+                             left in the cycle of a PHY RX ``sof``. 7 s of
                              CPU
+same_cycle_sof   244  pass   At 2 ports (``same_cycle_sof_small``), 40
+                             one-step Syncs and 199 one-step Pdelay_Resps
+                             equal to the models, 30 Syncs and 39
+                             Pdelay_Resps on port 1 and 68 Pdelay_Resps on
+                             port 0 in the cycle of a PHY RX ``sof``. 14 s
+                             of CPU
+same_cycle_sof   244  pass   At 8 ports (``same_cycle_sof_large``), 280
+                             one-step Syncs and 726 one-step Pdelay_Resps
+                             equal to the models, 30 Syncs and 38 to 65
+                             Pdelay_Resps per master port and 64
+                             Pdelay_Resps on port 0 in the cycle of a PHY RX
+                             ``sof``. 40 s of CPU
 egress_commit    245  fail   177 cuts with 129 of 132 positions reached, no
                              Follow_Up or Pdelay_Resp_Follow_Up for a cut
                              frame, 452 Pdelay_Resp_Follow_Ups equal to
