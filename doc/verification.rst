@@ -2247,13 +2247,10 @@ receipt_deadline 243  pass   21 trials before the deadline with no timeout
                              and 4 after it with one. One-step: B ending 8
                              cycles after A's end plus the timeout counted
                              none, 16 counted one. 9 s of CPU
-same_cycle_sof   244  pass   At 4 ports, before the grandmaster model's
-                             Pdelay_Req went to every 30 us, 120 one-step
-                             Syncs and 267 one-step Pdelay_Resps equal to
-                             the models, 30 Syncs and 39 to 43
-                             Pdelay_Resps per master port (14 on port 0)
-                             left in the cycle of a PHY RX ``sof``. 7 s of
-                             CPU
+same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 365 one-step
+                             Pdelay_Resps equal to the models, 30 Syncs per
+                             master port and 72 Pdelay_Resps on port 0 in
+                             the cycle of a PHY RX ``sof``. 8 s of CPU
 same_cycle_sof   244  pass   At 2 ports (``same_cycle_sof_small``), 40
                              one-step Syncs and 199 one-step Pdelay_Resps
                              equal to the models, 30 Syncs and 39
