@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan against the
 requirements added DR-14 to DR-18, and a review of the storage and area
-revision after the first synthesis added DR-19 to DR-23. The table keeps each failing case, its
+revision after the first synthesis added DR-19 to DR-23, and a review of the release form
+after the second synthesis added DR-24 to DR-28. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. A test named here is
 registered in ``dv/tests.list`` and runs with ``make test TEST=<name>``; a row
 without a test says so.
@@ -200,7 +201,11 @@ without a test says so.
      - Registered block boundaries belong to the layout work, with a skid
        buffer or credits on every crossing handshake and an editor line deep
        enough for the added multiplier latency.
-     - not run: the layout and its registered-boundary RTL do not exist yet
+     - not met: the multiplier handshake of ``atw_arith`` and ``atw_servo``
+       fits the request and grant budgets of doc/layout.rst, but the same-cycle
+       paths that scripts/pnr_paths.py lists through ``atw_pdelay``,
+       ``atw_sync``, ``atw_bmca``, ``atw_trace`` and ``atw_port`` have no skid
+       buffer or credits yet (see the known issues)
    * - DR-23
      - With the four named stores at no cost, about 78,500 flip-flops remain,
        so a budget of 74,000 cannot be met, and at the default depth the
@@ -223,3 +228,48 @@ without a test says so.
        mid-traffic and after clears, with increments in the cycle of the read,
        of the clear and of the flush, against the testbench's own count. The
        storm counter balance on these counters is not run.
+   * - DR-24
+     - Engine records in memory are trusted when their stored epoch matches.
+       A one-cycle core reset returns every epoch to 0, so an old peer delay
+       record reads as current, and after exactly 16 resets of one port the
+       4-bit epoch matches a record filled on another cable.
+     - high
+     - Each record has a valid bit in flops, cleared by core reset and by the
+       reset of its port or domain and set by a write-back only while the
+       epochs read at the start of the job are current. A read of a record
+       with a clear bit, the bypass included, returns the reset value.
+     - ``records_reset`` (fails, see the known issues), ``resets``, ``sync``
+   * - DR-25
+     - Counters in memory keep their memory word over a core reset, so a read
+       in the first cycle after reset returns the old count, and a clearing
+       walk takes 40 to 80 cycles.
+     - high
+     - One zero flag per counter in flops, set by core reset and a clearing
+       write. While it is set, reads and the flush use zero. The next flush
+       clears it.
+     - ``counter_flush``, ``regs``
+   * - DR-26
+     - A receipt deadline kept in the record memory cannot be compared every
+       cycle, and a job holding a newer deadline in its working register lets
+       the timer service read the old one and raise a false timeout.
+     - medium
+     - Every deadline or timer that the timer service compares stays in flops.
+     - ``receipt_deadline``, ``sync``
+   * - DR-27
+     - The four named area measures leave about 784,000 cells against the
+       budget of 650,000.
+     - medium
+     - One datapath visited in turn for the edge-time arithmetic of the timing
+       I/O, the step and slew logic of the clocks, the editor rate unit and
+       the BMCA comparison and qualification.
+     - ``make synth``, figures in the README (the editor rate unit and the
+       BMCA are not yet shared, see the known issues)
+   * - DR-28
+     - A TSU adder shared between receive and transmit assumed frames of one
+       port 31 cycles apart, but both directions can start a frame in the
+       same cycle, and the correctionField path has about 2 spare cycles.
+     - medium
+     - Egress corrections go first. The interface specification restates the
+       one-step margin with the wait.
+     - ``same_cycle_sof``, ``same_cycle_sof_small``,
+       ``same_cycle_sof_large``, ``tsu``, ``edit``
