@@ -78,6 +78,25 @@ Each feature below is exercised by a test that passes in `make test`.
   (`tsu`). `atw_port` takes its port index as a pin, so one module serves
   every port. The directed tests of DR-21 at 4 and 8 ports (`desc_fill`,
   `desc_fill_large`) and of DR-19 (`tx_body_hold`) pass.
+- Engine records of the peer delay and sync engines in one memory per engine,
+  read into the working register at the start of a job and written back at
+  its end, with a valid bit per record in flip-flops that core, port and
+  domain resets clear (`resets`, `sync`, `pdelay`). Deadlines, timers and
+  published results stay in flip-flops, and a Sync that arrives within a few
+  cycles of its receipt deadline raises no timeout (`receipt_deadline`).
+- Statistics counters of the peer delay, sync and BMCA register blocks in one
+  two-port SRAM per block, with a pending count and a zero flag per counter
+  and a flusher, exact when read in the first cycle after a core reset or a
+  clearing write (`regs`, `counter_flush`).
+- One shared edge-time datapath for the timing generators and one shared step
+  and slew unit for the domain clocks (`io_out`, `gate`, `gate_large`, `clk`).
+- One timestamp adder per TSU, egress first, so a port can start a frame in
+  each direction in the same cycle (`tsu`, `same_cycle_sof`,
+  `same_cycle_sof_small`, `same_cycle_sof_large`). A two-step egress record is
+  committed only when its frame has left PHY TX without `err` (`tsu`), and the
+  parser writes descriptor words as it produces them (`desc`, `desc_fill`).
+- An APB access reaches each unit through one bus register of its own and
+  answers through one read data register (`regs`).
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
@@ -93,6 +112,7 @@ Each feature below is exercised by a test that passes in `make test`.
 | doc/verification.rst | Testbench, reference model, tests and what they check |
 | doc/models.rst | Model checking of the timestamp pairing rules |
 | doc/design_review.rst | Review findings, fixes and the tests that cover them |
+| doc/layout.rst | Unit layout flow, port budgets and layout results |
 | sw/atw_ptp_regs.h | C register header |
 
 ## Running
