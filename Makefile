@@ -15,7 +15,7 @@ RTL_FILES := $(shell cat rtl/atw.f dv/models.f)
 SIZES     := default:4:4:16 small:2:1:8 large:8:4:64
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint.vlt
 
-.PHONY: all lint elab test test-long model formal formal-long regress coverage mutants synth clean
+.PHONY: all lint elab test test-long model formal formal-long regress coverage mutants synth gate clean
 
 all: lint elab test
 
@@ -121,3 +121,23 @@ synth:
 	syn/units.py $(SYNTH_RESULTS)/1_2_yosys.v > $(SYNTH_REPORTS)/units.txt
 	@cat $(SYNTH_REPORTS)/units.txt
 	@grep "^sta: worst setup slack" $(SYNTH_REPORTS)/sta.log
+
+# Synthesize the small build (2 ports, 1 domain, FIFO depth 8) and simulate
+# its netlist: the reset check in Icarus, then one tb_top test in Verilator
+GATE_TEST ?= passthrough
+GATE_WORK = $(abspath $(BUILD)/gate/synth)
+GATE_RESULTS = $(GATE_WORK)/results/ihp-sg13g2/atw_ptp/base
+GATE_REPORTS = $(GATE_WORK)/reports/ihp-sg13g2/atw_ptp/base
+gate:
+	@mkdir -p $(GATE_WORK)
+	@echo "gate: Yosys at 2/1/8, log in $(GATE_WORK)/logs/ihp-sg13g2/atw_ptp/base/1_2_yosys.log"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk \
+	  WORK_HOME=$(GATE_WORK) NUM_CORES=$(JOBS) synth
+	test -s $(GATE_RESULTS)/1_2_yosys.v
+	test -s $(GATE_REPORTS)/synth_stat.txt
+	@grep -m 1 -i "chip area" $(GATE_REPORTS)/synth_stat.txt || true
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" TEST="$(GATE_TEST)" SEED="$(or $(SEED),1)" \
+	  GATE_RESULTS=$(GATE_RESULTS) scripts/run_gate.sh
+	test -s $(BUILD)/gate/reset/reset.log
+	test -s $(BUILD)/gate/reports/flat_stat.txt
+	test -s $(BUILD)/gate/run/$(GATE_TEST).log

@@ -50,11 +50,16 @@ module tb_top;
   for (genvar i = 0; i < MAX_HOPS; i++) begin : g_node
     atw_dut_if #(.NP(NP), .ND(ND)) dif (.clk(clk[i]));
 
+`ifdef ATW_TB_GATE
+    // The netlist was synthesized at the size of the build and has no parameters
+    atw_ptp dut (
+`else
     atw_ptp #(
         .NUM_PORTS(NP),
         .NUM_DOMAINS(ND),
         .FIFO_DEPTH(FIFO_DEPTH)
     ) dut (
+`endif
         .clk(clk[i]),
         .rst_n(dif.rst_n),
         .s_apb_psel(dif.psel),
@@ -855,7 +860,10 @@ module tb_top;
   `include "tests/io_event_test.sv"
   `include "tests/gate_test.sv"
   `include "tests/onestep_chain_test.sv"
+  // Probes design internals, which a netlist does not have
+`ifndef ATW_TB_GATE
   `include "tests/one_step_sync_test.sv"
+`endif
   `include "tests/tc_transit_test.sv"
   `include "tests/onestep_rollover_test.sv"
   `include "tests/tx_backpressure_test.sv"
@@ -921,7 +929,9 @@ module tb_top;
   `ATW_RUN_TEST("io_out", test_io_out)
   `ATW_RUN_TEST("io_event", test_io_event)
   `ATW_RUN_TEST("onestep_chain", test_onestep_chain)
+`ifndef ATW_TB_GATE
   `ATW_RUN_TEST("one_step_sync", test_one_step_sync)
+`endif
   `ATW_RUN_TEST("mixed_chain", test_mixed_chain)
   `ATW_RUN_TEST("tc_transit", test_tc_transit)
   `ATW_RUN_TEST("onestep_rollover", test_onestep_rollover)
