@@ -135,7 +135,7 @@ gate:
 	  WORK_HOME=$(GATE_WORK) NUM_CORES=$(JOBS) synth
 	test -s $(GATE_RESULTS)/1_2_yosys.v
 	test -s $(GATE_REPORTS)/synth_stat.txt
-	@grep -m 1 -i "chip area" $(GATE_REPORTS)/synth_stat.txt || true
+	@grep -m 1 "Chip area for top module" $(GATE_REPORTS)/synth_stat.txt || true
 	@BUILD="$(BUILD)" JOBS="$(JOBS)" TEST="$(GATE_TEST)" SEED="$(or $(SEED),1)" \
 	  GATE_RESULTS=$(GATE_RESULTS) scripts/run_gate.sh
 	test -s $(BUILD)/gate/reset/reset.log

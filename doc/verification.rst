@@ -1731,6 +1731,62 @@ was waived while no gate test ran at 8 ports. ``make mutants ROWS=19`` then
 killed it with ``gate_large``, whose first gate had no first start after its
 alignment.
 
+Gate-level simulation
+---------------------
+
+``make gate`` synthesizes the small build (2 ports, 1 domain, FIFO depth 8)
+for IHP SG13G2 and simulates its netlist. Synthesis runs the same Yosys step
+of OpenROAD-flow-scripts as ``make synth``, with syn/config_small.mk, which
+includes syn/config.mk, passes the three sizes to the top as
+``VERILOG_TOP_PARAMS`` and lists the SRAM macros that the RAM wrappers choose
+at this size (single-port 512, 256 and 64 x 64, two-port 256 and 64 x 32).
+The flow output is kept in ``$(BUILD)/gate/synth``, and no layout is run.
+scripts/run_gate.sh then runs the two simulations below on
+``1_2_yosys.v``. The SRAM macros are the models of dv/models in both.
+
+============================ ==================================================
+Run                          Pass criterion
+============================ ==================================================
+``gate_reset`` (Icarus)      dv/gate/tb_gate_reset.v holds ``rst_n`` low for
+                             8 cycles from unknown flip-flop and macro state,
+                             with every input at a known idle value, then
+                             checks on each of the next 256 cycles that the
+                             control outputs are 0 or 1. These are ``valid``,
+                             ``sof`` and ``eof`` of MAC RX and PHY TX,
+                             ``s_mac_tx_ready``, ``s_apb_pready``,
+                             ``s_apb_pslverr``, ``irq``, ``periodic_out`` and
+                             ``gate_start``. It then reads ID and PARAMS, which
+                             must be ``0x41545750`` and ``0x00000812``
+``gate_reset_unreset``       The same simulation without a reset
+(Icarus)                     (``+RESET_CYCLES=0``) must fail and name an
+                             unknown output bit, to show that the check can
+                             fail
+``gate_passthrough``         The ``passthrough`` test of tb_top at the size
+(Verilator)                  of ``passthrough_small`` ends with ``TEST
+                             PASSED``
+============================ ==================================================
+
+Icarus reads the cells from the PDK Verilog models with ``-gno-specify``, so
+every flip-flop starts at X. A failing bit is reported with a ``FAILED`` line
+that names the port, the bit and the cycle after release. Data outputs are
+not checked, because a never-written macro word reads as X by design.
+
+Verilator cannot read the PDK cell models, so dv/gate/flatten.tcl reads the
+cell functions from the typical Liberty file (``read_liberty
+-ignore_miss_func``, which drops only the clock-gate cells), flattens the
+netlist and writes it as plain logic. Yosys stops if a cell of the netlist
+has no function. The build defines ``ATW_TB_GATE``, which instantiates
+``atw_ptp`` without parameters and leaves out the one test that probes design
+internals, and it reads dv/gate/files.f, which holds the testbench without
+the bound checkers of dv/checkers (they bind into RTL modules that a netlist
+does not have). Only the headers of rtl/ are on the include path, and the
+build fails if an RTL file was read. The run starts from random flip-flop
+values (``+verilator+rand+reset+2``), and tb_top checks PARAMS against its
+own size when it configures the instance.
+
+``GATE_TEST=<name>`` runs another test of the small tb_top build, and
+``SEED=<n>`` another seed. The target is not part of CI, because of its cost.
+
 Formal proofs
 -------------
 

@@ -93,13 +93,18 @@ show_time flatten
 [[ -s "$flat" ]] || status=1
 (( status == 0 )) || tail -n 20 "$log"
 
-# Build the small top-level testbench on the flat netlist, without the bound checkers
+# Take the headers alone from rtl/, so no RTL module can stand in for a unit
+mkdir -p "$work/include"
+cp rtl/*.vh "$work/include/"
+
+# Build the small top-level testbench on the netlist, without the bound checkers
 dir=$work/obj/top_small
 blog=$work/obj/build.log
 if (( status == 0 )); then
     echo "gate: Verilator builds tb_top at 2/1/8 on the netlist (log $blog)"
+    rm -rf "$dir"
     (cd "$root" && timed verilator_build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv -Idv/env \
+        --x-assign unique --x-initial unique --timescale 1ns/1ps -I"$work/include" -Idv -Idv/env \
         --top-module tb_top -f dv/gate/files.f "$flat" \
         +define+ATW_TB_PORTS=2 +define+ATW_TB_DOMAINS=1 +define+ATW_TB_FIFO_DEPTH=8 +define+ATW_TB_NODES=1 \
         +define+ATW_TB_SIZES +define+ATW_TB_GATE --no-sched-zero-delay \
@@ -109,6 +114,12 @@ if (( status == 0 )); then
     status=$?
     show_time verilator_build
     (( status == 0 )) || tail -n 20 "$blog"
+
+    # Stop if an RTL file went into the build
+    if (( status == 0 )) && grep -q 'rtl/atw_[a-z0-9_]*\.v"' "$dir/Vtb_top__verFiles.dat"; then
+        echo "gate: an RTL module is in the netlist build"
+        status=1
+    fi
 fi
 
 # Run the top-level test on the netlist

@@ -1,6 +1,5 @@
 --x-initial unique
 --timescale 1ns/1ps
--Irtl
 -Idv/env
 -Idv
 -f dv/models.f

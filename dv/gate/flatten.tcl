@@ -21,6 +21,9 @@ read_verilog $netlist
 hierarchy -check -top atw_ptp
 flatten
 select -assert-none t:sg13g2_*
-opt_clean
+
+# Drop the names of the flattened cell pins, because they more than doubled
+# the text, and Verilator took over 7 GB to read it
+opt_clean -purge
 tee -q -o $::env(GATE_REPORTS)/flat_stat.txt stat
 write_verilog -noattr $::env(GATE_FLAT)
