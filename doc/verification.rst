@@ -1786,6 +1786,23 @@ own size when it configures the instance.
 
 ``GATE_TEST=<name>`` runs another test of the small tb_top build, and
 ``SEED=<n>`` another seed. The target is not part of CI, because of its cost.
+The figures below were taken with JOBS=2 on a shared machine under heavy load,
+for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
+
+============================ ============ ============ ===========
+Step                         Wall (s)     CPU (s)      Peak memory
+============================ ============ ============ ===========
+Yosys synthesis              582          505          2.4 GB
+Icarus build                 30 to 39     25 to 28     4.3 GB
+Icarus reset check           29 to 33     27 to 28     1.5 GB
+Yosys flatten                139 to 146   125 to 137   4.2 GB
+Verilator build              1,378        1,502        5.1 GB
+``passthrough`` run          39           38           30 MB
+============================ ============ ============ ===========
+
+The Verilator build spent 387 s in Verilator itself and 957 s compiling
+203 MB of C++. The same testbench on the RTL runs ``passthrough_small`` in
+about 8 s of CPU.
 
 Formal proofs
 -------------
