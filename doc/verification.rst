@@ -1802,7 +1802,9 @@ Verilator build              1,378        1,502        5.1 GB
 
 The Verilator build spent 387 s in Verilator itself and 957 s compiling
 203 MB of C++. The same testbench on the RTL runs ``passthrough_small`` in
-about 8 s of CPU.
+about 8 s of CPU. The ``relay`` test with seed 3 (the line ``relay_small``)
+also passed on the same netlist build, in 328 s of wall time and 282 s of
+CPU, against 57 to 79 s of CPU on the RTL.
 
 Formal proofs
 -------------
