@@ -121,7 +121,7 @@ module tb_gate_reset;
     initial clk = 1'b0;
     always #(PERIOD_NS / 2.0) clk = ~clk;
 
-    // Report each unknown bit of one output, once per output and cycle
+    // Count the unknown bits of one output and name the first 20 of the run
     task check_known;
         input [8*24-1:0] name;
         input [63:0] value;
