@@ -1789,19 +1789,19 @@ own size when it configures the instance.
 The figures below were taken with JOBS=2 on a shared machine under heavy load,
 for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
 
-============================ ============ ============ ===========
-Step                         Wall (s)     CPU (s)      Peak memory
-============================ ============ ============ ===========
-Yosys synthesis              582          505          2.4 GB
-Icarus build                 30 to 39     25 to 28     4.3 GB
-Icarus reset check           29 to 33     27 to 28     1.5 GB
-Yosys flatten                139 to 146   125 to 137   4.2 GB
-Verilator build              1,378        1,502        5.1 GB
-``passthrough`` run          39           38           30 MB
-============================ ============ ============ ===========
+============================ ============== ================ ===========
+Step                         Wall (s)       CPU (s)          Peak memory
+============================ ============== ================ ===========
+Yosys synthesis              582            505              2.4 GB
+Icarus build                 30 to 42       25 to 28         4.3 GB
+Icarus reset check           29 to 38       27 to 31         1.5 GB
+Yosys flatten                139 to 154     125 to 137       4.2 GB
+Verilator build              882 to 1,378   1,298 to 1,502   5.1 GB
+``passthrough`` run          33 to 39       33 to 38         30 MB
+============================ ============== ================ ===========
 
-The Verilator build spent 387 s in Verilator itself and 957 s compiling
-203 MB of C++. The same testbench on the RTL runs ``passthrough_small`` in
+In the slower Verilator build, 387 s went to Verilator itself and 957 s to
+compiling 203 MB of C++. The same testbench on the RTL runs ``passthrough_small`` in
 about 8 s of CPU. The ``relay`` test with seed 3 (the line ``relay_small``)
 also passed on the same netlist build, in 328 s of wall time and 282 s of
 CPU, against 57 to 79 s of CPU on the RTL.

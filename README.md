@@ -115,7 +115,7 @@ make lint elab formal test mutants
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
-| `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles from unknown state and fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) in the 256 cycles after release, and the same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: about 37 min of wall time and 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
+| `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles from unknown state and fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) in the 256 cycles after release, and the same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 37 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
 | `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
