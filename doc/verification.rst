@@ -705,12 +705,19 @@ or pulses ``DOM_RESET`` of domain 0, aimed at the Announce of the next group
 on port 1 (rounds 0 to 3 and 8 to 11) or port 2. In a waiting round the event
 falls at least 600 cycles after the last post and at least 400 cycles before
 the end of the MAC frame that the Announce waits behind. A waiting round with
-a data set change whose MAC frame leaves room is followed by 1 + 4 + 2 + 4 +
-2 x ``NUM_PORTS`` more upstream Announces of the new set (19 at 4 ports, one
-per slot of a pathTrace store), 200 cycles apart, before the old Announce can
-leave. The round-robin allocation of port 0's store then passes every slot, so
-the slot that the old request names is given to one of the new Announces
-unless the hold of the posted request keeps it. In a sending round the event
+a data set change is followed by 1 + 4 + 2 + 4 + 2 x ``NUM_PORTS`` more
+upstream Announces of the new set (19 at 4 ports, one per slot of a pathTrace
+store), each sent 200 cycles after the previous one has arrived. The whole
+burst must arrive before the MAC frame ends, because the waiting Announce can
+follow the MAC frame at once (a relayed Follow_Up is posted only when its
+Sync's record is committed at that Sync's end, so it does not fill the gap).
+The test budgets the burst from its frame lengths, the 100 ns wire delay, the
+200-cycle gaps and the upstream Syncs, Follow_Ups and Announces that can hold
+the wire meanwhile, 7,272 cycles for set B. A data set change is placed
+only where the MAC frame leaves that room, except on the last try of a round,
+which places a single change. The round-robin allocation of port 0's store
+then passes every slot, so the slot that the old request names is given to
+one of the new Announces unless the hold of the posted request keeps it. In a sending round the event
 falls 60 to 1,000 cycles after the Announce's ``sof``, and at least 600 cycles
 after the last post. When the Announce of that port has left, the event is
 counted for ports 1 and 2 as waiting (its post came before the event and its
@@ -2127,11 +2134,12 @@ desc_fill      212  pass   At 8 ports (``desc_fill_large``): 84 events
                            to parse, at least 164 checked answers per port
                            and 2,114 relayed Follow_Ups equal to the relay
                            model (467 s of CPU)
-tx_body_hold   213  pass   Each of the 8 placements reached (2 to 6 times),
-                           one burst of 19 upstream Announces while an
-                           Announce waited (port 2), 22 posts answered on
-                           every master port, 66 of 66 Announces equal the
-                           model, 89 s of CPU
+tx_body_hold   213  pass   Each of the 8 placements reached (2 to 5 times),
+                           three bursts of 19 upstream Announces that four
+                           waiting Announces sat through (3 on port 1, 1 on
+                           port 2), 33 posts answered on every master port,
+                           99 Announces equal the model, RX_ANNOUNCE 254 of
+                           254 sent, 86 s of CPU
 ============== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

@@ -21,6 +21,8 @@ localparam int HOLD_WAIT_MAX = 20000;
 // a commit per domain, a posted request and a build per port), so the allocation passes every slot
 localparam int HOLD_BURST = 1 + 4 + 2 + 4 + 2 * NP;
 localparam int HOLD_BURST_GAP = 200;
+// Longest upstream Sync or Follow_Up on the 1 Gb/s wire, with its gap
+localparam int HOLD_UPSTREAM_SYNC_CYCLES = 80;
 localparam int HOLD_WAITING = 0;
 localparam int HOLD_SENDING = 1;
 localparam int HOLD_DONE = 2;
@@ -465,16 +467,10 @@ task automatic hold_sync_driver();
   end
 endtask
 
-// Upstream Announce of the current data set
-task automatic hold_send_announce();
+// Upstream Announce of one data set
+function automatic atw_msg_t hold_upstream_msg(hold_set_t set);
   atw_msg_t msg;
-  hold_set_t set;
-  hold_record_t record;
-  real depart;
-  set = hold_sets[hold_current];
   msg = gm.new_msg(`ATW_MSG_ANNOUNCE);
-  gm.announce_seq++;
-  msg.seq = gm.announce_seq;
   msg.log_int = 8'(LOG_ANNOUNCE);
   msg.flags[7:0] = set.flags1;
   msg.utc_offset = set.utc_offset;
@@ -486,6 +482,32 @@ task automatic hold_send_announce();
   msg.time_source = set.time_source;
   msg.trace_len = set.trace.size();
   foreach (set.trace[k]) msg.trace[k] = set.trace[k];
+  return msg;
+endfunction
+
+// Cycles from the arrival of an upstream Announce of a set to the arrival of the next one
+function automatic longint hold_announce_cycles(hold_set_t set);
+  return longint'((real'(gm.frame_of(hold_upstream_msg(set)).size() + 8) * 8.0 + gm.tx_wire.delay_ns) / 12.5) + 1;
+endfunction
+
+// Cycles from a data set change to the arrival of the last Announce of its burst
+function automatic longint hold_burst_cycles(hold_set_t set);
+  longint total;
+  total = (HOLD_BURST + 1) * hold_announce_cycles(set) + HOLD_BURST * HOLD_BURST_GAP;
+
+  // Add the upstream Syncs, Follow_Ups and periodic Announces that can hold the wire meanwhile
+  total += (total / HOLD_SYNC_GAP + 1) * 2 * HOLD_UPSTREAM_SYNC_CYCLES;
+  return total + (total / HOLD_ANN_GAP + 1) * hold_announce_cycles(set);
+endfunction
+
+// Upstream Announce of the current data set
+task automatic hold_send_announce();
+  atw_msg_t msg;
+  hold_record_t record;
+  real depart;
+  msg = hold_upstream_msg(hold_sets[hold_current]);
+  gm.announce_seq++;
+  msg.seq = gm.announce_seq;
   gm.send_raw(gm.frame_of(msg), 0, 0.0, depart);
   hold_upstream_announces++;
 
@@ -595,7 +617,7 @@ task automatic hold_change(bit burst);
 endtask
 
 // Place one BMCA change or domain reset in the Announce of one post on the target port
-task automatic hold_try(int round, int target, bit reset_kind, bit sending, output bit reached);
+task automatic hold_try(int round, int target, bit reset_kind, bit sending, bit last, output bit reached);
   int g;
   int groups;
   int state[HOLD_NP];
@@ -606,6 +628,7 @@ task automatic hold_try(int round, int target, bit reset_kind, bit sending, outp
   longint upper;
   longint at;
   longint sof;
+  longint burst_length;
   bit burst;
   reached = 0;
 
@@ -637,8 +660,16 @@ task automatic hold_try(int round, int target, bit reset_kind, bit sending, outp
     lower = hi + HOLD_EVENT_MARGIN;
     if (lower < inst[0].cycle) lower = inst[0].cycle;
     upper = hold_mac_sof[target] + HOLD_MAC_CYCLES - HOLD_WAIT_GUARD;
-    burst = !reset_kind && upper - HOLD_BURST * HOLD_BURST_GAP >= lower;
-    if (burst) upper -= HOLD_BURST * HOLD_BURST_GAP;
+
+    // Finish the burst before the MAC frame ends, because the Announce can follow the MAC frame at once
+    burst_length = hold_burst_cycles(hold_sets[1 - hold_current]);
+    burst = !reset_kind && upper - burst_length >= lower;
+    if (!reset_kind && !burst && !last) begin
+      $display("tx_body_hold: round %0d, the MAC frame on port %0d leaves no room for %0d cycles of upstream Announces",
+               round, target, burst_length);
+      return;
+    end
+    if (burst) upper -= burst_length;
   end else begin
     limit = hi + HOLD_WAIT_MAX;
     while (hold_state(target, lo, inst[0].cycle, sof) == HOLD_WAITING && inst[0].cycle < limit) hold_poll();
@@ -700,7 +731,7 @@ task automatic hold_round(int round);
   target = 1 + (round / 4) % 2;
   hold_one_step_up = round >= HOLD_ROUNDS / 2;
   for (int attempt = 0; attempt < HOLD_ATTEMPTS; attempt++) begin
-    hold_try(round, target, reset_kind, sending, reached);
+    hold_try(round, target, reset_kind, sending, attempt == HOLD_ATTEMPTS - 1, reached);
     if (reached) return;
   end
   $display("tx_body_hold: round %0d, %s not placed %s on port %0d in %0d tries", round,
