@@ -717,9 +717,9 @@ the wire meanwhile, 7,272 cycles for set B. A data set change is placed
 only where the MAC frame leaves that room, except on the last try of a round,
 which places a single change. The round-robin allocation of port 0's store
 then passes every slot, so the slot that the old request names is given to
-one of the new Announces unless the hold of the posted request keeps it. In a sending round the event
-falls 60 to 1,000 cycles after the Announce's ``sof``, and at least 600 cycles
-after the last post. When the Announce of that port has left, the event is
+one of the new Announces unless the hold of the posted request keeps it. In
+a sending round the event falls 60 to 1,000 cycles after the Announce's
+``sof``, and at least 600 cycles after the last post. When the Announce of that port has left, the event is
 counted for ports 1 and 2 as waiting (its post came before the event and its
 ``sof`` after) or sending (between ``sof`` and ``eof``). A round whose target
 case was not reached is tried again in the next interval, at most four times.
