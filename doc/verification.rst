@@ -2634,11 +2634,12 @@ desc_fill        212  pass   At 8 ports (``desc_fill_large``): 84 events
                              to parse, at least 164 checked answers per port
                              and 2,114 relayed Follow_Ups equal to the relay
                              model (467 s of CPU)
-tx_body_hold     213  pass   Each of the 8 placements reached (2 to 6 times),
-                             one burst of 19 upstream Announces while an
-                             Announce waited (port 2), 22 posts answered on
-                             every master port, 66 of 66 Announces equal the
-                             model, 89 s of CPU
+tx_body_hold     213  pass   Each of the 8 placements reached (2 to 5 times),
+                             three bursts of 19 upstream Announces that four
+                             waiting Announces sat through (3 on port 1, 1 on
+                             port 2), 33 posts answered on every master port,
+                             99 Announces equal the model, RX_ANNOUNCE 254 of
+                             254 sent, 86 s of CPU
 records_reset    241  fail   After a core reset port 0 publishes a
                              meanLinkDelay of 7,813,448,204,688 ns, ``NRR``
                              119,223,758 and ``STATUS`` 0x071b35ce at both
