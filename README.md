@@ -425,15 +425,20 @@ not measured with threads.
   64 rows per port stay unused. With the 19 slots the store grew from 8,524
   to 21,418 cells, most of it the slot ownership and allocation logic.
 - `tx_body_hold` (seed 213) passes with the posted-request hold. Its bursts
-  now send one upstream Announce per slot of the store (19 at 4 ports, 200
-  cycles apart), so a missing hold would again hand the waiting request's slot
-  to a new Announce. In the recorded run one burst round was reached (port 2),
-  and all 66 Announces equal the model. The test accepts a two-step
-  Follow_Up that consistently uses a later upstream pair, because the
-  specification does not state which pair it must use.
-- The descriptor store keeps a 640-bit staging register per port, which a
-  write during the frame would remove. With the descriptor read time, a
-  Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
+  send one upstream Announce per slot of the store (19 at 4 ports, 200 cycles
+  apart), so a missing hold would again hand the waiting request's slot to a
+  new Announce. The burst is budgeted from its own frames (7,272 cycles for
+  the second data set) and must arrive before the MAC frame ends, because a
+  relayed Follow_Up, now posted only when its Sync has left, no longer fills
+  the gap after that frame. In the recorded run three bursts were reached,
+  waiting Announces sat through them four times, and all 99 Announces equal
+  the model. Only seed 213 was run after that change, and a burst fits in
+  about 15 to 20 % of the tries, so another seed can miss the case. The test
+  accepts a two-step Follow_Up that consistently uses a later upstream pair,
+  because the specification does not state which pair it must use. Its
+  `RX_ANNOUNCE` balance makes no allowance for an Announce that meets a
+  domain reset, which the specification drops uncounted.
+- With the descriptor read time, a Pdelay flood at 1 Gb/s or an Announce flood on every port of an 8-port
   build can fill a class and drop descriptors, which are counted; four ports
   keep up with both.
 - The two-step record and software timestamp stores use six 64x64 SRAM
@@ -486,12 +491,7 @@ not measured with threads.
   while the frames are 64, 90 or 110 bytes long, so the burst ended up to 2 us
   away from the planned hold. The burst is now sized from its own frames, and
   the 20 seeds and seed 93 pass.
-- `make formal`: a multiply request raised in the first cycle after core
-  reset is accepted one cycle later than the longest wait of the
-  specification (`NUM_MUL` - 1), because `atw_arith` holds every client off
-  until `active_reg` is set (task `atw_arith_mul3_exit`, listed in
-  dv/known_issues.list). Client requests come from reset registers, so no
-  test has met it. The TX body memory and the descriptor store's data checks
+- `make formal`: the TX body memory and the descriptor store's data checks
   are proved only at small sizes set in place of rtl/atw_defs.vh. The
   descriptor store's slot properties are proved at the product sizes only by
   `make formal-long`, because that proof takes 123 s of CPU and CI has no room
@@ -501,13 +501,13 @@ not measured with threads.
   cores, and end in TIMEOUT. The FIFO's RAM variant is compared on bits
   0 and 1,024 only, and the editor compares frame lengths modulo 2^16 beats.
   `make formal` runs in CI.
-- The TSU pushes a two-step record six cycles after its frame's `sof`, long
-  before the frame's FCS, so no record depends on the FCS or on `err`. A port
-  reset empties the record store, but a record that an engine has taken (from
-  the second cycle after the push) stays taken when a port reset then cuts its
-  frame short with `err`. This follows from the timestamp capture section of
-  the interface specification and was found by reasoning. No test or proof
-  covers what the engine then does with the record.
+- A two-step egress record now reaches its engine when the frame's `eof` has
+  left PHY TX, so a relayed Follow_Up is posted only after its Sync has left.
+  At 100 Mb/s a waiting MAC frame of the largest size (about 9,869 cycles)
+  can then go between a Sync and its Follow_Up, which is longer than the
+  Sync interval of the test timescale (9,766 cycles) that the downstream
+  Follow_Up expiry uses. No test sends such a frame there, and the
+  specification does not yet restate that figure.
 - The editor rate unit no longer takes a 12.5 ns step back when the
   multiplier request is issued in the same cycle as its frame's `sof`, and no
   test reaches that case at a supported size (`edit_rate_sof`, listed; the
@@ -527,12 +527,21 @@ not measured with threads.
   boundaries of the layout (DR-22) are not built.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
-- No mutant row shifts a Sync or Announce receipt timeout by one cycle, and
-  none moves the meanLinkDelay threshold of asCapable. The timeouts count
-  cycles and the timer service reaches the sequencer with a latency that
-  varies by a few cycles, so no test checks a timeout to the cycle without
-  taking the design's own timing. asCapable is checked through the lost
-  response limit (`ALLOWED_LOST`) only.
-- After the `chain_h8` run, instance 0 port 0 read `RX_FRAMES` 124 and
-  `RX_PTP` 125. The status printout reads the counters one at a time while
-  frames still arrive, which can explain it, but this has not been checked.
+- No mutant row shifts a Sync or Announce receipt timeout by one cycle. The
+  timeouts count cycles, and a deadline is checked by the timer service or
+  the Announce scanner, which reach it after a varying number of cycles. The
+  interface specification therefore gives the Announce timeout as a window
+  (from `ANN_RECEIPT_TIMEOUT` to 41 cycles over it with 4 ports and 4
+  domains) and no cycle for the Sync timeout, so a deadline one cycle off
+  stays within what the specification allows, and a miter does not apply
+  because the timing differs. The meanLinkDelay threshold of asCapable has
+  row 127, killed by `pdelay`, which sets `PD_DELAY_THRESH` between and above
+  its two links. A threshold off by one 2^-16 ns step has no row, since only
+  a meanLinkDelay exactly on the threshold would show it.
+- A register read returns one counter at its own access cycle. `RX_FRAMES`
+  and `RX_PTP` count a frame in the same cycle, and the status printout read
+  `RX_FRAMES` first, so a PTP frame ending between the two reads showed only
+  in `RX_PTP` (124 against 125 after `chain_h8`). The printout now reads the
+  port RX counters from the highest address down and fails unless
+  `RX_FRAMES` >= `RX_PTP` >= `RX_GOOD` + errors, which every top-level test
+  of the suite checks at its end. `chain_h8` was not run again.
