@@ -544,4 +544,5 @@ not measured with threads.
   in `RX_PTP` (124 against 125 after `chain_h8`). The printout now reads the
   port RX counters from the highest address down and fails unless
   `RX_FRAMES` >= `RX_PTP` >= `RX_GOOD` + errors, which every top-level test
-  of the suite checks at its end. `chain_h8` was not run again.
+  checks at its end on ports 0 and 1 of each instance. `chain_h8` was not run
+  again.
