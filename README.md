@@ -130,7 +130,7 @@ make lint elab formal test mutants
 | `make test` | Every test in dv/tests.list, each on the build and size its line names, then tshark on every captured egress frame; `TEST=name`, `SEED=n` and `HOPS=n` select one run, for example `make test TEST=chain HOPS=4 SEED=3` |
 | `make test-long` | The long tests of dv/tests_long.list (storm, four-domain chain, faulty bridge, one-step, mixed and eight-hop chains), each with a wall-clock limit of six hours (`TIMEOUT`, in seconds); `make test-long TEST=storm SEED=9` runs one of them, and `make test TEST=storm` runs it with the one-hour limit of `make test` |
 | `make regress SEEDS=n` | Every top-level line of dv/tests.list on *n* seeds of its own, the line's seed x 1000 + 1 to + *n*. Each run prints its seed and the `make test TEST=<name> SEED=<seed>` line that repeats it, and the last line counts the runs and the failures; `TEST` selects lines |
-| `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`. A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches |
+| `make mutants` | Every row of dv/mutants/mutants.tsv against its test, on the builds of `make test` with `+MUTANT=<id>`, and the SymbiYosys miter of every row marked equivalent (dv/mutants/equiv, scripts/mutants_equiv.py). A pass of the test in `make test` on the same build is its baseline, otherwise the test runs first with `+MUTANT=0`; `ROWS="3 17"` selects rows and `MUTANTS=unit` the rows whose tests are all unit testbenches. It closes with the count of rows killed, proved equivalent (tool), waived and survived, and fails when a row is neither killed, proved nor waived or when more than two rows are waived |
 | `make model` | Rumur on the three pairing models |
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
@@ -139,7 +139,7 @@ make lint elab formal test mutants
 | `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles from unknown state and fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) in the 256 cycles after release, and the same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 37 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
 | `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, ccache,
+The tools are Verilator 5.052, Icarus Verilog 13 (for `make gate`), slang, Yosys with read_slang, Verible, ccache,
 SymbiYosys with yosys-abc, Yices and Bitwuzla, Rumur, tshark and Python 3 with
 scapy, and OpenROAD-flow-scripts (`$FLOW_HOME`) with OpenSTA for `make synth`.
 `.ci/run` installs the Debian packages, checks that the others are present and
@@ -149,7 +149,7 @@ target reports even after one fails. It takes `JOBS` from `nproc`, so
 time of each target, and closes with the count of passed and failed tests, in
 which lint, elab, formal and mutants count as one each and the known issues as
 skipped. `make model`, `make test-long`, `make regress`, `make formal-long`,
-`make coverage` and `make synth` are not part of CI.
+`make coverage`, `make synth`, `make pnr` and `make gate` are not part of CI.
 
 All targets take `BUILD=<folder>` (default `build`) and `JOBS=<n>` (default
 `nproc`). `make test` and `make test-long` also take `THREADS=<n>`, which
