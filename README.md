@@ -245,9 +245,16 @@ Each figure is from one seed.
 | storm: max\|TE\| within twice the clean figure, mis-paired timestamps, bad frames not counted | 2 x clean, 0, 0 | met with three seeds, over 300 clean and 300 storm Sync intervals each. Seed 9: hop 1 / 2 / 3 / 4 clean 0.89 / 1.91 / 1.82 / 2.31 ns, storm 1.16 / 1.68 / 2.23 / 2.07 ns, 0 mis-paired of 644 Pdelay_Resp and 641 Pdelay_Resp_Follow_Up. Seed 9001: clean 0.68 / 1.50 / 2.44 / 2.65, storm 0.91 / 1.90 / 2.22 / 3.47 ns. Seed 9002: clean 0.87 / 1.28 / 2.06 / 2.17, storm 0.71 / 1.25 / 2.02 / 2.57 ns. Seeds 9001 and 9002: 0 mis-paired of 642 and 639, every one of 92 counters equal to the injected counts | `make test-long TEST=storm SEED=9` (and `SEED=9001`, `SEED=9002`) |
 | faulty bridge: flagged within / false alarms in 2,000 clean intervals | 16 intervals / 0 | 9.91 intervals (MON_DIFF 116 ns against a measured 115.84 ns) / 0, max\|TE\| 0.67 / 0.67 ns in domains 0 / 1, seed 21 | `make test-long TEST=liar` |
 | software timestamp and event FIFO overflows counted wrong, entries out of order or off the model | 0 | 0 (depth 8: 3 and 5 dropped, 9 and 9 read; depth 64: 5 and 4 dropped, 65 and 65 read) | `make test TEST="fifo_full_small fifo_full_large"` |
-| mutants killed | all | 106 of 110 rows killed and 4 equivalent, none waived (rows 1 to 122; rows 8, 12, 22 and 28 left the table earlier, and ids 82 to 89 are unused), every unit with at least two rows and one per 250 lines of its RTL, in the two-core `.ci/run` (313 s of CPU) | `make mutants` |
-| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +0.898 ns (0 of 99,031 endpoints failing, total negative slack 0 ns) / 889,301 standard cells, 239,301 over the budget, with 88,908 flip-flops and 52 SRAM macros / 11.38 mm2 standard cells and 4.03 mm2 macros (see known issues). Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
-| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 24 of 25 tasks, the 25th a known issue; 181 s of CPU with JOBS=2; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
+| counters read in the first cycle after a core reset in mid-traffic and after a clearing write, increments landing in the cycle of the read and of the clear (DR-25) | 0 off the testbench's count | 0 of 282 reads after 3 core resets, reads swept 0 to 63 cycles after the frame's end, 96 bad frames each counted by reason, seed 242 | `make test TEST=counter_flush` |
+| false receipt timeouts for a Sync ending within a few cycles of its deadline (DR-26) | 0 | 0: a Sync ending 8 cycles after the deadline counted none and one ending 16 cycles after counted one, seed 243 | `make test TEST=receipt_deadline` |
+| one-step Syncs and Pdelay_Resps off the model with a PTP frame arriving in the cycle of their sof, at 4, 2 and 8 ports (DR-28) | 0 | 0, at least 30 Syncs per master port in the same cycle as an incoming frame, seed 244 | `make test TEST="same_cycle_sof same_cycle_sof_small same_cycle_sof_large"` |
+| published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | missed: the port reset cases (4 to 40 cycles after a Pdelay_Resp_Follow_Up, and 16 and 17 resets in a row) pass, and a core reset 6 cycles after a Pdelay_Resp_Follow_Up or 30 cycles after a Follow_Up publishes about 7.8e12 ns on port 0 (see known issues), seed 241 | `make test TEST=records_reset` |
+| Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 129 of 132 beat positions at both speeds | 0 | EGRESS_RESULT | `make test TEST=egress_commit` |
+| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | GATE_RESULT | `make gate` |
+| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: no unit has finished detailed routing. After global route `atw_mon` (15,671 instances, 44 % utilization) has +0.427 / +0.219 ns of setup / hold slack at the slow corner and +2.786 / +0.209 ns at the fast one, and `atw_arith` (24,310 instances) +0.693 / +0.225 and +2.122 / +0.200 ns. PNR_RESULT | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
+| mutants killed or proved equivalent | all | 152 of 154 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived. Rows 8, 12, 22 and 28, which had left the table, came back as rows 123 to 126, row 127 covers the meanLinkDelay threshold of asCapable, rows 323 to 330, 401 to 407, 501 to 505, 601 to 611 and 701 to 708 cover the record valid bits and bypass, the TSU adder and commit, the counter store and the shared datapaths, and ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
+| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +2.285 ns (0 of 83,387 endpoints failing, total negative slack 0 ns) / 754,078 standard cells, 104,078 over the budget, with 72,676 flip-flops and 61 SRAM macros / 9.60 mm2 standard cells and 4.49 mm2 macros (see known issues). Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
@@ -280,52 +287,47 @@ the suite, see known issues).
 
 The size of each unit after synthesis is given below, with the four ports
 summed. Both pairs of columns come from syn/units.py on the mapped netlist of
-`make synth`, which prints this table near its end. The first pair is the
-design with the descriptor, record and TX body stores in SRAM, and the second
-pair the current RTL, which also keeps the BMCA priority vectors in SRAM and
-has 19 pathTrace slots per port in a 1024 x 64 and a 256 x 64 macro. The run
-before the SRAM stores was not broken down by unit.
+`make synth`. Before is the RTL with the descriptor, record and TX body stores
+in SRAM (889,301 cells). After is the present RTL, with the peer delay and
+sync records and the peer delay, sync and BMCA counters in SRAM, one edge-time
+datapath in the timing I/O, one step and slew unit in the clocks, one adder
+per TSU, descriptor words written as parsed and the registered register bus.
 
-| Unit | Cells, SRAM stores | Flip-flops, SRAM stores | Cells, current RTL | Flip-flops, current RTL | SRAM macros, current RTL |
+| Unit | Cells, before | Flip-flops, before | Cells, after | Flip-flops, after | SRAM macros, after |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| editor, 4 ports (`atw_edit`) | 114,137 | 7,912 | 112,686 | 7,912 | 0 |
-| peer delay (`atw_pdelay`) | 110,170 | 11,904 | 112,697 | 11,904 | 0 |
-| BMCA (`atw_bmca`) | 123,247 | 11,172 | 103,359 | 7,639 | 4 |
-| sync engine (`atw_sync`) | 87,668 | 11,337 | 87,759 | 11,337 | 0 |
-| port RX, 4 ports (`atw_port_rx`) | 82,999 | 10,724 | 83,369 | 10,740 | 8 |
-| TSU, 4 ports (`atw_tsu`) | 80,588 | 10,700 | 80,562 | 10,700 | 24 |
-| timing I/O (`atw_io`) | 76,833 | 6,376 | 75,824 | 6,376 | 0 |
-| port TX, 4 ports (`atw_port_tx`) | 65,152 | 6,856 | 65,180 | 6,864 | 8 |
-| servo (`atw_servo`) | 57,002 | 6,688 | 56,556 | 6,688 | 0 |
-| clocks (`atw_clk`) | 50,854 | 4,686 | 50,854 | 4,686 | 0 |
-| arithmetic engine (`atw_arith`) | 22,022 | 946 | 22,181 | 946 | 0 |
-| monitor (`atw_mon`) | 13,548 | 1,271 | 13,325 | 1,271 | 0 |
-| pathTrace store (`atw_trace`) | 8,973 | 1,060 | 21,418 | 1,392 | 8 |
-| top level and register bus | 3,590 | 453 | 3,531 | 453 | 0 |
-| total | 896,783 | 92,085 | 889,301 | 88,908 | 52 |
+| editor, 4 ports (`atw_edit`) | 112,686 | 7,912 | 111,794 | 7,912 | 0 |
+| BMCA (`atw_bmca`) | 103,359 | 7,639 | 96,628 | 7,079 | 5 |
+| peer delay (`atw_pdelay`) | 112,697 | 11,904 | 77,094 | 6,200 | 5 |
+| port RX, 4 ports (`atw_port_rx`) | 83,369 | 10,740 | 67,447 | 8,220 | 8 |
+| port TX, 4 ports (`atw_port_tx`) | 65,180 | 6,864 | 65,495 | 6,864 | 8 |
+| sync engine (`atw_sync`) | 87,759 | 11,337 | 64,801 | 7,053 | 3 |
+| TSU, 4 ports (`atw_tsu`) | 80,562 | 10,700 | 58,624 | 7,916 | 24 |
+| servo (`atw_servo`) | 56,556 | 6,688 | 56,797 | 6,821 | 0 |
+| timing I/O (`atw_io`) | 75,824 | 6,376 | 55,996 | 6,211 | 0 |
+| clocks (`atw_clk`) | 50,854 | 4,686 | 36,568 | 3,928 | 0 |
+| arithmetic engine (`atw_arith`) | 22,181 | 946 | 22,229 | 945 | 0 |
+| pathTrace store (`atw_trace`) | 21,418 | 1,392 | 21,533 | 1,392 | 8 |
+| monitor (`atw_mon`) | 13,325 | 1,271 | 13,614 | 1,271 | 0 |
+| register bus (`atw_regs`) and top level | 3,531 | 453 | 5,458 | 864 | 0 |
+| total | 889,301 | 88,908 | 754,078 | 72,676 | 61 |
 
-The largest stores still built of flip-flops, in the current RTL, are these.
+The worst path after synthesis now runs from `m_phy_tx_ready` of port 0
+into the accumulator of the editor rate unit, with +2.29 ns of slack. The path
+from the register bus address into the unit decodes is gone.
+
+The largest stores still built of flip-flops in the present RTL, from the
+list that syn/units.py prints, are these.
 
 | Store | Flip-flops |
 | --- | ---: |
-| descriptor staging registers, 640 bits per port (`atw_desc_store`) | 2,560 |
 | servo sample windows, five 110-bit and five 64-bit values per domain (`atw_servo_dom`) | 2,200 and 1,280 |
 | port RX counters, 16 of 32 bits per port (`atw_port_rx`) | 2,048 |
 | timing event FIFO, 16 x 103 (`atw_io`, below the 4,096-bit RAM threshold) | 1,648 |
-| sync relay upstream timestamps, 16 x 94 (`atw_sync_relay`) | 1,504 |
 | TSU RX domain captures, four per port (`atw_tsu_rx`) | 1,504 |
-| peer delay selection entries (`atw_pdelay_select`) | 1,344 |
 | parser message bodies (`atw_rx_parse`) | 1,344 |
-| peer delay and sync counters, 40 of 32 bits each (`atw_pdelay_regs`, `atw_sync_regs`) | 1,280 and 1,280 |
 | editor line, 288 bits per port (`atw_edit`) | 1,152 |
-| BMCA counters (`atw_bmca_regs`) | 1,024 |
 | TX builder trace FIFOs, 4 x 64 per port (`atw_tx_build`) | 1,024 |
-
-Of the 88,532 flip-flops, 21,074 sit in arrays that Yosys infers as memories
-and maps to flip-flops: the per-port and per-domain records of the peer delay
-and sync engines (14,736), the FIFOs below the RAM threshold and the peer
-delay and sync counters. About 6,700 flip-flops are 32-bit statistics
-counters.
+| sync record working register (`atw_sync_store`) | 896 |
 
 Every long test was run with `make test-long` on the RTL before the RAM
 wrapper change for the pathTrace store, which changes the macros that the store
