@@ -448,28 +448,18 @@ not measured with threads.
   record. At the default depth of 16 they are a quarter full, and the macros
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
-- The synthesis cell budget is missed. `make synth` gives 889,301 standard
-  cells against 650,000, which is 239,301 (37 %) over, with 88,908
-  flip-flops against 90,000 and +0.898 ns of setup slack. The four ports take
-  341,797 of the cells (editor 112,686, RX 83,369, TSU 80,562, TX 65,180), and
-  the BMCA, peer delay and sync engines another 303,815. About 88,000 cells
-  are buffers that the ABC area script inserts for fanout. The reductions
-  below have been worked out but not made. Their savings are estimates from
-  the flip-flop counts and from the BMCA vectors, whose 3,344 flip-flops took
-  about 20,900 cells.
-
-  | Change | Estimated saving |
-  | --- | --- |
-  | Records of the peer delay and sync engines (14,736 flip-flops in the per-port and per-domain arrays of `atw_pdelay_init`, `atw_pdelay_resp`, `atw_pdelay_store`, `atw_pdelay_select`, `atw_sync_relay`, `atw_sync_slave` and `atw_sync_tx`) in one SRAM per engine, read one field per cycle | 50,000 cells, 14,700 flip-flops |
-  | The 32-bit statistics counters in one two-port SRAM per register block, each with a pending count of a few bits that is added into the SRAM in turn | 25,000 cells, 5,500 flip-flops |
-  | One timestamp adder per TSU shared by its five latency corrections (20 `atw_tsu_add` of about 1,900 cells each), because frames of a port are at least 31 cycles apart. The few cycles of added latency must still fit the one-step edit of the TX timestamp | 25,000 cells, 2,500 flip-flops |
-  | Descriptor words written as the parser produces them, without the 640-bit staging register | 5,000 cells, 2,560 flip-flops |
-  | The timing event FIFO (16 x 103) in SRAM, through a `FORCE_MACRO` parameter on `atw_fifo` | 6,000 cells, 1,650 flip-flops |
-
-  Together they come to about 110,000 cells and leave about 780,000. The
-  rest would have to come from the per-port datapaths, for example one editor
-  rate unit (14,000 cells per port) shared by the ports, and no such change
-  has been designed.
+- The synthesis cell budget is missed. `make synth` gives 754,078 standard
+  cells against 650,000, which is 104,078 (16 %) over, with 72,676
+  flip-flops against 90,000 and +2.285 ns of setup slack. The release-form
+  changes saved 135,223 cells and 16,232 flip-flops, less than the estimates
+  for the counters (about 15,000 cells measured against 25,000) and the TSU
+  adder (the request multiplexer and hold registers take part of it back).
+  Two candidates of the architecture are not built: one editor rate unit
+  shared by the ports (the editor is still 111,794 cells for four ports) and
+  one BMCA comparison and qualification datapath visited in turn (96,628
+  cells). The sync record working register and its multiplexers take back
+  much of what the sync arrays cost. This is the first attempt at the
+  budget with the release-form storage.
 - The long tests other than `storm` have been run with one seed each. The
   eight-hop chain (`chain_h8`) ran over 200 Sync intervals after lock
   (2,601 s of CPU) and measures domain 0 only.
@@ -523,10 +513,23 @@ not measured with threads.
   asserts that only Pdelay_Req and a two-step Sync come without a body.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load, using the ABC area script with one ABC run
-  per unit. Its worst path runs through about 90 cells from the register bus
-  address (`reg_addr` of `atw_regs`) to `stale_drop_reg` of a port TX. The
-  layout targets do not exist yet, and the registered block
-  boundaries of the layout (DR-22) are not built.
+  per unit. Its worst path now runs from `m_phy_tx_ready` into the editor
+  rate unit.
+- Layout. `make pnr` exists with the port budgets of doc/layout.rst, but no
+  unit has finished detailed routing in a session on a loaded machine, so the
+  layout table has no row yet. `atw_mon` and `atw_arith` met setup and hold
+  at both corners after global route. `atw_servo` missed setup by 1.63 ns
+  after placement in its first run, was changed (registered multiplier
+  request, held gain operand, registered response) and has not been laid
+  out again. The other units have not been laid out, and which of them need
+  the 2/1/8 size has not been settled.
+- Same-cycle paths across unit boundaries (DR-22). scripts/pnr_paths.py finds
+  input-to-output paths of one cycle through `atw_pdelay`, `atw_sync`,
+  `atw_bmca`, `atw_trace` and `atw_port` (front-end pops, body and trace
+  reads, port reset fan-out), listed in doc/layout.rst. They miss the port
+  budgets by construction and need a skid buffer or credits. The multiplier
+  handshake of `atw_arith` and its clients fits the request and grant
+  budgets.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
 - No mutant row shifts a Sync or Announce receipt timeout by one cycle. The
