@@ -249,7 +249,7 @@ Each figure is from one seed.
 | false receipt timeouts for a Sync ending within a few cycles of its deadline (DR-26) | 0 | 0: a Sync ending 8 cycles after the deadline counted none and one ending 16 cycles after counted one, seed 243 | `make test TEST=receipt_deadline` |
 | one-step Syncs and Pdelay_Resps off the model with a PTP frame arriving in the cycle of their sof, at 4, 2 and 8 ports (DR-28) | 0 | 0, at least 30 Syncs per master port in the same cycle as an incoming frame, seed 244 | `make test TEST="same_cycle_sof same_cycle_sof_small same_cycle_sof_large"` |
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | missed: the port reset cases (4 to 40 cycles after a Pdelay_Resp_Follow_Up, and 16 and 17 resets in a row) pass, and a core reset 6 cycles after a Pdelay_Resp_Follow_Up or 30 cycles after a Follow_Up publishes about 7.8e12 ns on port 0 (see known issues), seed 241 | `make test TEST=records_reset` |
-| Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 129 of 132 beat positions at both speeds | 0 | EGRESS_RESULT | `make test TEST=egress_commit` |
+| Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 129 of 132 beat positions at both speeds | 0 | 0 of 417 Pdelay_Resp_Follow_Ups and no Follow_Up for a cut frame in 195 cuts (7 beat positions not reached), but 123 of 160 relayed Follow_Ups of port 1 differ from the relay model by 48 to 30,449 LSB (see known issues), seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | GATE_RESULT | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: no unit has finished detailed routing. After global route `atw_mon` (15,671 instances, 44 % utilization) has +0.427 / +0.219 ns of setup / hold slack at the slow corner and +2.786 / +0.209 ns at the fast one, and `atw_arith` (24,310 instances) +0.693 / +0.225 and +2.122 / +0.200 ns. PNR_RESULT | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
 | mutants killed or proved equivalent | all | 152 of 154 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived. Rows 8, 12, 22 and 28, which had left the table, came back as rows 123 to 126, row 127 covers the meanLinkDelay threshold of asCapable, rows 323 to 330, 401 to 407, 501 to 505, 601 to 611 and 701 to 708 cover the record valid bits and bypass, the TSU adder and commit, the counter store and the shared datapaths, and ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
