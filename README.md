@@ -374,6 +374,28 @@ not measured with threads.
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
 
+- `records_reset` (DR-24) fails on a core reset. A core reset that lands 6
+  cycles after a Pdelay_Resp_Follow_Up, or 30 cycles after a Follow_Up, with
+  the neighbour's Pdelay_Resp to the request of before the reset arriving in
+  the second cycle after it, makes the first exchange of port 0 publish a
+  meanLinkDelay of about 7.8e12 ns with `NRR` 119223758 and `STATUS`
+  0x071b35ce, where the model gives 400.204 ns with the ratio invalid. A
+  published result of the peer delay engine is then wrong until the next
+  exchanges replace it, which is data corruption, so the release cannot
+  carry it. The port reset cases of the same test pass on the present RTL
+  (they failed before the records moved into memory). The cause is not
+  found.
+- `egress_commit` fails on the relay. The commit rule holds: in 195 cuts by
+  a port reset of two-step Syncs and Pdelay_Resps on port 1, at both speeds,
+  no Follow_Up or Pdelay_Resp_Follow_Up carries the time of a cut frame, and
+  417 Pdelay_Resp_Follow_Ups are exact. But from 2.0 ms on, after the first
+  Pdelay_Resp cuts, 123 of 160 relayed Follow_Ups of port 1 differ from every
+  candidate of the relay model by 48 to 30,449 LSB (up to 0.46 ns), which is
+  outside the one-LSB rule. The same test on the RTL before the release-form
+  changes checked 137 relayed Follow_Ups without an error (it failed there
+  on one cut after which port 1 relayed nothing for 20 Sync intervals). The
+  cause is not found, and every other relay test of the suite passes.
+
 - `make coverage` figures come from 65 of the 71 runs of dv/tests.list.
   The target was started with JOBS=2 on a machine shared with other
   builds, where each job got about a third of a core, so after its builds
