@@ -33,6 +33,8 @@ module equiv_row_26 #(
     input wire tx_sw_req,
     input wire [15:0] tx_sw_tag,
     input wire tx_phase_valid,
+    input wire tx_eof,
+    input wire tx_err,
     input wire [`ATW_PHASE_W-1:0] tx_phase,
     input wire [`ATW_NUM_ENGINES-1:0] rec_ready
 );
@@ -96,6 +98,8 @@ module equiv_row_26 #(
         .tx_sw_req(tx_sw_req),
         .tx_sw_tag(tx_sw_tag),
         .tx_phase_valid(tx_phase_valid),
+        .tx_eof(tx_eof),
+        .tx_err(tx_err),
         .tx_phase(tx_phase),
         .rec_ready(rec_ready),
         .reg_rdata(gold_reg_rdata),
@@ -144,6 +148,8 @@ module equiv_row_26 #(
         .tx_sw_req(tx_sw_req),
         .tx_sw_tag(tx_sw_tag),
         .tx_phase_valid(tx_phase_valid),
+        .tx_eof(tx_eof),
+        .tx_err(tx_err),
         .tx_phase(tx_phase),
         .rec_ready(rec_ready),
         .reg_rdata(gate_reg_rdata),
@@ -189,7 +195,8 @@ module equiv_row_26 #(
     // No frame is in flight before it, and the handles are equal after it
     always @(*) begin
         if (!start) begin
-            assert (loaded || (!gold.u_tx.open_reg && !gold.u_tx.add_valid_reg && gold.u_tx.out_valid_reg == 2'd0));
+            assert (loaded || (!gold.u_tx.open_reg && !gold.u_tx.dom_req_reg && !gold.u_tx.local_req_reg
+                               && gold.u_tx.dom_wait_reg == 2'd0 && gold.u_tx.local_wait_reg == 2'd0));
             assert (!loaded || (gold.handle_reg == gate.handle_reg));
         end
     end
