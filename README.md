@@ -260,7 +260,7 @@ Each figure is from one seed.
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | 2 cores met: 58 min 11 s and 6,813 s of CPU, pinned with `taskset -c 0,1` (JOBS=2). 8 cores not measured alone: on 6 cores (`taskset -c 2-7`, JOBS=6) 20 min 57 s and 6,798 s of CPU, so the 20-minute aim is missed by about a minute on six cores. The two ran side by side from clean clones of the same tree with an empty HOME, each 75 passed, 0 failed, 1 skipped (see known issues) | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | not measured on the present tree. One `.ci/run` of the present RTL with JOBS=6 on a machine that also ran two layouts, a synthesis and `make gate` took 43 min 20 s and 9,348 s of CPU (lint 34 s, elab 20 s, formal 168 s, builds 2,459 s, tests 5,843 s for 78 runs, mutants 746 s), against 6,813 s of CPU for the earlier tree, whose two-core run took 58 min 11 s. At 9,348 s of CPU a two-core run would take about 80 min, inside the 90-minute aim only if the CPU figure holds on an idle machine (see known issues) | `.ci/run` |
 
 Lines and branches hit per unit, from `make coverage` (65 of the 71 runs of
 the suite, see known issues).
@@ -440,16 +440,14 @@ not measured with threads.
   the previous two-step Sync still waits for its Follow_Up, not the arrival
   of the late Follow_Up itself.
 
-- CI time. `.ci/run` took 58 min on two cores, within the 90-minute aim,
-  and 21 min on six cores, so the 20-minute aim on eight cores has not been
-  shown: the suite needs about 6,800 s of CPU, 14 min on eight cores with no
-  idle core, but the default testbench build (736 s of CPU on two cores) and
-  the longest runs, `desc_fill_large`, `pdelay_large`, `bmca_line` and
-  `chain_h4` (about 300 to 450 s each), set a floor of about 15 min. The
-  runner starts tests in list order as their builds finish, so
-  dv/tests.list puts the longest first. An earlier two-core run of a smaller
-  table took 82 min and 9,310 s of CPU on a machine whose other cores ran
-  long tests, so the CPU figures depend on the load of the other cores.
+- CI time. The present tree has not been timed on two cores. Its one
+  `.ci/run` (JOBS=6, on a machine shared with layout, synthesis and gate-level
+  runs) took 43 min 20 s and 9,348 s of CPU, about 2,500 s more than the
+  earlier tree, from the new tests, the larger mutant table with its miters
+  and a loaded machine. At that CPU figure a two-core run would take about
+  80 min, close to the 90-minute aim. The 20-minute aim on eight cores has
+  not been shown: the default testbench build and the longest runs set a
+  floor of about 15 min.
 - The pathTrace store of each port has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
