@@ -343,11 +343,11 @@ loaded machine, where the builds of the 2/1/8 and 8/4/64 testbenches held
 four instances and every test. After is the earlier two-core run of 82 min,
 with the 2/1/8 and 8/4/64 builds at one instance and their own tests, the
 shortened tests, the testbench sampling changes and the proofs in CI, while
-the other cores ran long tests. Present tree is the two-core run of the
-results table, with 110 mutant rows and 25 proof tasks, while the other six
+the other cores ran long tests. The tree with 110 mutant rows is the two-core run of the earlier
+results table of that tree, with 110 mutant rows and 25 proof tasks, while the other six
 cores ran the six-core `.ci/run` for its first 21 minutes.
 
-| Phase | Before | After | Present tree |
+| Phase | Before | After | Tree with 110 mutant rows |
 | --- | ---: | ---: | ---: |
 | `make lint` | 37 | 36 | 25 |
 | `make elab` | 23 | 26 | 16 |
