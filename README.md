@@ -66,8 +66,8 @@ Each feature below is exercised by a test that passes in `make test`.
   (`one_step_sync`, `pdelay_one_step`, `tc_transit`, `onestep_rollover`,
   `tx_backpressure`).
 - Full FIFOs: floods of every descriptor class on every port with the drop
-  counts checked against the service bound (`fifo_brim_small`,
-  `fifo_brim_large`), and the software timestamp and event FIFOs filled past
+  counts checked against the service bound (`fifo_brim_small`; the 8-port
+  line `fifo_brim_large` is a known issue), and the software timestamp and event FIFOs filled past
   full at depths 8 and 64 with the overflow counted exactly
   (`fifo_full_small`, `fifo_full_large`).
 - Storage in SRAM macros through the RAM wrappers at every size: per port a
