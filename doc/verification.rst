@@ -2609,12 +2609,12 @@ fifo_brim        72   pass   At 2 ports (``fifo_brim_small``) the floods
                              where the model allows 0 pdelay and up to 110
                              sync drops on a port. 63 relayed Follow_Ups
                              within one LSB, recovery checks pass
-fifo_brim        72   pass   At 8 ports (``fifo_brim_large``) the floods and
-                             the recovery pass, and every sync engine wait
-                             holds its bound. With ``ENABLE`` clear,
-                             RX_DROP_PDELAY rose by 5 or 6 on every port
-                             within the 32 the service bound allows, with IRQ
-                             bit 9 set and nothing taken
+fifo_brim        72   fail   At 8 ports (``fifo_brim_large``), after the
+                             pdelay flood, the peer delay counters of ports
+                             2 to 7 read one message fewer than the frames
+                             less RX_DROP_PDELAY (61 taken, 69 frames, 9
+                             drops). It passes on the RTL of just before the
+                             counters moved into memory
 fifo_full        81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
                              EVENT_DROPS 5 after 11 and 13 entries into the
                              8-deep FIFOs, 9 software timestamps and 9 events
@@ -2642,15 +2642,14 @@ tx_body_hold     213  pass   Each of the 8 placements reached (2 to 5 times),
                              254 sent, 86 s of CPU
 records_reset    241  fail   After a core reset port 0 publishes a
                              meanLinkDelay of 7,813,448,204,688 ns, ``NRR``
-                             119,223,758 and ``STATUS`` 0x071b35ce at both
-                             exchanges (port 1 equals the model). A port 0
-                             reset 22 cycles and a port 1 reset 24 cycles
-                             after a Pdelay_Resp_Follow_Up publish the
-                             delay of the exchange before the reset (40.4 ns
-                             on the new 400 ns cable), and the new exchanges
-                             then count as outliers. The other port resets
-                             and the 16 and 17 resets pass, with the epoch
-                             back at its value after 16. 15 s of CPU
+                             119,223,758 and ``STATUS`` 0x071b35ce (the
+                             model gives 400.204 ns and the ratio invalid),
+                             after a Pdelay_Resp_Follow_Up and after a
+                             Follow_Up. Every port reset case, the 16 and 17
+                             resets included, passes; before the records
+                             moved into memory a port reset 22 or 24 cycles
+                             after a Pdelay_Resp_Follow_Up failed too. 16 s
+                             of CPU
 counter_flush    242  pass   282 counters read from the first cycle after
                              each of 3 core resets, all within the count.
                              Reads gave the count after the probe from 25
@@ -2679,14 +2678,16 @@ same_cycle_sof   244  pass   At 8 ports (``same_cycle_sof_large``), 280
                              Pdelay_Resps per master port and 64
                              Pdelay_Resps on port 0 in the cycle of a PHY RX
                              ``sof``. 40 s of CPU
-egress_commit    245  fail   177 cuts with 129 of 132 positions reached, no
+egress_commit    245  fail   195 cuts with 7 positions not reached, no
                              Follow_Up or Pdelay_Resp_Follow_Up for a cut
-                             frame, 452 Pdelay_Resp_Follow_Ups equal to
-                             their whole Pdelay_Resp and 137 relayed
-                             Follow_Ups equal to the relay model. After the
-                             Sync cut after 27 beats at 100 Mb/s, port 1
-                             relayed no Follow_Up for 80,000 cycles. 134 s
-                             of CPU
+                             frame and 417 Pdelay_Resp_Follow_Ups exact,
+                             but from 2.0 ms on 123 of 160 relayed
+                             Follow_Ups of port 1 differ from every
+                             candidate of the relay model by 48 to 30,449
+                             LSB. Before the release-form changes the relay
+                             checks passed and port 1 relayed nothing for
+                             80,000 cycles after a Sync cut after 27 beats
+                             at 100 Mb/s. 106 s of CPU
 ================ ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
