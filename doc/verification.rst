@@ -2264,6 +2264,10 @@ own size when it configures the instance.
 ``SEED=<n>`` another seed. The target is not part of CI, because of its cost.
 The figures below were taken with JOBS=2 on a shared machine under heavy load,
 for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
+That netlist is of the RTL before the engine records, counters, shared
+datapaths and register bus of the release form. On the present RTL the
+synthesis and the Icarus reset check pass, with the check without a reset
+failing as it must; its Verilator run had not been finished.
 
 ============================ ============== ================ ===========
 Step                         Wall (s)       CPU (s)          Peak memory
