@@ -2265,9 +2265,10 @@ own size when it configures the instance.
 The figures below were taken with JOBS=2 on a shared machine under heavy load,
 for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
 That netlist is of the RTL before the engine records, counters, shared
-datapaths and register bus of the release form. On the present RTL the
-synthesis and the Icarus reset check pass, with the check without a reset
-failing as it must; its Verilator run had not been finished.
+datapaths and register bus of the release form. On the present RTL
+(413,833 cells) the whole target passes: the reset check, the check without a
+reset failing as it must, and ``passthrough`` on the netlist (Verilator build
+1,157 s and 4.9 GB, run 31 s).
 
 ============================ ============== ================ ===========
 Step                         Wall (s)       CPU (s)          Peak memory

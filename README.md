@@ -250,7 +250,7 @@ Each figure is from one seed.
 | one-step Syncs and Pdelay_Resps off the model with a PTP frame arriving in the cycle of their sof, at 4, 2 and 8 ports (DR-28) | 0 | 0, at least 30 Syncs per master port in the same cycle as an incoming frame, seed 244 | `make test TEST="same_cycle_sof same_cycle_sof_small same_cycle_sof_large"` |
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | missed: the port reset cases (4 to 40 cycles after a Pdelay_Resp_Follow_Up, and 16 and 17 resets in a row) pass, and a core reset 6 cycles after a Pdelay_Resp_Follow_Up or 30 cycles after a Follow_Up publishes about 7.8e12 ns on port 0 (see known issues), seed 241 | `make test TEST=records_reset` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 129 of 132 beat positions at both speeds | 0 | 0 of 417 Pdelay_Resp_Follow_Ups and no Follow_Up for a cut frame in 195 cuts (7 beat positions not reached), but 123 of 160 relayed Follow_Ups of port 1 differ from the relay model by 48 to 30,449 LSB (see known issues), seed 245 | `make test TEST=egress_commit` |
-| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | the present RTL: every control output known in the 256 cycles after an 8-cycle reset, and the check without a reset fails as it must; the Verilator run of `passthrough` on this netlist had not finished when this was written. On the RTL before the release-form changes (438,302 cells, 43,769 flip-flops, 28 macros) the whole target passed, with `passthrough` and, run by hand, `relay` seed 3 passing on the netlist | `make gate` |
+| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: no unit has finished detailed routing. After global route `atw_mon` (15,671 instances, 44 % utilization) has +0.427 / +0.219 ns of setup / hold slack at the slow corner and +2.786 / +0.209 ns at the fast one, and `atw_arith` (24,310 instances) +0.693 / +0.225 and +2.122 / +0.200 ns. The detailed routing of both was restarted from global route and had not finished when this was written | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
 | mutants killed or proved equivalent | all | 152 of 154 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived. Rows 8, 12, 22 and 28, which had left the table, came back as rows 123 to 126, row 127 covers the meanLinkDelay threshold of asCapable, rows 323 to 330, 401 to 407, 501 to 505, 601 to 611 and 701 to 708 cover the record valid bits and bypass, the TSU adder and commit, the counter store and the shared datapaths, and ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +2.285 ns (0 of 83,387 endpoints failing, total negative slack 0 ns) / 754,078 standard cells, 104,078 over the budget, with 72,676 flip-flops and 61 SRAM macros / 9.60 mm2 standard cells and 4.49 mm2 macros (see known issues). Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
