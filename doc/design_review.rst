@@ -238,7 +238,7 @@ without a test says so.
        reset of its port or domain and set by a write-back only while the
        epochs read at the start of the job are current. A read of a record
        with a clear bit, the bypass included, returns the reset value.
-     - ``records_reset`` (fails, see the known issues), ``resets``, ``sync``
+     - ``records_reset``, ``resets``, ``sync``
    * - DR-25
      - Counters in memory keep their memory word over a core reset, so a read
        in the first cycle after reset returns the old count, and a clearing

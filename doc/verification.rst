@@ -114,7 +114,9 @@ MAC model                    Sends contiguous MAC TX frames paced only by
 APB master                   ``apb_write`` and ``apb_read`` tasks, checks the
                              six access cycles; register names from
                              ``atw_regs_pkg`` (``DOM_CFG(d)``, ``NRR(p)`` and
-                             so on)
+                             so on). Accesses from processes running in
+                             parallel are queued, and each task returns when
+                             its own access has ended
 ============================ =================================================
 
 Every model has fault injection through ``inject(kind, n)``, which applies to
@@ -812,7 +814,8 @@ model drops the pending Sync and stored sequenceId with the slave port.
 ``EPOCHS`` must advance by the number of resets modulo 16.
 
 The first two exchanges after each reset are read 400 cycles after the model
-completes them. ``MEAN_LINK_DELAY`` must equal the model's delay within one
+completes them. After a core reset the two ports are checked by two processes
+in parallel, so their APB reads interleave. ``MEAN_LINK_DELAY`` must equal the model's delay within one
 LSB and ``NRR`` the model's ratio within one, 0 after the first exchange,
 with ``STATUS`` showing the delay valid and the ratio valid only after the
 second. The first Follow_Up relayed on port 1 after the reset must pass the
@@ -2645,16 +2648,17 @@ tx_body_hold     213  pass   Each of the 8 placements reached (2 to 5 times),
                              port 2), 33 posts answered on every master port,
                              99 Announces equal the model, RX_ANNOUNCE 254 of
                              254 sent, 86 s of CPU
-records_reset    241  fail   After a core reset port 0 publishes a
-                             meanLinkDelay of 7,813,448,204,688 ns, ``NRR``
-                             119,223,758 and ``STATUS`` 0x071b35ce (the
-                             model gives 400.204 ns and the ratio invalid),
-                             after a Pdelay_Resp_Follow_Up and after a
-                             Follow_Up. Every port reset case, the 16 and 17
-                             resets included, passes; before the records
-                             moved into memory a port reset 22 or 24 cycles
-                             after a Pdelay_Resp_Follow_Up failed too. 16 s
-                             of CPU
+records_reset    241  pass   16 rounds, 36 published exchanges equal to
+                             the model right after a reset (both core
+                             resets give 400.204 and 400.371 ns, then 40.048
+                             and 40.606 ns, the ratio invalid after the
+                             first exchange), 16 first relayed Follow_Ups
+                             checked, 76 frames in the first cycle after a
+                             reset, 20 s of CPU. The earlier failure after a
+                             core reset (HI, ``NRR`` and ``STATUS`` reading
+                             0x071b35ce) was in the APB master, which let a
+                             read return with the end of another process's
+                             access
 counter_flush    242  pass   282 counters read from the first cycle after
                              each of 3 core resets, all within the count.
                              Reads gave the count after the probe from 25

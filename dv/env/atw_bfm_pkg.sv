@@ -27,9 +27,9 @@ package atw_bfm_pkg;
   // published peer delay results
   localparam atw_ivl_t TOLERANCE_LSB = 1;
 
-  // Trigger on every finished APB access. A blocking get() on a mailbox in
-  // a class is polled in every evaluation of the model, and a wait on this
-  // package event is scheduled as a static trigger.
+  // Trigger on every finished APB access. A wait on this package event is
+  // scheduled as a static trigger, where a blocking get() on a mailbox in a
+  // class would be polled in every evaluation of the model.
   event apb_done_put;
 
   // ------------------------------------------------------------------
@@ -42,13 +42,13 @@ package atw_bfm_pkg;
     logic [3:0] strb;
     bit slverr;
     int cycles;
+    bit finished;
   endclass
 
   class atw_apb;
     virtual atw_dut_if #(NP, ND) vif;
     string name;
     atw_apb_req queue[$];
-    mailbox #(atw_apb_req) done;
     atw_apb_req active;
     int phase;
     int wait_cycles;
@@ -58,7 +58,6 @@ package atw_bfm_pkg;
     function new(virtual atw_dut_if #(NP, ND) vif_in, string inst_name);
       vif = vif_in;
       name = inst_name;
-      done = new();
       active = null;
       phase = 0;
       errors = 0;
@@ -78,7 +77,7 @@ package atw_bfm_pkg;
     function void tick(bit in_reset);
       // Release the bus after the cycle in which pready was high
       if (active != null && phase == 3) begin
-        void'(done.try_put(active));
+        active.finished = 1;
         ->apb_done_put;
         active = null;
         phase = 0;
@@ -126,11 +125,12 @@ package atw_bfm_pkg;
       end
     endfunction
 
+    // Wait for this request itself, because processes running in parallel
+    // may have queued accesses that finish before it
     task automatic access(atw_apb_req req);
-      atw_apb_req result;
+      req.finished = 0;
       queue.push_back(req);
-      while (done.num() == 0) @(apb_done_put);
-      done.get(result);
+      while (!req.finished) @(apb_done_put);
     endtask
 
     task automatic write(logic [15:0] addr, logic [31:0] data, output bit slverr,
