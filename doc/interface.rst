@@ -1688,7 +1688,9 @@ pdelay class is still dropped by the ingress checks and counted in
 
 Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
 one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
-after a write to ``PD_CFG`` or ``PD_INTERVAL``. A request that falls due while the
+after a write to ``PD_CFG`` or ``PD_INTERVAL``. The port timers see a port reset
+one cycle late, so the first request after it falls due in the second cycle
+after the reset ends. A request that falls due while the
 port's last exchange still waits for the calculator is sent when the
 calculator has taken it. The sequenceId grows by one per request. The exchange
 of a request stays open for ``PD_TIMEOUT`` cycles, which must be shorter than

@@ -124,7 +124,7 @@ Unit           Inputs                                           Outputs reached
 ``atw_arith``  ``mul_req_valid``, ``rst_n``                     ``mul_req_ready``
 ``atw_arith``  ``div_req_valid``, ``rst_n``                     ``div_req_ready``
 ``atw_pdelay`` ``rec_valid``, ``desc_valid``                    ``rec_ready``
-``atw_pdelay`` ``port_rst``                                     ``body_valid``, ``rec_ready``
+``atw_pdelay`` ``port_rst``                                     ``body_valid``
 ``atw_sync``   ``rec_valid``, ``desc_valid``, ``is_gm``         ``rec_ready``
 ``atw_sync``   ``dom_epoch``, ``dom_step_epoch``, ``dom_rst``   ``smp_valid``
 ``atw_sync``   ``port_rst``                                     ``body_valid``
@@ -150,6 +150,9 @@ both grants through the reset buffer tree and one gate, and a data input leaves
 3.125 ns before a grant output for it. Every other path in the table misses its
 budget by construction and must be removed in its unit before the units are
 assembled.
+The port timers of ``atw_pdelay`` take the port reset from a flop, so
+``port_rst`` no longer reaches ``rec_ready`` through the timer request to the
+engine front end.
 Two of them run through three units in one cycle: a port reset (from
 ``atw_regs``) reaches ``body_valid`` of an engine, which ``atw_port`` turns
 into ``body_ready`` for the same engine, and it reaches ``tr_rd_valid`` of

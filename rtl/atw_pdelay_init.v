@@ -155,6 +155,7 @@ module atw_pdelay_init #(
     reg                     fu_take;
 
     // Timer scan
+    reg  [          NP-1:0] rst_seen_reg;
     reg  [          NP-1:0] timeout_due;
     reg  [          NP-1:0] pause_due;
     reg  [          NP-1:0] req_due;
@@ -191,12 +192,15 @@ module atw_pdelay_init #(
         integer p;
 
         for (p = 0; p < NP; p = p + 1) begin
-            // Hold the timers of a port in reset, or they would fire every cycle
-            timeout_due[p] = !port_rst[p] && ex_open_reg[p] && due(now_reg, timeout_at_reg[p]);
-            pause_due[p] = !port_rst[p] && paused_reg[p] && due(now_reg, pause_at_reg[p]);
+            // Hold the timers of a port in reset, or they would fire every
+            // cycle. The reset is taken from the cycle before, so port_rst
+            // never reaches the front end's grant, and a take in the first
+            // cycle of a reset changes nothing.
+            timeout_due[p] = !rst_seen_reg[p] && ex_open_reg[p] && due(now_reg, timeout_at_reg[p]);
+            pause_due[p] = !rst_seen_reg[p] && paused_reg[p] && due(now_reg, pause_at_reg[p]);
 
             // Hold a new request while the last exchange waits for the calculator
-            req_due[p] = !port_rst[p] && cfg_enable && !paused_reg[p] && !pend_reg[p] &&
+            req_due[p] = !rst_seen_reg[p] && cfg_enable && !paused_reg[p] && !pend_reg[p] &&
                 due(now_reg, req_at_reg[p]);
         end
     end
@@ -265,7 +269,7 @@ module atw_pdelay_init #(
             req_log_next[p]    = req_log_reg[p];
 
             item_here          = (item_port == p[PORT_INDEX_W-1:0]);
-            timer_here         = timer_take && (timer_port == p[PORT_INDEX_W-1:0]);
+            timer_here         = timer_take && (timer_port == p[PORT_INDEX_W-1:0]) && !port_rst[p];
             complete           = 1'b0;
             id_match           = (desc_seq == ex_seq_reg[p]) && desc_own_id;
 
@@ -447,6 +451,7 @@ module atw_pdelay_init #(
             blocked_reg     <= {NP{1'b0}};
             paused_reg      <= {NP{1'b0}};
             capable_reg     <= {NP{1'b0}};
+            rst_seen_reg    <= {NP{1'b1}};
             req_valid_reg   <= {NP{1'b0}};
             count_reg       <= {NP * NUM_CNT{1'b0}};
             irq_capable_reg <= 1'b0;
@@ -472,6 +477,7 @@ module atw_pdelay_init #(
             blocked_reg     <= blocked_next;
             paused_reg      <= paused_next;
             capable_reg     <= capable_next;
+            rst_seen_reg    <= port_rst;
             req_valid_reg   <= req_valid_next;
             count_reg       <= count_next;
             irq_capable_reg <= capable_reg != capable_next;
