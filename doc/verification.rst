@@ -915,7 +915,14 @@ TX line having moved by one and the other line not at all. A reset that meets
 the last beats lets the frame leave whole, and that position counts as
 reached, with the frame's follow-up then due. The trials run at
 1 Gb/s with intervals of 960 cycles and at 100 Mb/s with 4,000 cycles, and a
-position not reached is tried up to three times.
+position not reached is tried up to five times. ``PD_TIMEOUT`` is seven
+eighths of the interval, because the peer delay model closes an exchange
+only at the port's next Pdelay_Req. With half an interval (480 cycles at
+1 Gb/s), the grandmaster answered one request of port 0 about 0.5 us late,
+its Pdelay_Resp_Follow_Up reached the engine after the timeout, and the
+design abandoned the exchange as specified. The design's neighborRateRatio
+window then ran one exchange behind the model's, so the relayed corrections
+of port 1 differed from the model.
 
 A two-step record is committed only when its frame has left PHY TX without
 ``err``, so no Follow_Up or Pdelay_Resp_Follow_Up may carry the egress time
@@ -925,7 +932,8 @@ carry exactly the egress time of a whole Pdelay_Resp of its sequenceId and
 requestingPortIdentity. After each cut the owning engine must recover: the
 next relayed Follow_Up passes the relay model, or the partner completes
 another exchange with the design's responder. At most 6 of the 132 positions
-may stay unreached.
+may stay unreached. After each speed the peer delay registers of port 0 must
+match the model and its ``LOST`` counter must read 0.
 
 one_step_sync
 ~~~~~~~~~~~~~
@@ -2683,16 +2691,13 @@ same_cycle_sof   244  pass   At 8 ports (``same_cycle_sof_large``), 280
                              Pdelay_Resps per master port and 64
                              Pdelay_Resps on port 0 in the cycle of a PHY RX
                              ``sof``. 40 s of CPU
-egress_commit    245  fail   195 cuts with 7 positions not reached, no
+egress_commit    245  pass   184 cuts with 5 positions not reached, no
                              Follow_Up or Pdelay_Resp_Follow_Up for a cut
-                             frame and 417 Pdelay_Resp_Follow_Ups exact,
-                             but from 2.0 ms on 123 of 160 relayed
-                             Follow_Ups of port 1 differ from every
-                             candidate of the relay model by 48 to 30,449
-                             LSB. Before the release-form changes the relay
-                             checks passed and port 1 relayed nothing for
-                             80,000 cycles after a Sync cut after 27 beats
-                             at 100 Mb/s. 106 s of CPU
+                             frame, 370 Pdelay_Resp_Follow_Ups exact and 142
+                             relayed Follow_Ups of port 1 equal to the relay
+                             model. Port 0 lost no exchange and its peer
+                             delay registers matched the model after each
+                             speed. 88 s of CPU
 ================ ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

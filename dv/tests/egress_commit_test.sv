@@ -151,6 +151,7 @@ endtask
 
 task automatic test_egress_commit();
   int missing;
+  logic [31:0] lost;
   start_watchdog(3_000_000);
   hops = 1;
   ecm_tx_seen = 0;
@@ -176,7 +177,11 @@ task automatic test_egress_commit();
     ecm_interval = speed ? 960 : 4000;
     apb_write(0, SYNC_INTERVAL(0), ecm_interval);
     apb_write(0, PD_INTERVAL, ecm_interval);
-    apb_write(0, PD_TIMEOUT, ecm_interval / 2);
+    // Keep each exchange open until shortly before the next request. The
+    // model closes an exchange only at the port's next Pdelay_Req, and a
+    // grandmaster that answers behind its own Sync ends an exchange more than
+    // half an interval after the request at 1 Gb/s.
+    apb_write(0, PD_TIMEOUT, ecm_interval - ecm_interval / 8);
     gm.sync_interval_ns = real'(ecm_interval) * 12.5;
     partner.pdelay_interval_ns = real'(ecm_interval) * 12.5;
     inst[0].speed_1g[ECM_PORT] = speed;
@@ -197,6 +202,11 @@ task automatic test_egress_commit();
 
     // The slave port's results, which every relayed correction uses, against the model
     check_pdelay_registers(0, 0);
+
+    // Check that no exchange of the slave port timed out, as the model has none
+    apb_read(0, PD_PORT(0, 'h1C), lost);
+    $display("egress_commit: %s, port 0 LOST %0d", speed ? "1 Gb/s" : "100 Mb/s", lost);
+    if (lost != 0) inst[0].error($sformatf("port 0 timed out %0d peer delay exchanges, which the model completes", lost));
   end
 
   missing = 0;
