@@ -49,14 +49,18 @@ module tb_regs;
     localparam COUNT_ROUNDS = 4000;
 
     // Counter units: 40 counters in memory in the servo window (unit 1), 10 in
-    // flops in the sync window (unit 2); counters 5 and 6 of each ten take up
-    // to one step per port in a cycle. Unit u decodes the window u + 1.
+    // flops in the sync window (unit 2), and 80 single-step counters in memory
+    // in the peer delay window (unit 3), as the peer delay block has at 8
+    // ports; counters 5 and 6 of each ten of the first two take up to one step
+    // per port in a cycle. Unit u decodes the window u + 1.
     localparam CN_MEM = 40;
     localparam CN_FLOP = 10;
+    localparam CN_LARGE = 80;
     localparam STEP_W = 4;
     localparam MAX_STEP = NP;
-    localparam int COUNTER_WINDOW[2] = '{2, 3};
-    localparam int COUNTERS[2] = '{CN_MEM, CN_FLOP};
+    localparam int UNITS = 3;
+    localparam int COUNTER_WINDOW[UNITS] = '{2, 3, 4};
+    localparam int COUNTERS[UNITS] = '{CN_MEM, CN_FLOP, CN_LARGE};
 
     function automatic logic [CN_MEM-1:0] wide_mask(int n);
         logic [CN_MEM-1:0] mask = '0;
@@ -135,10 +139,13 @@ module tb_regs;
     // Counter units and their increments
     logic [CN_MEM*STEP_W-1:0]  inc_mem = '0;
     logic [CN_FLOP*STEP_W-1:0] inc_flop = '0;
+    logic [CN_LARGE-1:0]       inc_large = '0;
     logic [31:0] mem_rdata;
     logic        mem_hit;
     logic [31:0] flop_rdata;
     logic        flop_hit;
+    logic [31:0] large_rdata;
+    logic        large_hit;
 
     tb_regs_counters #(
         .N       (CN_MEM),
@@ -172,6 +179,19 @@ module tb_regs;
         .hit  (flop_hit)
     );
 
+    tb_regs_counters #(
+        .N(CN_LARGE)
+    ) u_cnt_large (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(unit_valid[3]),
+        .write(unit_write[3]),
+        .addr (unit_addr[48 +: 16]),
+        .inc  (inc_large),
+        .rdata(large_rdata),
+        .hit  (large_hit)
+    );
+
     // The remaining units stay silent
     always @(*) begin
         unit_rdata = '0;
@@ -182,6 +202,8 @@ module tb_regs;
         unit_hit[1] = mem_hit;
         unit_rdata[64 +: 32] = flop_rdata;
         unit_hit[2] = flop_hit;
+        unit_rdata[96 +: 32] = large_rdata;
+        unit_hit[3] = large_hit;
     end
 
     // Each unit sees exactly the accesses of its own window, one cycle later
@@ -409,7 +431,7 @@ module tb_regs;
     // Counter model. A counter access takes effect in the third access cycle:
     // a read returns every increment of the cycles before it, and a clear keeps
     // the increment of its own cycle.
-    int unsigned m_count[2][CN_MEM];
+    int unsigned m_count[UNITS][CN_LARGE];
     int          cycle = 0;
     int          traffic = 0;
     bit          ev_valid = 0;
@@ -429,13 +451,14 @@ module tb_regs;
     int          after_reset = 0;
 
     function automatic int counter_unit(logic [15:0] addr);
-        for (int c = 0; c < 2; c++)
+        for (int c = 0; c < UNITS; c++)
             if (addr[15:10] == COUNTER_WINDOW[c] && addr[9:0] < 10'(4 * COUNTERS[c]) && addr[1:0] == 0) return c;
         return -1;
     endfunction
 
     function automatic int unsigned step_of(int c, int k);
         if (c == 0) return WIDE_MEM[k] ? int'(inc_mem[k*STEP_W +: STEP_W]) : int'(inc_mem[k*STEP_W]);
+        if (c == 2) return int'(inc_large[k]);
         return WIDE_FLOP[k] ? int'(inc_flop[k*STEP_W +: STEP_W]) : int'(inc_flop[k*STEP_W]);
     endfunction
 
@@ -469,7 +492,7 @@ module tb_regs;
                 end
                 ev_valid = 0;
             end
-            for (int c = 0; c < 2; c++) begin
+            for (int c = 0; c < UNITS; c++) begin
                 for (int k = 0; k < COUNTERS[c]; k++) begin
                     longint unsigned next;
                     next = longint'(m_count[c][k]) + step_of(c, k);
@@ -501,7 +524,7 @@ module tb_regs;
 
     // Increments: none, sparse, dense, or every counter at its largest step
     always @(negedge clk) begin
-        for (int k = 0; k < CN_MEM; k++) begin
+        for (int k = 0; k < CN_LARGE; k++) begin
             int unsigned value;
             case (traffic)
                 1: value = ($urandom % 8 == 0) ? 1 + $urandom % MAX_STEP : 0;
@@ -509,7 +532,8 @@ module tb_regs;
                 3: value = MAX_STEP;
                 default: value = 0;
             endcase
-            inc_mem[k*STEP_W +: STEP_W] <= WIDE_MEM[k] ? STEP_W'(value) : STEP_W'(value != 0);
+            inc_large[k] <= (value != 0);
+            if (k < CN_MEM) inc_mem[k*STEP_W +: STEP_W] <= WIDE_MEM[k] ? STEP_W'(value) : STEP_W'(value != 0);
             if (k < CN_FLOP) inc_flop[k*STEP_W +: STEP_W] <= WIDE_FLOP[k] ? STEP_W'(value) : STEP_W'(value != 0);
         end
     end
@@ -638,14 +662,18 @@ module tb_regs;
             if (round % 1000 == 500) begin
                 traffic = 3 - (round / 1000) % 2;
                 core_reset();
-                for (int r = 0; r < 2; r++) begin
+                for (int r = 0; r < UNITS; r++) begin
                     for (int n = 0; n < COUNTERS[r]; n++) begin
                         apb(0, counter_addr(r, n), 32'd0, 4'h0, rdata, error);
                         if (error) fail($sformatf("read of counter %0d in window %0d failed", n, COUNTER_WINDOW[r]));
                     end
                 end
             end
-            c = ($urandom % 4 == 0) ? 1 : 0;
+            case ($urandom % 8)
+                0, 1: c = 1;
+                2, 3: c = 2;
+                default: c = 0;
+            endcase
             k = $urandom % COUNTERS[c];
             addr = counter_addr(c, k);
             case ($urandom % 8)
