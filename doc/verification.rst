@@ -533,9 +533,12 @@ This test runs as ``fifo_brim_small`` and ``fifo_brim_large``. Port 0 is the
 slave port and every other port is a master port with a responding neighbour.
 The testbench records every layer-2 Pdelay, Sync, Follow_Up, Announce and
 Signaling frame of PHY RX with the cycle in which its descriptor is pushed
-(two cycles after ``eof``). After 2 ms of normal traffic the grandmaster's own
-messages are paused, and four floods of 48 items arrive back to back on every
-port at once:
+(two cycles after ``eof``). Recording starts at the end of the core reset,
+before ``CLOCK_ID`` is written, because every port sends its first Pdelay_Req
+when ``CLOCK_ID`` is set and at 8 ports the neighbours answer it while the
+rest of the configuration is still written. After 2 ms of normal traffic the
+grandmaster's own messages are paused, and four floods of 48 items arrive back
+to back on every port at once:
 
 1. Pdelay_Req frames,
 2. two-step Sync and Follow_Up pairs and one-step Syncs, on port 0 in the
@@ -563,13 +566,13 @@ announce NUM_PORTS x 23                  46 cycles    184 cycles   1 and 4
 The specification gives no shortest service time, so no stimulus is certain
 to overflow a class, and the test does not require a drop.
 
-After each flood the testbench waits until no descriptor can still be queued
-(the sync bound plus 8 cycles without a frame) and reads the counters. The
-totals since reset must balance: on every port the pdelay frames equal
-``RX_REQ``, ``RX_RESP``, ``RX_RESP_FU`` and ``RX_DROP_PDELAY`` together, and
-over all ports the sync frames equal ``RX_SYNC`` and ``RX_FU`` plus every
-``RX_DROP_SYNC``, and the announce frames ``RX_ANNOUNCE`` and ``RX_SIGNALING``
-plus every ``RX_DROP_ANNOUNCE``. ``atw_class_drop_bound`` of the reference
+Before the first flood and after each flood, the testbench waits until no
+descriptor can still be queued (the sync bound plus 8 cycles without a frame)
+and reads the counters. The totals since reset must balance: on every port
+the pdelay frames equal ``RX_REQ``, ``RX_RESP``, ``RX_RESP_FU`` and
+``RX_DROP_PDELAY`` together, and over all ports the sync frames equal
+``RX_SYNC`` and ``RX_FU`` plus every ``RX_DROP_SYNC``, and the announce frames
+``RX_ANNOUNCE`` and ``RX_SIGNALING`` plus every ``RX_DROP_ANNOUNCE``. ``atw_class_drop_bound`` of the reference
 model serves a FIFO of the same depth at the slowest rate the bound allows,
 with the recorded push cycles, and each port's ``RX_DROP_PDELAY`` and
 ``RX_DROP_SYNC`` must not exceed it. The pdelay figure is 0 at 2 ports, so
@@ -1047,10 +1050,11 @@ cycle. Every access must take six access cycles, and each unit bus must carry
 exactly the accesses of its own window one cycle after the global block. A
 model unit answers one word in the clock window.
 
-Two counter units stand in the servo and sync windows, each an
+Three counter units stand in the servo, sync and peer delay windows, each an
 ``atw_count_store`` behind a one-word-per-counter decode: 40 counters in memory
 and 10 in flops, with counters 5 and 6 of each ten taking up to four
-increments a cycle. After 3,000 random accesses, 4,000 rounds read and clear
+increments a cycle, and 80 single-step counters in memory, the size of the
+peer delay block at 8 ports (a 256 x 32 macro and a 7-bit index). After 3,000 random accesses, 4,000 rounds read and clear
 counters under no, sparse, dense and full increments (every counter at its
 largest step in every cycle), a clear often followed at once by a read of the
 same counter. Four times the core reset goes low for one cycle in mid-traffic, and
@@ -2178,7 +2182,9 @@ read answered with the memory word alone (610) and the clear of a counter in
 flops (611). Each names ``regs``. ``make mutants ROWS="3 30 34 76 601 602 ...
 611"`` killed all 15 rows, each of 601 to 611 by an assertion of the bound
 checker: 601 by a pending count overflow, the others by a read that differs
-from the shadow count.
+from the shadow count. With the 80-counter unit in the regs test,
+``make mutants ROWS="601 602 ... 611"`` killed all 11 rows again in the same
+way, 605 and 607 first in the 80-counter store.
 
 Row 19 changes the gate index of a register access only at 8 ports, where
 the index is 4 bits wide, and the copy equals the design at 2 and 4 ports. It
@@ -2614,12 +2620,16 @@ fifo_brim        72   pass   At 2 ports (``fifo_brim_small``) the floods
                              where the model allows 0 pdelay and up to 110
                              sync drops on a port. 63 relayed Follow_Ups
                              within one LSB, recovery checks pass
-fifo_brim        72   fail   At 8 ports (``fifo_brim_large``), after the
-                             pdelay flood, the peer delay counters of ports
-                             2 to 7 read one message fewer than the frames
-                             less RX_DROP_PDELAY (61 taken, 69 frames, 9
-                             drops). It passes on the RTL of just before the
-                             counters moved into memory
+fifo_brim        72   pass   At 8 ports (``fifo_brim_large``) every counter
+                             balanced from the settled snapshot on. The pdelay
+                             flood dropped 9 or 10 requests per port (model
+                             at most 33), the sync floods 307 of 851 sync
+                             frames, the announce floods none of 517. 292
+                             relayed Follow_Ups within one LSB, recovery
+                             checks pass. With ``ENABLE`` clear,
+                             RX_DROP_PDELAY rose by 5 or 6 on every port
+                             within the 32 the service bound allows, with
+                             nothing taken
 fifo_full        81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
                              EVENT_DROPS 5 after 11 and 13 entries into the
                              8-deep FIFOs, 9 software timestamps and 9 events

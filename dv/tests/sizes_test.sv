@@ -644,8 +644,18 @@ task automatic test_fifo_brim();
   $display("fifo_brim: pop bounds %0d cycles (pdelay) and %0d cycles (sync), none stated for announce",
            atw_class_pop_bound(`ATW_CLASS_PDELAY, NP), atw_class_pop_bound(`ATW_CLASS_SYNC, NP));
 
-  // Configure port 0 slave and every other port master
+  // Record PHY RX before the configuration. Every port sends its first
+  // Pdelay_Req when CLOCK_ID is set, and at 8 ports the neighbours answer it
+  // while the remaining configuration writes are still on the bus.
   power_up(1);
+  for (int p = 0; p < NP; p++) begin
+    automatic int port = p;
+    fork
+      brim_rx_monitor(port);
+    join_none
+  end
+
+  // Configure port 0 slave and every other port master
   configure(0);
   role = ROLE_SLAVE;
   for (int p = 1; p < NP; p++) role |= ROLE_MASTER << (2 * p);
@@ -661,7 +671,6 @@ task automatic test_fifo_brim();
   for (int p = 0; p < NP; p++) begin
     automatic int port = p;
     fork
-      brim_rx_monitor(port);
       brim_resp_monitor(port);
     join_none
   end
@@ -678,6 +687,16 @@ task automatic test_fifo_brim();
   gm.enabled = 0;
   wait_ns(20_000.0);
   brim_snapshot(counts);
+
+  // Balance every counter against the frames since the core reset
+  for (int k = 0; k < NP * BRIM_CLASSES; k++) begin
+    earlier.drop[k] = 0;
+    frames_before[k] = 0;
+  end
+  for (int p = 0; p < NP; p++) earlier.pd_taken[p] = 0;
+  earlier.sync_taken = 0;
+  earlier.announce_taken = 0;
+  brim_check("settled", earlier, counts, frames_before);
 
   // Flood each class on every port at once, then all classes together
   req_kinds = '{BRIM_KIND_REQ};
