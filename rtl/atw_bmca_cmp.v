@@ -49,78 +49,89 @@ module atw_bmca_cmp #(
     localparam KW = CW + 2;
     localparam GM_LSB = CW - SYS_W;
     localparam ENTRY_W = (NE > 1) ? $clog2(NE) : 1;
+    localparam BEST_W = SYS_W + 16 + PW;
+    localparam READ_W = DMW + PW;
+    localparam [READ_W-1:0] NP_READ = NP[READ_W-1:0];
     localparam integer LAST_PORT_INDEX = NP - 1;
     localparam integer LAST_DOM_INDEX = ND - 1;
     localparam [PW-1:0] LAST_PORT = LAST_PORT_INDEX[PW-1:0];
     localparam [DMW-1:0] LAST_DOM = LAST_DOM_INDEX[DMW-1:0];
 
-    integer               d;
-    integer               p;
-    integer               e;
-    integer               index;
+    integer                 d;
+    integer                 p;
+    integer                 e;
+    integer                 index;
     /* verilator lint_off UNUSEDSIGNAL */
-    integer               a;
+    integer                 a;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Stored vector per domain and port
-    reg     [     NE-1:0] stored_reg;
-    reg     [     NE-1:0] stored_next;
-    wire    [       VW:0] ram_rdata;
-    reg                   ram_en;
-    reg                   ram_we;
-    reg     [ENTRY_W-1:0] ram_addr;
+    reg     [       NE-1:0] stored_reg;
+    reg     [       NE-1:0] stored_next;
+    wire    [         VW:0] ram_rdata;
+    reg                     ram_en;
+    reg                     ram_we;
+    reg     [  ENTRY_W-1:0] ram_addr;
 
     // Sweep pointer and the entry whose read is returning
-    reg     [    DMW-1:0] sweep_dom_reg;
-    reg     [    DMW-1:0] sweep_dom_next;
-    reg     [     PW-1:0] sweep_port_reg;
-    reg     [     PW-1:0] sweep_port_next;
-    reg                   read_valid_reg;
-    reg     [    DMW-1:0] read_dom_reg;
-    reg     [     PW-1:0] read_port_reg;
+    reg     [      DMW-1:0] sweep_dom_reg;
+    reg     [      DMW-1:0] sweep_dom_next;
+    reg     [       PW-1:0] sweep_port_reg;
+    reg     [       PW-1:0] sweep_port_next;
+    reg                     read_valid_reg;
+    reg     [      DMW-1:0] read_dom_reg;
+    reg     [       PW-1:0] read_port_reg;
 
-    // Best vector per domain, running and from the last sweep
-    reg     [     ND-1:0] run_valid_reg;
-    reg     [     ND-1:0] run_valid_next;
-    reg     [  ND*KW-1:0] run_best_reg;
-    reg     [  ND*KW-1:0] run_best_next;
-    reg     [     ND-1:0] best_other_reg;
-    reg     [     ND-1:0] best_other_next;
-    reg     [  ND*KW-1:0] best_reg;
-    reg     [  ND*KW-1:0] best_next;
-    reg     [  NE*RW-1:0] auto_role_next;
-    reg     [     ND-1:0] auto_gm_next;
-    reg     [     ND-1:0] gm_change;
+    // Running best of the domain being swept, and the best of each domain from its last sweep
+    reg                     run_valid_reg;
+    reg                     run_valid_next;
+    reg     [       KW-1:0] run_best_reg;
+    reg     [       KW-1:0] run_best_next;
+    reg     [       ND-1:0] best_other_reg;
+    reg     [       ND-1:0] best_other_next;
+    reg     [ND*BEST_W-1:0] best_reg;
+    reg     [ND*BEST_W-1:0] best_next;
+    reg     [    NE*RW-1:0] auto_role_next;
+    reg     [       ND-1:0] auto_gm_next;
+    reg     [       ND-1:0] gm_change;
 
     // Demotion by the timing signal fail flags
-    wire    [     ND-1:0] ptsf = sync_loss | servo_unusable;
-    reg     [     ND-1:0] ptsf_prev_reg;
-    reg     [     ND-1:0] ptsf_rise;
-    reg     [     ND-1:0] ptsf_excused;
-    reg     [     ND-1:0] new_gm_reg;
-    reg     [     ND-1:0] new_gm_next;
-    reg     [  ND*32-1:0] excuse_left_reg;
-    reg     [  ND*32-1:0] excuse_left_next;
-    reg     [       31:0] excuse_left;
-    reg     [       31:0] excuse_limit;
-    reg     [     NE-1:0] demote_next;
-    reg     [     NE-1:0] demote_left_reg;
-    reg     [     NE-1:0] demote_left_next;
+    wire    [       ND-1:0] ptsf = sync_loss | servo_unusable;
+    reg     [       ND-1:0] ptsf_prev_reg;
+    reg     [       ND-1:0] ptsf_rise;
+    reg     [       ND-1:0] ptsf_excused;
+    reg     [       ND-1:0] new_gm_reg;
+    reg     [       ND-1:0] new_gm_next;
+    reg     [    ND*32-1:0] excuse_left_reg;
+    reg     [    ND*32-1:0] excuse_left_next;
+    reg     [         31:0] excuse_left;
+    reg     [         31:0] excuse_limit;
+    reg     [       NE-1:0] demote_next;
+    reg     [       NE-1:0] demote_left_reg;
+    reg     [       NE-1:0] demote_left_next;
+
+    // Entry whose vector is returning
+    reg     [   READ_W-1:0] read_entry;
+    reg                     read_demote;
+    reg                     read_stored;
+    reg                     read_enable;
+    reg     [    SYS_W-1:0] read_own;
+    reg     [   BEST_W-1:0] read_best;
+    reg                     read_best_other;
+    reg                     read_dom_rst;
+    reg     [       RW-1:0] read_role;
 
     // Comparison of the returning entry
-    reg     [     KW-1:0] candidate;
-    reg     [     KW-1:0] run_current;
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg     [     KW-1:0] best_current;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg     [     VW-1:0] master_vector;
-    reg     [  SYS_W-1:0] gm_system;
-    reg     [       15:0] gm_steps;
-    reg     [       15:0] port_number;
-    reg                   cand_valid;
-    reg                   run_take;
-    reg     [     KW-1:0] run_result;
-    reg                   run_result_valid;
+    reg     [       KW-1:0] candidate;
+    reg     [       VW-1:0] master_vector;
+    reg     [    SYS_W-1:0] gm_system;
+    reg     [         15:0] gm_steps;
+    reg     [         15:0] port_number;
+    reg                     cand_valid;
+    reg                     run_take;
+    reg     [       KW-1:0] run_result;
+    reg                     run_result_valid;
+    reg                     close_other;
 
     assign stored = stored_reg;
 
@@ -189,81 +200,102 @@ module atw_bmca_cmp #(
         end
     end
 
-    // Rank the returning entry against the domain's best and the vector sent on its port
+    // Read the domain and entry whose vector is returning
     always @(*) begin
+        read_entry      = {{PW{1'b0}}, read_dom_reg} * NP_READ + {{DMW{1'b0}}, read_port_reg};
+        read_demote     = 1'b0;
+        read_stored     = 1'b0;
+        read_enable     = 1'b0;
+        read_own        = {SYS_W{1'b0}};
+        read_best       = {BEST_W{1'b0}};
+        read_best_other = 1'b0;
+        read_dom_rst    = 1'b0;
+        for (e = 0; e < NE; e = e + 1) begin
+            if (read_entry == e[READ_W-1:0]) begin
+                read_demote = demote[e];
+                read_stored = stored_reg[e];
+                read_enable = port_enable[e];
+            end
+        end
+        for (d = 0; d < ND; d = d + 1) begin
+            if (read_dom_reg == d[DMW-1:0]) begin
+                read_own        = own_system[d*SYS_W+:SYS_W];
+                read_best       = best_reg[d*BEST_W+:BEST_W];
+                read_best_other = best_other_reg[d];
+                read_dom_rst    = dom_rst[d];
+            end
+        end
+    end
+
+    // Rank the returning entry against the running best of its domain and the vector sent on its port
+    always @(*) begin
+        best_other_next = best_other_reg;
+        best_next       = best_reg;
+        auto_role_next  = auto_role;
+        auto_gm_next    = auto_gm;
+        gm_change       = {ND{1'b0}};
+        read_role       = `ATW_ROLE_MASTER;
+        close_other     = 1'b0;
+
+        // A demoted port, then one whose grandmaster is uncertain, loses to any other
+        candidate       = {read_demote, ram_rdata, read_port_reg};
+        cand_valid      = read_stored && read_enable;
+
+        // Vector this instance sends on the port
+        gm_system       = read_best_other ? read_best[BEST_W-1-:SYS_W] : read_own;
+        gm_steps        = read_best_other ? (read_best[PW+:16] + 16'd1) : 16'd0;
+        port_number     = {{(16 - PW) {1'b0}}, read_port_reg} + 16'd1;
+        master_vector   = {gm_system, gm_steps, cfg_clock_id, port_number};
+
+        if (!read_enable) begin
+            read_role = `ATW_ROLE_DISABLED;
+        end else if (read_best_other && (read_best[PW-1:0] == read_port_reg)) begin
+            read_role = `ATW_ROLE_SLAVE;
+        end else if (cand_valid && (ram_rdata[VW-1:0] < master_vector)) begin
+            read_role = `ATW_ROLE_PASSIVE;
+        end
+
+        // Keep the best vector of the sweep
+        run_take         = cand_valid && (!run_valid_reg || (candidate < run_best_reg));
+        run_result       = run_take ? candidate : run_best_reg;
+        run_result_valid = run_take || run_valid_reg;
         run_valid_next   = run_valid_reg;
         run_best_next    = run_best_reg;
-        best_other_next  = best_other_reg;
-        best_next        = best_reg;
-        auto_role_next   = auto_role;
-        auto_gm_next     = auto_gm;
-        gm_change        = {ND{1'b0}};
-        candidate        = {KW{1'b0}};
-        run_current      = {KW{1'b0}};
-        best_current     = {KW{1'b0}};
-        master_vector    = {VW{1'b0}};
-        gm_system        = {SYS_W{1'b0}};
-        gm_steps         = 16'd0;
-        port_number      = 16'd0;
-        cand_valid       = 1'b0;
-        run_take         = 1'b0;
-        run_result       = {KW{1'b0}};
-        run_result_valid = 1'b0;
-        e                = 0;
+        if (read_valid_reg) begin
+            run_valid_next = run_result_valid;
+            run_best_next  = run_result;
+        end
 
+        // Close the sweep of the domain after its last port
+        close_other = run_result_valid && (run_result[CW-1-:SYS_W] < read_own);
+        if (read_valid_reg && (read_port_reg == LAST_PORT)) begin
+            run_valid_next = 1'b0;
+        end
+
+        // Write the role and the closing result back to the entry and the domain
+        for (e = 0; e < NE; e = e + 1) begin
+            if (read_valid_reg && (read_entry == e[READ_W-1:0])) begin
+                auto_role_next[e*RW+:RW] = read_role;
+            end
+        end
         for (d = 0; d < ND; d = d + 1) begin
-            for (p = 0; p < NP; p = p + 1) begin
-                if (read_valid_reg && (read_dom_reg == d[DMW-1:0]) && (read_port_reg == p[PW-1:0])) begin
-                    e = d * NP + p;
-                    // A demoted port, then one whose grandmaster is uncertain, loses to any other
-                    candidate = {demote[e], ram_rdata, p[PW-1:0]};
-                    cand_valid = stored_reg[e] && port_enable[e];
-                    run_current = run_best_reg[d*KW+:KW];
-                    best_current = best_reg[d*KW+:KW];
-
-                    // Vector this instance sends on the port
-                    gm_system = best_other_reg[d] ? best_current[CW-1 -: SYS_W] : own_system[d*SYS_W +: SYS_W];
-                    gm_steps = best_other_reg[d] ? (best_current[CW-SYS_W-1-:16] + 16'd1) : 16'd0;
-                    port_number = p[15:0] + 16'd1;
-                    master_vector = {gm_system, gm_steps, cfg_clock_id, port_number};
-
-                    if (!port_enable[e]) begin
-                        auto_role_next[e*RW+:RW] = `ATW_ROLE_DISABLED;
-                    end else if (best_other_reg[d] && (best_current[PW-1:0] == p[PW-1:0])) begin
-                        auto_role_next[e*RW+:RW] = `ATW_ROLE_SLAVE;
-                    end else if (cand_valid && (ram_rdata[VW-1:0] < master_vector)) begin
-                        auto_role_next[e*RW+:RW] = `ATW_ROLE_PASSIVE;
-                    end else begin
-                        auto_role_next[e*RW+:RW] = `ATW_ROLE_MASTER;
-                    end
-
-                    // Keep the best vector of the sweep
-                    run_take = cand_valid && (!run_valid_reg[d] || (candidate < run_current));
-                    run_result = run_take ? candidate : run_current;
-                    run_result_valid = run_take || run_valid_reg[d];
-                    run_valid_next[d] = run_result_valid;
-                    run_best_next[d*KW+:KW] = run_result;
-
-                    // Close the sweep after the last port
-                    if (p[PW-1:0] == LAST_PORT) begin
-                        run_valid_next[d] = 1'b0;
-                        best_next[d*KW+:KW] = run_result;
-                        best_other_next[d] = run_result_valid &&
-                                             (run_result[CW-1 -: SYS_W] < own_system[d*SYS_W +: SYS_W]);
-                        auto_gm_next[d] = !best_other_next[d];
-                        // Note a move to another grandmaster
-                        gm_change[d] = best_other_next[d] &&
-                                       (!best_other_reg[d] ||
-                                        (run_result[GM_LSB+:64] != best_current[GM_LSB+:64]));
-                    end
-                end
+            if (read_valid_reg && (read_dom_reg == d[DMW-1:0]) && (read_port_reg == LAST_PORT)) begin
+                best_next[d*BEST_W+:BEST_W] = {run_result[CW-1-:SYS_W+16], run_result[PW-1:0]};
+                best_other_next[d] = close_other;
+                auto_gm_next[d] = !close_other;
+                // Note a move to another grandmaster
+                gm_change[d] = close_other &&
+                               (!read_best_other ||
+                                (run_result[GM_LSB+:64] != read_best[BEST_W-SYS_W+:64]));
             end
         end
 
-        // A domain reset forgets the choice
+        // A domain reset forgets the choice, and the running best belongs to the domain being read
+        if (read_dom_rst) begin
+            run_valid_next = 1'b0;
+        end
         for (d = 0; d < ND; d = d + 1) begin
             if (dom_rst[d]) begin
-                run_valid_next[d]  = 1'b0;
                 best_other_next[d] = 1'b0;
                 auto_gm_next[d]    = 1'b1;
             end
@@ -334,10 +366,10 @@ module atw_bmca_cmp #(
             read_valid_reg  <= 1'b0;
             read_dom_reg    <= {DMW{1'b0}};
             read_port_reg   <= {PW{1'b0}};
-            run_valid_reg   <= {ND{1'b0}};
-            run_best_reg    <= {ND * KW{1'b0}};
+            run_valid_reg   <= 1'b0;
+            run_best_reg    <= {KW{1'b0}};
             best_other_reg  <= {ND{1'b0}};
-            best_reg        <= {ND * KW{1'b0}};
+            best_reg        <= {ND * BEST_W{1'b0}};
             auto_role       <= {NE * RW{1'b0}};
             auto_gm         <= {ND{1'b1}};
             ptsf_prev_reg   <= {ND{1'b0}};

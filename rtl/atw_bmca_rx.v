@@ -87,6 +87,8 @@ module atw_bmca_rx #(
     localparam integer LAST_DOM_INDEX = ND - 1;
     localparam [PW-1:0] LAST_PORT = LAST_PORT_INDEX[PW-1:0];
     localparam [DMW-1:0] LAST_DOM = LAST_DOM_INDEX[DMW-1:0];
+    localparam SLOT_W = DMW + PW;
+    localparam [SLOT_W-1:0] NP_SLOT = NP[SLOT_W-1:0];
 
     // Counter indices
     localparam C_RX_ANNOUNCE = 0;
@@ -129,8 +131,41 @@ module atw_bmca_rx #(
     reg     [          PW-1:0] scan_port_next;
     reg     [            31:0] scan_rx_left;
     reg     [            31:0] scan_sig_left;
-    reg     [          RW-1:0] scan_role;
     reg                        scan_drop;
+
+    // Domain under the scanner
+    reg                        scan_auto;
+    reg     [            31:0] scan_ann_timeout;
+    reg     [            31:0] scan_sig_timeout;
+    reg                        scan_gm_valid;
+    reg     [          PW-1:0] scan_gm_port;
+    reg                        scan_age;
+    reg                        scan_held;
+    reg     [          PW-1:0] scan_trace_port;
+    reg     [          SW-1:0] scan_trace_slot;
+
+    // Entry visited this cycle, the evaluated descriptor's or else the scanner's
+    reg     [         DMW-1:0] slot_dom;
+    reg     [          PW-1:0] slot_port;
+    reg     [      SLOT_W-1:0] slot;
+    reg     [          RW-1:0] slot_role;
+    reg                        slot_stored;
+    reg     [            31:0] slot_rx_deadline;
+    reg                        slot_rx_armed;
+    reg                        slot_rx_expired;
+    reg     [            31:0] slot_sig_deadline;
+    reg                        slot_gptp;
+    reg                        slot_one_step;
+    reg     [            31:0] rx_restart;
+    reg     [            31:0] sig_restart;
+
+    // State of the visited entry after this cycle
+    reg     [            31:0] rx_deadline_new;
+    reg                        rx_armed_new;
+    reg                        rx_expired_new;
+    reg     [            31:0] sig_deadline_new;
+    reg                        gptp_new;
+    reg                        one_step_new;
 
     // Receipt timeouts per domain and port
     reg     [       NE*32-1:0] rx_deadline_reg;
@@ -220,6 +255,59 @@ module atw_bmca_rx #(
         .eval_sig_timeout (eval_sig_timeout)
     );
 
+    // Read the visited entry
+    always @(*) begin
+        slot_dom          = eval_valid ? eval_dom : scan_dom_reg;
+        slot_port         = eval_valid ? eval_port : scan_port_reg;
+        slot              = {{PW{1'b0}}, slot_dom} * NP_SLOT + {{DMW{1'b0}}, slot_port};
+        slot_role         = `ATW_ROLE_DISABLED;
+        slot_stored       = 1'b0;
+        slot_rx_deadline  = 32'd0;
+        slot_rx_armed     = 1'b0;
+        slot_rx_expired   = 1'b0;
+        slot_sig_deadline = 32'd0;
+        slot_gptp         = 1'b0;
+        slot_one_step     = 1'b0;
+        for (e = 0; e < NE; e = e + 1) begin
+            if (slot == e[SLOT_W-1:0]) begin
+                slot_role         = role[e*RW+:RW];
+                slot_stored       = stored[e];
+                slot_rx_deadline  = rx_deadline_reg[e*32+:32];
+                slot_rx_armed     = rx_armed_reg[e];
+                slot_rx_expired   = rx_expired_reg[e];
+                slot_sig_deadline = sig_deadline_reg[e*32+:32];
+                slot_gptp         = nbr_gptp[e];
+                slot_one_step     = nbr_one_step[e];
+            end
+        end
+    end
+
+    // Read the domain under the scanner
+    always @(*) begin
+        scan_auto        = 1'b0;
+        scan_ann_timeout = 32'd0;
+        scan_sig_timeout = 32'd0;
+        scan_gm_valid    = 1'b0;
+        scan_gm_port     = {PW{1'b0}};
+        scan_age         = 1'b0;
+        scan_held        = 1'b0;
+        scan_trace_port  = {PW{1'b0}};
+        scan_trace_slot  = {SW{1'b0}};
+        for (d = 0; d < ND; d = d + 1) begin
+            if (scan_dom_reg == d[DMW-1:0]) begin
+                scan_auto        = cfg_auto[d];
+                scan_ann_timeout = cfg_ann_timeout[d*32+:32];
+                scan_sig_timeout = cfg_sig_timeout[d*32+:32];
+                scan_gm_valid    = gm_valid[d];
+                scan_gm_port     = gm_port[d*PW+:PW];
+                scan_age         = age_reg[d];
+                scan_held        = trace_held[d];
+                scan_trace_port  = trace_port[d*PW+:PW];
+                scan_trace_slot  = trace_slot[d*SW+:SW];
+            end
+        end
+    end
+
     // Receive state update
     always @(*) begin
         rx_deadline_next    = rx_deadline_reg;
@@ -255,11 +343,19 @@ module atw_bmca_rx #(
         ann_timeout_next    = 1'b0;
         clear_valid         = 1'b0;
         clear_entry         = 8'd0;
-        scan_rx_left        = 32'd0;
-        scan_sig_left       = 32'd0;
-        scan_role           = `ATW_ROLE_DISABLED;
         scan_drop           = 1'b0;
-        e                   = 0;
+        rx_deadline_new     = slot_rx_deadline;
+        rx_armed_new        = slot_rx_armed;
+        rx_expired_new      = slot_rx_expired;
+        sig_deadline_new    = slot_sig_deadline;
+        gptp_new            = slot_gptp;
+        one_step_new        = slot_one_step;
+
+        // One subtractor and one adder per timeout serve both the descriptor and the scanner
+        scan_rx_left        = slot_rx_deadline - now;
+        scan_sig_left       = slot_sig_deadline - now;
+        rx_restart          = now + (eval_valid ? eval_timeout : scan_ann_timeout);
+        sig_restart         = now + (eval_valid ? eval_sig_timeout : scan_sig_timeout);
 
         if (eval_valid) begin
             // Count receipt and discards
@@ -283,28 +379,20 @@ module atw_bmca_rx #(
                 tr_commit_next = eval_record;
             end
 
-            for (d = 0; d < ND; d = d + 1) begin
-                for (p = 0; p < NP; p = p + 1) begin
-                    if ((eval_dom == d[DMW-1:0]) && (eval_port == p[PW-1:0])) begin
-                        e = d * NP + p;
+            // Restart the receipt timeout of a ranked vector
+            if (store_valid || eval_record) begin
+                rx_deadline_new = rx_restart;
+                rx_armed_new    = 1'b1;
+                rx_expired_new  = 1'b0;
+            end
 
-                        // Restart the receipt timeout of a ranked vector
-                        if (store_valid || eval_record) begin
-                            rx_deadline_next[e*32+:32] = now + eval_timeout;
-                            rx_armed_next[e]           = 1'b1;
-                            rx_expired_next[e]         = 1'b0;
-                        end
-
-                        // Learn the neighbour capabilities
-                        if (eval_gptp_cap) begin
-                            nbr_gptp_next[e]            = 1'b1;
-                            sig_deadline_next[e*32+:32] = now + eval_sig_timeout;
-                        end
-                        if (eval_msg_int) begin
-                            nbr_one_step_next[e] = eval_sig_flags[`ATW_MIR_ONE_STEP_RX];
-                        end
-                    end
-                end
+            // Learn the neighbour capabilities
+            if (eval_gptp_cap) begin
+                gptp_new         = 1'b1;
+                sig_deadline_new = sig_restart;
+            end
+            if (eval_msg_int) begin
+                one_step_new = eval_sig_flags[`ATW_MIR_ONE_STEP_RX];
             end
 
             // Record the grandmaster data of a qualified Announce on a slave port
@@ -348,72 +436,75 @@ module atw_bmca_rx #(
                 scan_port_next = scan_port_reg + 1'b1;
             end
 
+            // Age the domain at its first port
+            if ((scan_port_reg == {PW{1'b0}}) && scan_age) begin
+                scan_drop = 1'b1;
+            end
+
+            // Age the information of a port that is no longer slave
+            if ((slot_role != `ATW_ROLE_SLAVE) && scan_gm_valid && (scan_gm_port == scan_port_reg)) begin
+                scan_drop = 1'b1;
+            end
+
+            // Run the Announce receipt timeout on slave ports, or with AUTO on ranked vectors
+            if (scan_auto ? !slot_stored : (slot_role != `ATW_ROLE_SLAVE)) begin
+                rx_armed_new   = 1'b0;
+                rx_expired_new = 1'b0;
+            end else if (!scan_auto && !slot_rx_armed && !slot_rx_expired) begin
+                rx_armed_new    = 1'b1;
+                rx_deadline_new = rx_restart;
+            end else if (slot_rx_armed && (scan_rx_left > scan_ann_timeout) && !scan_rx_left[31]) begin
+                rx_deadline_new = rx_restart;
+            end else if (slot_rx_armed && (scan_rx_left[31] || (scan_rx_left == 32'd0))) begin
+                rx_armed_new     = 1'b0;
+                rx_expired_new   = 1'b1;
+                ann_timeout_next = 1'b1;
+                clear_valid      = 1'b1;
+                clear_entry      = {{(8 - SLOT_W) {1'b0}}, slot};
+                if (scan_gm_valid && (scan_gm_port == scan_port_reg)) begin
+                    scan_drop = 1'b1;
+                end
+            end
+
+            // Run the gPTP-capable receipt timeout
+            if (slot_gptp && (scan_sig_left > scan_sig_timeout) && !scan_sig_left[31]) begin
+                sig_deadline_new = sig_restart;
+            end else if (slot_gptp && (scan_sig_left[31] || (scan_sig_left == 32'd0))) begin
+                gptp_new     = 1'b0;
+                one_step_new = 1'b0;
+            end
+
+            // Age the domain information and release its committed trace
+            if (scan_drop && scan_held) begin
+                tr_valid_next  = 1'b1;
+                tr_port_next   = scan_trace_port;
+                tr_slot_next   = scan_trace_slot;
+                tr_dom_next    = scan_dom_reg;
+                tr_commit_next = 1'b0;
+            end
             for (d = 0; d < ND; d = d + 1) begin
                 if (scan_dom_reg == d[DMW-1:0]) begin
-                    if ((scan_port_reg == {PW{1'b0}}) && age_reg[d]) begin
-                        scan_drop   = 1'b1;
+                    count_inc_next[d*8+C_ANN_TIMEOUT] = ann_timeout_next;
+                    if ((scan_port_reg == {PW{1'b0}}) && scan_age) begin
                         age_next[d] = 1'b0;
                     end
-
-                    for (p = 0; p < NP; p = p + 1) begin
-                        if (scan_port_reg == p[PW-1:0]) begin
-                            e             = d * NP + p;
-                            scan_role     = role[e*RW+:RW];
-                            scan_rx_left  = rx_deadline_reg[e*32+:32] - now;
-                            scan_sig_left = sig_deadline_reg[e*32+:32] - now;
-
-                            // Age the information of a port that is no longer slave
-                            if ((scan_role != `ATW_ROLE_SLAVE) && gm_valid[d] &&
-                                (gm_port[d*PW+:PW] == p[PW-1:0])) begin
-                                scan_drop = 1'b1;
-                            end
-
-                            // Run the Announce receipt timeout on slave ports, or with AUTO on ranked vectors
-                            if (cfg_auto[d] ? !stored[e] : (scan_role != `ATW_ROLE_SLAVE)) begin
-                                rx_armed_next[e]   = 1'b0;
-                                rx_expired_next[e] = 1'b0;
-                            end else if (!cfg_auto[d] && !rx_armed_reg[e] && !rx_expired_reg[e]) begin
-                                rx_armed_next[e]           = 1'b1;
-                                rx_deadline_next[e*32+:32] = now + cfg_ann_timeout[d*32+:32];
-                            end else if (rx_armed_reg[e] && (scan_rx_left > cfg_ann_timeout[d*32+:32]) &&
-                                         !scan_rx_left[31]) begin
-                                rx_deadline_next[e*32+:32] = now + cfg_ann_timeout[d*32+:32];
-                            end else if (rx_armed_reg[e] && (scan_rx_left[31] || (scan_rx_left == 32'd0))) begin
-                                rx_armed_next[e]                  = 1'b0;
-                                rx_expired_next[e]                = 1'b1;
-                                count_inc_next[d*8+C_ANN_TIMEOUT] = 1'b1;
-                                ann_timeout_next                  = 1'b1;
-                                clear_valid                       = 1'b1;
-                                clear_entry                       = e[7:0];
-                                if (gm_valid[d] && (gm_port[d*PW+:PW] == p[PW-1:0])) begin
-                                    scan_drop = 1'b1;
-                                end
-                            end
-
-                            // Run the gPTP-capable receipt timeout
-                            if (nbr_gptp[e] && (scan_sig_left > cfg_sig_timeout[d*32+:32]) &&
-                                !scan_sig_left[31]) begin
-                                sig_deadline_next[e*32+:32] = now + cfg_sig_timeout[d*32+:32];
-                            end else if (nbr_gptp[e] && (scan_sig_left[31] || (scan_sig_left == 32'd0))) begin
-                                nbr_gptp_next[e]     = 1'b0;
-                                nbr_one_step_next[e] = 1'b0;
-                            end
-                        end
-                    end
-
-                    // Age the domain information and release its committed trace
                     if (scan_drop) begin
                         gm_valid_next[d]   = 1'b0;
                         trace_held_next[d] = 1'b0;
-                        if (trace_held[d]) begin
-                            tr_valid_next  = 1'b1;
-                            tr_port_next   = trace_port[d*PW+:PW];
-                            tr_slot_next   = trace_slot[d*SW+:SW];
-                            tr_dom_next    = d[DMW-1:0];
-                            tr_commit_next = 1'b0;
-                        end
                     end
                 end
+            end
+        end
+
+        // Write the visited entry back
+        for (e = 0; e < NE; e = e + 1) begin
+            if (slot == e[SLOT_W-1:0]) begin
+                rx_deadline_next[e*32+:32]  = rx_deadline_new;
+                rx_armed_next[e]            = rx_armed_new;
+                rx_expired_next[e]          = rx_expired_new;
+                sig_deadline_next[e*32+:32] = sig_deadline_new;
+                nbr_gptp_next[e]            = gptp_new;
+                nbr_one_step_next[e]        = one_step_new;
             end
         end
 

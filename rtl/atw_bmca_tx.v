@@ -78,6 +78,9 @@ module atw_bmca_tx #(
     localparam integer LAST_DOM_INDEX = ND - 1;
     localparam [PW-1:0] LAST_PORT = LAST_PORT_INDEX[PW-1:0];
     localparam [DMW-1:0] LAST_DOM = LAST_DOM_INDEX[DMW-1:0];
+    localparam SLOT_W = DMW + PW;
+    localparam ENTRY_W = (NE > 1) ? $clog2(NE) : 1;
+    localparam [SLOT_W-1:0] NP_SLOT = NP[SLOT_W-1:0];
 
     // Counter indices
     localparam C_TX_ANNOUNCE = 5;
@@ -106,6 +109,14 @@ module atw_bmca_tx #(
     reg     [               PW-1:0] scan_port_next;
     reg     [                 31:0] scan_ann_left;
     reg     [                 31:0] scan_sig_left;
+    reg     [                 31:0] scan_ann_deadline;
+    reg     [                 31:0] scan_sig_deadline;
+    reg     [                 31:0] scan_ann_interval;
+    reg     [                 31:0] scan_sig_interval;
+    reg     [                 31:0] ann_restart;
+    reg     [                 31:0] sig_restart;
+    reg                             ann_due;
+    reg                             sig_due;
     reg     [                 15:0] scan_steps;
     reg     [                  7:0] scan_mir_flags;
     reg     [               QW-1:0] request;
@@ -115,8 +126,9 @@ module atw_bmca_tx #(
     reg     [               BW-1:0] sig_body;
     reg     [              DMW-1:0] scan_d;
     reg     [               PW-1:0] scan_p;
-    reg     [                 31:0] scan_e;
+    reg     [          ENTRY_W-1:0] scan_e;
     /* verilator lint_off UNUSEDSIGNAL */
+    reg     [           SLOT_W-1:0] scan_slot;
     reg     [               NP-1:0] scan_bits;
     reg     [               NP-1:0] ann_busy_bits;
     reg     [               NP-1:0] sig_busy_bits;
@@ -160,11 +172,28 @@ module atw_bmca_tx #(
     reg     [            NP*QW-1:0] sig_data_next;
     reg     [             ND*8-1:0] count_inc_next;
 
+    // Read the intervals of the scanned domain
+    always @(*) begin
+        scan_ann_deadline = ann_deadline_reg[0+:32];
+        scan_sig_deadline = sig_deadline_reg[0+:32];
+        scan_ann_interval = cfg_ann_interval[0+:32];
+        scan_sig_interval = cfg_sig_interval[0+:32];
+        for (d = 1; d < ND; d = d + 1) begin
+            if (scan_dom_reg == d[DMW-1:0]) begin
+                scan_ann_deadline = ann_deadline_reg[d*32+:32];
+                scan_sig_deadline = sig_deadline_reg[d*32+:32];
+                scan_ann_interval = cfg_ann_interval[d*32+:32];
+                scan_sig_interval = cfg_sig_interval[d*32+:32];
+            end
+        end
+    end
+
     // Scanned domain and port
     always @(*) begin
         scan_d = scan_dom_reg;
         scan_p = scan_port_reg;
-        scan_e = {30'd0, scan_d} * NP + {29'd0, scan_p};
+        scan_slot = {{PW{1'b0}}, scan_d} * NP_SLOT + {{DMW{1'b0}}, scan_p};
+        scan_e = scan_slot[ENTRY_W-1:0];
         scan_bits = one_step_rx_cfg >> scan_p;
         ann_busy_bits = ann_valid >> scan_p;
         sig_busy_bits = sig_valid >> scan_p;
@@ -276,8 +305,6 @@ module atw_bmca_tx #(
         sig_valid_next    = sig_valid & ~sig_ready;
         sig_data_next     = sig_data;
         count_inc_next    = {ND * 8{1'b0}};
-        scan_ann_left     = 32'd0;
-        scan_sig_left     = 32'd0;
 
         // Advance the scanner
         if (scan_port_reg == LAST_PORT) begin
@@ -287,32 +314,38 @@ module atw_bmca_tx #(
             scan_port_next = scan_port_reg + 1'b1;
         end
 
-        for (d = 0; d < ND; d = d + 1) begin
-            // Start the Announce and Signaling intervals of the domain
-            if (scan_dom_reg == d[DMW-1:0] && scan_port_reg == {PW{1'b0}}) begin
-                // Restart a wait that is longer than its register, so a lowered interval acts at once
-                scan_ann_left = ann_deadline_reg[d*32+:32] - now;
-                scan_sig_left = sig_deadline_reg[d*32+:32] - now;
-                if (scan_ann_left[31] || (scan_ann_left == 32'd0)) begin
-                    ann_deadline_next[d*32+:32] = now + cfg_ann_interval[d*32+:32];
+        // Start the Announce and Signaling intervals of the domain at its first port
+        scan_ann_left = scan_ann_deadline - now;
+        scan_sig_left = scan_sig_deadline - now;
+        ann_restart   = now + scan_ann_interval;
+        sig_restart   = now + scan_sig_interval;
+        ann_due       = 1'b0;
+        sig_due       = 1'b0;
+        if (scan_port_reg == {PW{1'b0}}) begin
+            // Restart a wait that is longer than its register, so a lowered interval acts at once
+            if (scan_ann_left[31] || (scan_ann_left == 32'd0)) begin
+                ann_due = 1'b1;
+            end
+            if (scan_sig_left[31] || (scan_sig_left == 32'd0)) begin
+                sig_due = 1'b1;
+            end
+            for (d = 0; d < ND; d = d + 1) begin
+                if (scan_dom_reg == d[DMW-1:0]) begin
+                    if (ann_due || (scan_ann_left > scan_ann_interval)) begin
+                        ann_deadline_next[d*32+:32] = ann_restart;
+                    end
+                    if (sig_due || (scan_sig_left > scan_sig_interval)) begin
+                        sig_deadline_next[d*32+:32] = sig_restart;
+                    end
                     for (p = 0; p < NP; p = p + 1) begin
-                        if (role[(d*NP+p)*RW+:RW] == `ATW_ROLE_MASTER) begin
+                        if (ann_due && (role[(d*NP+p)*RW+:RW] == `ATW_ROLE_MASTER)) begin
                             ann_pending_next[d*NP+p] = 1'b1;
                         end
-                    end
-                end else if (scan_ann_left > cfg_ann_interval[d*32+:32]) begin
-                    ann_deadline_next[d*32+:32] = now + cfg_ann_interval[d*32+:32];
-                end
-                if (scan_sig_left[31] || (scan_sig_left == 32'd0)) begin
-                    sig_deadline_next[d*32+:32] = now + cfg_sig_interval[d*32+:32];
-                    for (p = 0; p < NP; p = p + 1) begin
-                        if (cfg_sig_enable[d] && !port_rst[p] && !dom_rst[d]) begin
+                        if (sig_due && cfg_sig_enable[d] && !port_rst[p] && !dom_rst[d]) begin
                             sig_pending_next[d*NP+p] = 1'b1;
                             mir_pending_next[d*NP+p] = 1'b1;
                         end
                     end
-                end else if (scan_sig_left > cfg_sig_interval[d*32+:32]) begin
-                    sig_deadline_next[d*32+:32] = now + cfg_sig_interval[d*32+:32];
                 end
             end
         end
