@@ -1488,7 +1488,11 @@ The stored vectors are kept in a single-port SRAM (``atw_ram_1p`` with
 ``FORCE_MACRO`` set, so four 64 x 64 macros at every size), where a store
 takes the port ahead of the sweep. They are swept continuously, one port per
 cycle, and roles follow a new Announce within two sweeps of ``NUM_DOMAINS`` x
-``NUM_PORTS`` cycles. A new slave port records its grandmaster information, and relays,
+``NUM_PORTS`` cycles. The sweep takes the domains in turn and the ports of a
+domain in order, so one comparison datapath serves every port and domain. It
+keeps the running best of the domain being swept, and for each domain the
+system identity, stepsRemoved and port of the vector chosen by its last sweep.
+A new slave port records its grandmaster information, and relays,
 from its next Announce. The comparison does not treat priority1 255
 (not grandmaster-capable) or clockClass 255 specially, takes no part in
 external port configuration of single ports and does not use the received
@@ -1538,7 +1542,9 @@ port.
 
 The timeout restarts when the Announce is evaluated, and a sweep that visits
 every domain and port at least once in 2 x NUM_DOMAINS x NUM_PORTS cycles
-checks it. ``ANN_TIMEOUT`` is therefore counted between ``ANN_RECEIPT_TIMEOUT``
+checks it. The evaluated descriptor and the sweep share one datapath for the
+receipt timeouts of every port and domain, which visits one of them per cycle,
+so the sweep pauses in the cycle a descriptor is evaluated. ``ANN_TIMEOUT`` is therefore counted between ``ANN_RECEIPT_TIMEOUT``
 and ``ANN_RECEIPT_TIMEOUT`` + 2 x NUM_PORTS x (NUM_DOMAINS + 1) + 1 cycles
 after the push of the last qualified Announce (41 cycles over the timeout with
 4 ports and 4 domains).
@@ -1558,7 +1564,9 @@ no recorded information sends nothing. If the received trace overflowed or
 could not be stored, the relayed Announce has no pathTrace TLV. Once its
 interval has elapsed, an Announce is queued within ``NUM_DOMAINS`` x
 ``NUM_PORTS`` cycles, or later if the port's previous Announce request has not
-yet been taken.
+yet been taken. The transmit scanner visits one port of one domain per cycle
+and checks the Announce and Signaling intervals of a domain at its first port,
+with one datapath for every domain.
 
 With ``SIG_ENABLE`` set, every port not in reset is sent two Signaling
 messages every ``SIG_INTERVAL`` cycles, addressed to all ports and with

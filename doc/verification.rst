@@ -2207,6 +2207,17 @@ command of its read cycle (708). ``make mutants ROWS="10 29 74 81 705 706 707
 708"`` killed all eight with the ``clk`` unit test, rows 705 and 707 by the
 bound checker of the unit.
 
+Rows 110 and 112 moved when the BMCA comparison became one datapath that
+visits each port and domain in turn, and rows 42, 111 and 113 moved with the
+shared receive and interval logic. Each sits on the line that now does the same
+job. Rows 750 to 754 are faults in the visiting of that datapath: a descriptor
+writing its receipt state to the scanner's port (750), every port of a domain
+written to the slot of port 0 (751), the comparison reading the entries of
+domain 0 for every domain (752), the result of a sweep written to every
+domain (753) and the Announce interval of domain 0 read for every domain
+(754). ``make mutants ROWS="5 30 34 42 107 108 109 110 111 112 113 750 751 752
+753 754"`` killed all sixteen with the ``bmca`` unit test.
+
 Gate-level simulation
 ---------------------
 
