@@ -290,7 +290,8 @@ module atw_bmca_cmp #(
             end
         end
 
-        // A domain reset forgets the choice, and the running best belongs to the domain being read
+        // A domain reset forgets the choice. The sweep ends one domain before it starts the next,
+        // so only the domain being read can hold a running best.
         if (read_dom_rst) begin
             run_valid_next = 1'b0;
         end
