@@ -131,7 +131,12 @@ module atw_bmca_cmp #(
     reg                     run_take;
     reg     [       KW-1:0] run_result;
     reg                     run_result_valid;
+    reg                     cand_other;
+    reg                     run_other;
+    reg                     cand_new_gm;
+    reg                     run_new_gm;
     reg                     close_other;
+    reg                     close_new_gm;
 
     assign stored = stored_reg;
 
@@ -235,7 +240,6 @@ module atw_bmca_cmp #(
         auto_gm_next    = auto_gm;
         gm_change       = {ND{1'b0}};
         read_role       = `ATW_ROLE_MASTER;
-        close_other     = 1'b0;
 
         // A demoted port, then one whose grandmaster is uncertain, loses to any other
         candidate       = {read_demote, ram_rdata, read_port_reg};
@@ -266,8 +270,15 @@ module atw_bmca_cmp #(
             run_best_next  = run_result;
         end
 
-        // Close the sweep of the domain after its last port
-        close_other = run_result_valid && (run_result[CW-1-:SYS_W] < read_own);
+        // Close the sweep of the domain after its last port. Both possible results are compared with
+        // the own system identity and the recorded grandmaster at once, to keep these comparisons
+        // off the path through the ranking.
+        cand_other   = candidate[CW-1-:SYS_W] < read_own;
+        run_other    = run_best_reg[CW-1-:SYS_W] < read_own;
+        cand_new_gm  = candidate[GM_LSB+:64] != read_best[BEST_W-SYS_W+:64];
+        run_new_gm   = run_best_reg[GM_LSB+:64] != read_best[BEST_W-SYS_W+:64];
+        close_other  = run_take ? cand_other : (run_valid_reg && run_other);
+        close_new_gm = run_take ? cand_new_gm : run_new_gm;
         if (read_valid_reg && (read_port_reg == LAST_PORT)) begin
             run_valid_next = 1'b0;
         end
@@ -281,12 +292,10 @@ module atw_bmca_cmp #(
         for (d = 0; d < ND; d = d + 1) begin
             if (read_valid_reg && (read_dom_reg == d[DMW-1:0]) && (read_port_reg == LAST_PORT)) begin
                 best_next[d*BEST_W+:BEST_W] = {run_result[CW-1-:SYS_W+16], run_result[PW-1:0]};
-                best_other_next[d] = close_other;
-                auto_gm_next[d] = !close_other;
+                best_other_next[d]          = close_other;
+                auto_gm_next[d]             = !close_other;
                 // Note a move to another grandmaster
-                gm_change[d] = close_other &&
-                               (!read_best_other ||
-                                (run_result[GM_LSB+:64] != read_best[BEST_W-SYS_W+:64]));
+                gm_change[d]                = close_other && (!read_best_other || close_new_gm);
             end
         end
 
