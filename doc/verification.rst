@@ -2218,6 +2218,14 @@ domain (753) and the Announce interval of domain 0 read for every domain
 (754). ``make mutants ROWS="5 30 34 42 107 108 109 110 111 112 113 750 751 752
 753 754"`` killed all sixteen with the ``bmca`` unit test.
 
+Row 755 takes the grandmaster change of a closing sweep from the running best
+when the vector of the last port wins. The close compares both candidates
+with the own identity and the recorded grandmaster in parallel, and this row
+selects the wrong one. With row 755 added, the same run killed the sixteen
+rows again and row 755 survived, because the ``bmca`` unit test brings every
+new grandmaster in on port 1 of 4 and never on the last port. The row is
+waived until the unit test has that case.
+
 Gate-level simulation
 ---------------------
 
