@@ -2786,9 +2786,16 @@ until the ``sof`` beat is accepted on PHY TX, and then gains phase x 0.78125 ns
 in the cycle after the phase is known, so that it ends equal to *R* at most 4
 cycles after the ``sof`` beat was accepted.
 The editor asks the multiplier (client ``ATW_MUL_EDIT0`` + *p*) once per frame
-for *e* x *R*\ :sub:`t` and adds *e* x 12.5 ns to the product for every later
-cycle in which *R*\ :sub:`t` grows, and *e* x phase x 0.78125 ns by shift and
-add. The sum is exactly *e* x *R*, so the rounding above is the only one.
+for *e* x *R*\ :sub:`t` and, from the request on, keeps a running sum for each
+frame in units of 2^11 x 2^-16 ns. One phase step of 0.78125 ns is 25 x 2^11
+of these units and one cycle is 16 phase steps, so the sum gains 16 x 25\ *e*
+one cycle after every later cycle in which *R*\ :sub:`t` grows, and
+25\ *e* x phase once the phase is known. 25\ *e* is formed once, when the
+rate is known. The product enters the same sum in the cycle it arrives,
+without its low 11 bits, which never carry into the result because every other
+term is a multiple of 2^11. A step or phase term that falls in that cycle is
+added one cycle later. The sum is then exactly *e* x *R* with its low 11 bits
+dropped, so the rounding above is the only one.
 
 A local frame asks for the product when its ``sof`` beat enters the line. A
 transit frame cannot ask before its domain is known, and the domain comes from

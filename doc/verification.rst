@@ -1404,9 +1404,11 @@ sums, with the clocks of the ingress ``sof`` cycle, and fails when no ingress
 before, so an egress sum delayed by an ingress sum would show as a wrong
 originTimestamp or correctionField.
 
-The rate unit asks the multiplier once per frame and takes one 12.5 ns step
-back in the cycle after the ``sof`` beat is accepted, except when the request
-is issued in that same cycle. The checker ``atw_edit_rate_chk``
+The rate unit asks the multiplier once per frame and adds the step of each
+cycle in which the run grew one cycle later. The run does not grow in the
+cycle in which the ``sof`` beat is accepted, and a request carries the growth
+of its own cycle in its operand, so neither adds a step. The checker
+``atw_edit_rate_chk``
 (dv/checkers/atw_edit_chk.sv) holds one cover point per plan for each
 alignment, and the testbench prints the hit counts and the nearest request on
 each side of its ``sof`` at the end of every run:

@@ -300,6 +300,10 @@
 `define ATW_MUL_A_W         48
 `define ATW_MUL_B_W         32
 `define ATW_MUL_P_W         80
+// The editor keeps the rate product without its low 11 bits. Its running sum
+// moves in steps of 25 x 2^11 (one PHY phase step), so they never carry.
+`define ATW_EDIT_LOW_W      11
+`define ATW_EDIT_PROD_W     (`ATW_MUL_P_W - `ATW_EDIT_LOW_W)
 `define ATW_MUL_LATENCY     4
 `define ATW_DIV_N_W         80
 `define ATW_DIV_D_W         48

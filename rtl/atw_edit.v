@@ -224,8 +224,7 @@ module atw_edit #(
     wire                              head_run_ok;
     wire    [                 IW-1:0] head_run;
     wire                              head_prod_ready;
-    wire    [       `ATW_MUL_P_W-1:0] head_prod;
-    wire    [       `ATW_MUL_P_W-1:0] head_acc;
+    wire    [   `ATW_EDIT_PROD_W-1:0] head_sum;
     wire                              phase_done;
     wire    [       `ATW_PHASE_W-1:0] phase_used;
     wire                              new_valid_reg;
@@ -369,7 +368,6 @@ module atw_edit #(
         plan_origin_next = plan_origin_reg;
         in_sdo_next = in_sdo_reg;
         arm_valid = 1'b0;
-        arm_rate = {RW{1'b0}};
         one_step = s_local && s_req[`ATW_Q_ONE_STEP] &&
                    ((s_req[`ATW_Q_TYPE] == `ATW_MSG_SYNC) ||
                     (s_req[`ATW_Q_TYPE] == `ATW_MSG_PDELAY_RESP));
@@ -406,7 +404,6 @@ module atw_edit #(
                 plan_len_next[in_ptr_reg*LEN_W+:LEN_W] = {LEN_W{1'b1}};
                 plan_local_next[in_ptr_reg] = s_local;
                 arm_valid = one_step && !s_req[`ATW_Q_ORIGIN_NOW];
-                arm_rate = s_req[`ATW_Q_RATE];
                 plan_port_next[in_ptr_reg*PW+:PW] = s_in_port;
                 plan_sw_req_next[in_ptr_reg] = s_sw_req && !s_local;
                 plan_sw_tag_next[in_ptr_reg*16+:16] = s_sw_tag;
@@ -505,7 +502,6 @@ module atw_edit #(
                 if (in_index == {{(INDEX_W-6){1'b0}}, plan_ptp_reg[in_ptr_reg*6 +: 6] + 6'd2} &&
                     plan_edit_reg[in_ptr_reg] && !plan_local_reg[in_ptr_reg]) begin
                     arm_valid = 1'b1;
-                    arm_rate  = dom_found ? dom_rate : {RW{1'b0}};
                 end
 
                 for (k = 0; k < 4; k = k + 1) begin
@@ -540,6 +536,11 @@ module atw_edit #(
                 dom_rate  = dom_rate_ratio[i*RW+:RW];
             end
         end
+    end
+
+    // Take the rate of an arm apart from the accept, so PHY TX ready stays out of 25 x rate
+    always @(*) begin
+        arm_rate = s_sof ? s_req[`ATW_Q_RATE] : (dom_found ? dom_rate : {RW{1'b0}});
     end
 
     // Registers and counters
@@ -589,8 +590,7 @@ module atw_edit #(
         .head_run_ok    (head_run_ok),
         .head_run       (head_run),
         .head_prod_ready(head_prod_ready),
-        .head_prod      (head_prod),
-        .head_acc       (head_acc),
+        .head_sum       (head_sum),
         .mul_req_valid  (mul_req_valid),
         .mul_req_ready  (mul_req_ready),
         .mul_req_a      (mul_req_a),
@@ -628,8 +628,7 @@ module atw_edit #(
         .head_run_ok    (head_run_ok),
         .head_run       (head_run),
         .head_prod_ready(head_prod_ready),
-        .head_prod      (head_prod),
-        .head_acc       (head_acc),
+        .head_sum       (head_sum),
         .phase_done     (phase_done),
         .phase_used     (phase_used),
         .edit_bad       (edit_bad),
@@ -836,20 +835,11 @@ module atw_edit #(
             plan_link_reg    <= {PLANS{1'b0}};
             plan_cks_reg     <= {PLANS{1'b0}};
             plan_ptp_reg     <= {PLANS * 6{1'b0}};
-            plan_hc_reg      <= {PLANS * 16{1'b0}};
-            plan_corr_reg    <= {PLANS * IW{1'b0}};
             plan_seen_reg    <= {PLANS{1'b0}};
-            plan_len_reg     <= {PLANS * LEN_W{1'b0}};
             plan_fcs_bad_reg <= {PLANS{1'b0}};
             plan_local_reg   <= {PLANS{1'b0}};
             plan_origin_reg  <= {PLANS{1'b0}};
-            plan_port_reg    <= {PLANS * PW{1'b0}};
             plan_sw_req_reg  <= {PLANS{1'b0}};
-            plan_sw_tag_reg  <= {PLANS * 16{1'b0}};
-            plan_handle_reg  <= {PLANS * `ATW_HANDLE_W{1'b0}};
-            plan_seq_reg     <= {PLANS * 16{1'b0}};
-            plan_dom_reg     <= {PLANS * `ATW_DOM_W{1'b0}};
-            plan_epoch_reg   <= {PLANS * `ATW_EPOCH_W{1'b0}};
             plan_rec_reg     <= {PLANS{1'b0}};
             edit_ptr_reg     <= 1'b0;
             edit_beat_reg    <= {INDEX_W{1'b0}};
@@ -857,13 +847,8 @@ module atw_edit #(
             corr_on_reg      <= 1'b0;
             cks_done_reg     <= 1'b0;
             cks_missed_reg   <= 1'b0;
-            tx_handle_reg    <= {`ATW_HANDLE_W{1'b0}};
-            tx_seq_reg       <= 16'd0;
-            tx_dom_reg       <= {`ATW_DOM_W{1'b0}};
-            tx_epoch_reg     <= {`ATW_EPOCH_W{1'b0}};
             tx_rec_reg       <= 1'b0;
             tx_sw_req_reg    <= 1'b0;
-            tx_sw_tag_reg    <= 16'd0;
         end else begin
             in_frame_reg     <= in_frame_next;
             in_beat_reg      <= in_beat_next;
@@ -880,20 +865,11 @@ module atw_edit #(
             plan_link_reg    <= plan_link_next;
             plan_cks_reg     <= plan_cks_next;
             plan_ptp_reg     <= plan_ptp_next;
-            plan_hc_reg      <= plan_hc_next;
-            plan_corr_reg    <= plan_corr_next;
             plan_seen_reg    <= plan_seen_next;
-            plan_len_reg     <= plan_len_next;
             plan_fcs_bad_reg <= plan_fcs_bad_next;
             plan_local_reg   <= plan_local_next;
             plan_origin_reg  <= plan_origin_next;
-            plan_port_reg    <= plan_port_next;
             plan_sw_req_reg  <= plan_sw_req_next;
-            plan_sw_tag_reg  <= plan_sw_tag_next;
-            plan_handle_reg  <= plan_handle_next;
-            plan_seq_reg     <= plan_seq_next;
-            plan_dom_reg     <= plan_dom_next;
-            plan_epoch_reg   <= plan_epoch_next;
             plan_rec_reg     <= plan_rec_next;
             edit_ptr_reg     <= edit_ptr_next;
             edit_beat_reg    <= edit_beat_next;
@@ -901,21 +877,33 @@ module atw_edit #(
             corr_on_reg      <= corr_on_next;
             cks_done_reg     <= cks_done_next;
             cks_missed_reg   <= cks_missed_next;
-            tx_handle_reg    <= tx_handle_next;
-            tx_seq_reg       <= tx_seq_next;
-            tx_dom_reg       <= tx_dom_next;
-            tx_epoch_reg     <= tx_epoch_next;
             tx_rec_reg       <= tx_rec_next;
             tx_sw_req_reg    <= tx_sw_req_next;
-            tx_sw_tag_reg    <= tx_sw_tag_next;
         end
+    end
+
+    // Datapath without reset
+    always @(posedge clk) begin
+        plan_hc_reg     <= plan_hc_next;
+        plan_corr_reg   <= plan_corr_next;
+        plan_len_reg    <= plan_len_next;
+        plan_port_reg   <= plan_port_next;
+        plan_sw_tag_reg <= plan_sw_tag_next;
+        plan_handle_reg <= plan_handle_next;
+        plan_seq_reg    <= plan_seq_next;
+        plan_dom_reg    <= plan_dom_next;
+        plan_epoch_reg  <= plan_epoch_next;
+        tx_handle_reg   <= tx_handle_next;
+        tx_seq_reg      <= tx_seq_next;
+        tx_dom_reg      <= tx_dom_next;
+        tx_epoch_reg    <= tx_epoch_next;
+        tx_sw_tag_reg   <= tx_sw_tag_next;
     end
 
     // The line and the abort beat follow the port reset themselves
     always @(posedge clk) begin
         if (!rst_n) begin
             line_valid_reg <= {LINE_DEPTH{1'b0}};
-            line_data_reg  <= {LINE_DEPTH * BW{1'b0}};
             line_sof_reg   <= {LINE_DEPTH{1'b0}};
             line_eof_reg   <= {LINE_DEPTH{1'b0}};
             line_odd_reg   <= {LINE_DEPTH{1'b0}};
@@ -925,7 +913,6 @@ module atw_edit #(
             plan_count_reg <= 2'd0;
         end else begin
             line_valid_reg <= line_valid_next;
-            line_data_reg  <= line_data_next;
             line_sof_reg   <= line_sof_next;
             line_eof_reg   <= line_eof_next;
             line_odd_reg   <= line_odd_next;
@@ -934,6 +921,11 @@ module atw_edit #(
             phy_open_reg   <= phy_open_next;
             plan_count_reg <= plan_count_next;
         end
+    end
+
+    // The line data follows its valid bits
+    always @(posedge clk) begin
+        line_data_reg <= line_data_next;
     end
 
 endmodule

@@ -20,11 +20,10 @@ module atw_edit_calc (
     input wire                  old_seen,
     input wire [          15:0] old_checksum,
 
-    input wire                    head_run_ok,
-    input wire [  `ATW_IVL_W-1:0] head_run,
-    input wire                    head_prod_ready,
-    input wire [`ATW_MUL_P_W-1:0] head_prod,
-    input wire [`ATW_MUL_P_W-1:0] head_acc,
+    input wire                        head_run_ok,
+    input wire [      `ATW_IVL_W-1:0] head_run,
+    input wire                        head_prod_ready,
+    input wire [`ATW_EDIT_PROD_W-1:0] head_sum,
 
     output wire                    phase_done,
     output wire [`ATW_PHASE_W-1:0] phase_used,
@@ -38,7 +37,8 @@ module atw_edit_calc (
 );
 
     localparam IW = `ATW_IVL_W;
-    localparam PW = `ATW_MUL_P_W;
+    localparam PW = `ATW_EDIT_PROD_W;
+    localparam SHIFT = `ATW_RATE_SHIFT - `ATW_EDIT_LOW_W;
     localparam PHASE_WAIT = 3;
     localparam TS_WAIT = 8;
 
@@ -66,6 +66,8 @@ module atw_edit_calc (
     reg [`ATW_TS_FRAC_W-1:0] org_frac_next;
     reg                      base_valid_reg;
     reg                      base_valid_next;
+    reg                      run_in_reg;
+    reg                      run_in_next;
     reg [            IW-1:0] base_reg;
     reg [            IW-1:0] base_next;
     reg                      new_valid_reg;
@@ -80,8 +82,10 @@ module atw_edit_calc (
     reg                      phase_now;
     reg                      window_end;
     reg [  `ATW_PHASE_W-1:0] used_phase;
-    reg [            PW-1:0] total;
     reg [            IW-1:0] scaled;
+    reg [            IW-1:0] base_left;
+    reg [            IW-1:0] base_right;
+    reg [            IW-1:0] new_add;
     reg [              18:0] sum;
     reg [              16:0] fold_a;
     reg [              15:0] fold_b;
@@ -112,6 +116,7 @@ module atw_edit_calc (
         org_next = org_reg;
         org_frac_next = org_frac_reg;
         base_valid_next = base_valid_reg;
+        run_in_next = run_in_reg;
         base_next = base_reg;
         new_valid_next = new_valid_reg;
         new_corr_next = new_corr_reg;
@@ -155,24 +160,30 @@ module atw_edit_calc (
             end
         end
 
-        // Old correction plus link delay
+        // Old correction plus link delay, then plus the run once it is final
+        base_left  = base_valid_reg ? base_reg : old_corr;
+        base_right = base_valid_reg ? head_run : (add_link ? link_delay : {IW{1'b0}});
         if (!base_valid_reg && old_seen && edit) begin
             base_valid_next = 1'b1;
-            base_next       = old_corr + (add_link ? link_delay : {IW{1'b0}});
+            base_next       = base_left + base_right;
+        end
+        if (base_valid_reg && !run_in_reg && dep_valid_reg && !origin_now) begin
+            run_in_next = 1'b1;
+            base_next   = base_left + base_right;
         end
 
         // New correctionField, rounded down to 2^-16 ns
-        total  = head_prod + head_acc;
-        scaled = {{(IW - (PW - `ATW_RATE_SHIFT)) {total[PW-1]}}, total[PW-1:`ATW_RATE_SHIFT]};
+        scaled  = {{(IW - (PW - SHIFT)) {head_sum[PW-1]}}, head_sum[PW-1:SHIFT]};
+        new_add = origin_now ? {{(IW - `ATW_TS_FRAC_W) {1'b0}}, org_frac_reg} : scaled;
         if (!new_valid_reg && base_valid_reg) begin
             if (origin_now) begin
                 if (org_valid_reg) begin
                     new_valid_next = 1'b1;
-                    new_corr_next  = base_reg + {{(IW - `ATW_TS_FRAC_W) {1'b0}}, org_frac_reg};
+                    new_corr_next  = base_reg + new_add;
                 end
-            end else if (dep_valid_reg && head_run_ok && head_prod_ready) begin
+            end else if (run_in_reg && head_run_ok && head_prod_ready) begin
                 new_valid_next = 1'b1;
-                new_corr_next  = base_reg + head_run + scaled;
+                new_corr_next  = base_reg + new_add;
             end
         end
 
@@ -203,6 +214,7 @@ module atw_edit_calc (
             dep_valid_next  = 1'b0;
             org_valid_next  = 1'b0;
             base_valid_next = 1'b0;
+            run_in_next     = 1'b0;
             new_valid_next  = 1'b0;
             cks_valid_next  = 1'b0;
         end
@@ -213,39 +225,39 @@ module atw_edit_calc (
             open_reg       <= 1'b0;
             window_reg     <= 2'd0;
             seen_reg       <= 1'b0;
-            phase_reg      <= {`ATW_PHASE_W{1'b0}};
             ts_age_reg     <= 4'd0;
             ts_open_reg    <= 1'b0;
             dep_wait_reg   <= 1'b0;
             dep_valid_reg  <= 1'b0;
             org_valid_reg  <= 1'b0;
-            org_reg        <= {`ATW_WTS_W{1'b0}};
-            org_frac_reg   <= {`ATW_TS_FRAC_W{1'b0}};
             base_valid_reg <= 1'b0;
-            base_reg       <= {IW{1'b0}};
+            run_in_reg     <= 1'b0;
             new_valid_reg  <= 1'b0;
-            new_corr_reg   <= {IW{1'b0}};
             cks_valid_reg  <= 1'b0;
-            cks_new_reg    <= 16'd0;
         end else begin
             open_reg       <= open_next;
             window_reg     <= window_next;
             seen_reg       <= seen_next;
-            phase_reg      <= phase_next;
             ts_age_reg     <= ts_age_next;
             ts_open_reg    <= ts_open_next;
             dep_wait_reg   <= dep_wait_next;
             dep_valid_reg  <= dep_valid_next;
             org_valid_reg  <= org_valid_next;
-            org_reg        <= org_next;
-            org_frac_reg   <= org_frac_next;
             base_valid_reg <= base_valid_next;
-            base_reg       <= base_next;
+            run_in_reg     <= run_in_next;
             new_valid_reg  <= new_valid_next;
-            new_corr_reg   <= new_corr_next;
             cks_valid_reg  <= cks_valid_next;
-            cks_new_reg    <= cks_new_next;
         end
+    end
+
+    // Datapath without reset
+    always @(posedge clk) begin
+        phase_reg    <= phase_next;
+        org_reg      <= org_next;
+        org_frac_reg <= org_frac_next;
+        base_reg     <= base_next;
+        new_corr_reg <= new_corr_next;
+        cks_new_reg  <= cks_new_next;
     end
 
 endmodule

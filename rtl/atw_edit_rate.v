@@ -32,11 +32,10 @@ module atw_edit_rate #(
     input wire [`ATW_PHASE_W-1:0] phase,
     input wire                    head_plan,
 
-    output wire                    head_run_ok,
-    output wire [  `ATW_IVL_W-1:0] head_run,
-    output wire                    head_prod_ready,
-    output wire [`ATW_MUL_P_W-1:0] head_prod,
-    output wire [`ATW_MUL_P_W-1:0] head_acc,
+    output wire                        head_run_ok,
+    output wire [      `ATW_IVL_W-1:0] head_run,
+    output wire                        head_prod_ready,
+    output wire [`ATW_EDIT_PROD_W-1:0] head_sum,
 
     output wire                        mul_req_valid,
     input  wire                        mul_req_ready,
@@ -44,7 +43,10 @@ module atw_edit_rate #(
     output wire [    `ATW_MUL_B_W-1:0] mul_req_b,
     output wire [`ATW_ARITH_TAG_W-1:0] mul_req_tag,
     input  wire                        mul_rsp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The low product bits never carry into the rounded sum
     input  wire [    `ATW_MUL_P_W-1:0] mul_rsp_product,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [`ATW_ARITH_TAG_W-1:0] mul_rsp_tag
 );
 
@@ -54,12 +56,19 @@ module atw_edit_rate #(
     localparam RW = `ATW_RATE_W;
     localparam TAGW = `ATW_ARITH_TAG_W;
     localparam RUN_W = 50;
-    localparam STEP_W = RW + 21;
     localparam DIFF_W = `ATW_NS_W + `ATW_TS_FRAC_W + 1;
+    localparam LOW_W = `ATW_EDIT_LOW_W;
+    localparam SUM_W = `ATW_EDIT_PROD_W;
+
+    // 25 x rate and its multiple by a phase
+    localparam R25_W = RW + 5;
+    localparam PHASE_SUM_W = R25_W + `ATW_PHASE_W;
 
     // One cycle of 12.5 ns and one second, in 2^-16 ns
     localparam [RUN_W-1:0] CYCLE = 50'd819200;
     localparam [RUN_W-1:0] SUB_PER_SEC = 50'd65536000000000;
+    localparam [RUN_W-1:0] START_SAME = {CYCLE[RUN_W-2:0], 1'b0};
+    localparam [RUN_W-1:0] START_WRAP = SUB_PER_SEC + {CYCLE[RUN_W-2:0], 1'b0};
 
     // TX latency registers of the TSU, shadowed from the register bus
     wire [15:0] tsu_window = `ATW_WIN_PORT0 + {{(6 - `ATW_PORT_W) {1'b0}}, port_index, 10'd0} + `ATW_PWIN_TSU;
@@ -95,14 +104,18 @@ module atw_edit_rate #(
     reg [PLANS-1:0] prod_valid_next;
     reg [PLANS*RW-1:0] rate_reg;
     reg [PLANS*RW-1:0] rate_next;
-    reg [PLANS*PW-1:0] prod_reg;
-    reg [PLANS*PW-1:0] prod_next;
-    reg [PLANS*PW-1:0] acc_reg;
-    reg [PLANS*PW-1:0] acc_next;
+    reg [PLANS*R25_W-1:0] rate25_reg;
+    reg [PLANS*R25_W-1:0] rate25_next;
+    reg [PLANS*SUM_W-1:0] acc_reg;
+    reg [PLANS*SUM_W-1:0] acc_next;
     reg [PLANS*TAGW-1:0] tag_reg;
     reg [PLANS*TAGW-1:0] tag_next;
-    reg [PLANS-1:0] sent_valid_reg;
-    reg [PLANS-1:0] sent_valid_next;
+    reg [PLANS-1:0] step_due_reg;
+    reg [PLANS-1:0] step_due_next;
+    reg [PLANS-1:0] step_owed_reg;
+    reg [PLANS-1:0] step_owed_next;
+    reg [PLANS-1:0] phase_owed_reg;
+    reg [PLANS-1:0] phase_owed_next;
 
     // Departure phase, added one cycle after it is known
     reg phase_valid_reg;
@@ -126,21 +139,23 @@ module atw_edit_rate #(
     reg open_ok;
     reg [RUN_W-1:0] start_run;
     reg [31:0] lat;
-    reg [RW-1:0] rate;
+    reg [R25_W-1:0] arm_rate25;
+    reg [R25_W-1:0] rate25;
     reg [RUN_W-1:0] run;
-    reg [STEP_W-1:0] step;
-    reg [RW+4:0] rate25;
-    reg [RW+8:0] rate_phase;
+    reg [R25_W-1:0] phase_rate_in;
+    reg [R25_W+1:0] phase_rate_three;
+    reg [R25_W+1:0] phase_rate_low;
+    reg [R25_W+1:0] phase_rate_high;
+    reg [PHASE_SUM_W-1:0] phase_rate;
     reg [RUN_W-1:0] phase_time;
-    integer j;
     reg [PLANS-1:0] want;
     reg [PLANS-1:0] armed;
     reg [PLANS*RW-1:0] rates;
     reg [PLANS-1:0] bump;
     reg [PLANS-1:0] grow;
-    reg [PLANS-1:0] take_back;
     reg [PLANS-1:0] phase_add;
-    reg [PW-1:0] acc_step;
+    reg [PLANS-1:0] hit;
+    reg [SUM_W-1:0] acc_step;
     reg [PLANS*RUN_W-1:0] run_moved;
     reg pick;
     reg issue;
@@ -177,8 +192,30 @@ module atw_edit_rate #(
         open_ok = open_wrap || (now[`ATW_TS_SEC] == open_anchor[`ATW_TS_SEC]);
         lat = (port_speed == `ATW_SPEED_1G) ? lat_1g_reg : lat_100m_reg;
         start_run = {{(RUN_W-DIFF_W){init_diff_reg[DIFF_W-1]}}, init_diff_reg} +
-                    (init_wrap_reg ? SUB_PER_SEC : {RUN_W{1'b0}}) +
-                    {{(RUN_W-32){1'b0}}, lat} + {CYCLE[RUN_W-2:0], 1'b0};
+                    {{(RUN_W-32){1'b0}}, lat} + (init_wrap_reg ? START_WRAP : START_SAME);
+    end
+
+    // Scale the registered phase by 25 x the rate of its plan, two phase bits at a time
+    always @(*) begin
+        phase_rate_in = rate25_reg[phase_plan_reg*R25_W+:R25_W];
+        phase_rate_three = {{2{phase_rate_in[R25_W-1]}}, phase_rate_in} +
+                           {phase_rate_in[R25_W-1], phase_rate_in, 1'b0};
+        case (phase_reg[1:0])
+            2'd0:    phase_rate_low = {(R25_W + 2) {1'b0}};
+            2'd1:    phase_rate_low = {{2{phase_rate_in[R25_W-1]}}, phase_rate_in};
+            2'd2:    phase_rate_low = {phase_rate_in[R25_W-1], phase_rate_in, 1'b0};
+            default: phase_rate_low = phase_rate_three;
+        endcase
+        case (phase_reg[3:2])
+            2'd0:    phase_rate_high = {(R25_W + 2) {1'b0}};
+            2'd1:    phase_rate_high = {{2{phase_rate_in[R25_W-1]}}, phase_rate_in};
+            2'd2:    phase_rate_high = {phase_rate_in[R25_W-1], phase_rate_in, 1'b0};
+            default: phase_rate_high = phase_rate_three;
+        endcase
+        phase_rate = {{2{phase_rate_low[R25_W+1]}}, phase_rate_low} + {phase_rate_high, 2'b00};
+        phase_time = ({{(RUN_W-4){1'b0}}, phase_reg} << 15) +
+                     ({{(RUN_W-4){1'b0}}, phase_reg} << 14) +
+                     ({{(RUN_W-4){1'b0}}, phase_reg} << 11);
     end
 
     // Run the residence per cycle until the start leaves, and issue one product per plan
@@ -191,10 +228,12 @@ module atw_edit_rate #(
         issued_next     = issued_reg;
         prod_valid_next = prod_valid_reg;
         rate_next       = rate_reg;
-        prod_next       = prod_reg;
+        rate25_next     = rate25_reg;
         acc_next        = acc_reg;
         tag_next        = tag_reg;
-        sent_valid_next = {PLANS{1'b0}};
+        step_due_next   = {PLANS{1'b0}};
+        step_owed_next  = {PLANS{1'b0}};
+        phase_owed_next = {PLANS{1'b0}};
         req_valid_next  = req_valid_reg && !mul_req_ready;
         req_a_next      = req_a_reg;
         req_b_next      = req_b_reg;
@@ -212,36 +251,18 @@ module atw_edit_rate #(
         issue = req_free && want[pick];
 
         for (i = 0; i < PLANS; i = i + 1) begin
-            run = run_reg[i*RUN_W+:RUN_W];
-            rate = rate_reg[i*RW+:RW];
-            step = ({{(STEP_W-RW){rate[RW-1]}}, rate} << 19) +
-                   ({{(STEP_W-RW){rate[RW-1]}}, rate} << 18) +
-                   ({{(STEP_W-RW){rate[RW-1]}}, rate} << 15);
+            run              = run_reg[i*RUN_W+:RUN_W];
+            rate25           = rate25_reg[i*R25_W+:R25_W];
 
-            // The product of the head still counts in the cycle its sof is taken, and gives
-            // that step back in the next cycle. This keeps m_phy_tx_ready out of the 80-bit
-            // adder, while the run stops exactly.
-            bump[i] = run_valid_reg[i] && !sent_reg[i];
-            grow[i] = bump[i] && !(sent_valid && head_plan == i[0]);
-            take_back[i] = sent_valid_reg[i];
-            phase_add[i] = phase_valid_reg && phase_plan_reg == i[0];
+            // The sum takes the step of a cycle in which the run grew one cycle later. This
+            // keeps m_phy_tx_ready out of the adder, while the run stops exactly.
+            bump[i]          = run_valid_reg[i] && !sent_reg[i];
+            grow[i]          = bump[i] && !(sent_valid && head_plan == i[0]);
+            phase_add[i]     = phase_valid_reg && phase_plan_reg == i[0];
+            step_due_next[i] = grow[i] && !(issue && pick == i[0]);
             if (sent_valid && head_plan == i[0]) begin
-                sent_next[i]       = 1'b1;
-                sent_valid_next[i] = bump[i] && !(issue && pick == i[0]);
+                sent_next[i] = 1'b1;
             end
-
-            // Scale the registered phase
-            rate25 = ({{5{rate[RW-1]}}, rate} << 4) + ({{5{rate[RW-1]}}, rate} << 3) +
-                     {{5{rate[RW-1]}}, rate};
-            rate_phase = {(RW + 9) {1'b0}};
-            for (j = 0; j < `ATW_PHASE_W; j = j + 1) begin
-                if (phase_reg[j]) begin
-                    rate_phase = rate_phase + ({{4{rate25[RW+4]}}, rate25} << j);
-                end
-            end
-            phase_time = ({{(RUN_W-4){1'b0}}, phase_reg} << 15) +
-                         ({{(RUN_W-4){1'b0}}, phase_reg} << 14) +
-                         ({{(RUN_W-4){1'b0}}, phase_reg} << 11);
 
             // Keep product = rate x run as the run advances
             run_moved[i*RUN_W+:RUN_W] = run;
@@ -252,21 +273,29 @@ module atw_edit_rate #(
             end
             run_next[i*RUN_W+:RUN_W] = run_moved[i*RUN_W+:RUN_W];
 
-            // Step the product with the run
-            acc_step                 = {PW{1'b0}};
-            if (bump[i]) begin
-                acc_step = {{(PW - STEP_W) {step[STEP_W-1]}}, step};
-            end else if (take_back[i]) begin
-                acc_step = -{{(PW - STEP_W) {step[STEP_W-1]}}, step};
-            end else if (phase_add[i]) begin
-                acc_step = {{(PW - RW - 9) {rate_phase[RW+8]}}, rate_phase} << 11;
-            end
-            acc_next[i*PW+:PW] = acc_reg[i*PW+:PW] + acc_step;
+            // Add the product as it comes, and owe the step or phase it displaces for a cycle
+            hit[i] = mul_rsp_valid && issued_reg[i] && !prod_valid_reg[i] &&
+                     mul_rsp_tag == tag_reg[i*TAGW +: TAGW];
+            step_owed_next[i] = hit[i] && step_due_reg[i];
+            phase_owed_next[i] = hit[i] && phase_add[i];
 
-            // The request carries the run of the next cycle, so the product starts from zero.
-            // This keeps a rate armed in this cycle out of the 80-bit adder.
+            // Step the running sum with the run, 16 phase steps per cycle
+            acc_step = {SUM_W{1'b0}};
+            if (hit[i]) begin
+                acc_step = mul_rsp_product[PW-1:LOW_W];
+            end else if (step_due_reg[i] && step_owed_reg[i]) begin
+                acc_step = {{(SUM_W - R25_W - 5) {rate25[R25_W-1]}}, rate25, 5'd0};
+            end else if (step_due_reg[i] || step_owed_reg[i]) begin
+                acc_step = {{(SUM_W - R25_W - 4) {rate25[R25_W-1]}}, rate25, 4'd0};
+            end else if (phase_add[i] || phase_owed_reg[i]) begin
+                acc_step = {{(SUM_W - PHASE_SUM_W) {phase_rate[PHASE_SUM_W-1]}}, phase_rate};
+            end
+            acc_next[i*SUM_W+:SUM_W] = acc_reg[i*SUM_W+:SUM_W] + acc_step;
+
+            // The request carries the run of the next cycle, so the sum starts from zero.
+            // This keeps a rate armed in this cycle out of the adder.
             if (issue && pick == i[0]) begin
-                acc_next[i*PW+:PW] = {PW{1'b0}};
+                acc_next[i*SUM_W+:SUM_W] = {SUM_W{1'b0}};
             end
 
             // The operand must fit the multiplier
@@ -278,10 +307,8 @@ module atw_edit_rate #(
                 issued_next[i]         = 1'b1;
                 tag_next[i*TAGW+:TAGW] = {count_reg, i[0]};
             end
-            if (mul_rsp_valid && issued_reg[i] && !prod_valid_reg[i] &&
-                mul_rsp_tag == tag_reg[i*TAGW +: TAGW]) begin
-                prod_valid_next[i]  = 1'b1;
-                prod_next[i*PW+:PW] = mul_rsp_product;
+            if (hit[i]) begin
+                prod_valid_next[i] = 1'b1;
             end
         end
 
@@ -311,10 +338,13 @@ module atw_edit_rate #(
             rate_next[open_plan*RW+:RW] = {RW{1'b0}};
         end
 
-        // Arm a plan with its rate
+        // Arm a plan with its rate, and with 25 x the rate for the phase steps of 2^11
+        arm_rate25 = {{5{arm_rate[RW-1]}}, arm_rate} + {{2{arm_rate[RW-1]}}, arm_rate, 3'd0} +
+                     {arm_rate[RW-1], arm_rate, 4'd0};
         if (arm_valid) begin
-            armed_next[arm_plan]       = 1'b1;
-            rate_next[arm_plan*RW+:RW] = arm_rate;
+            armed_next[arm_plan]               = 1'b1;
+            rate_next[arm_plan*RW+:RW]         = arm_rate;
+            rate25_next[arm_plan*R25_W+:R25_W] = arm_rate25;
         end
     end
 
@@ -324,58 +354,63 @@ module atw_edit_rate #(
             init_plan_reg  <= 1'b0;
             init_ok_reg    <= 1'b0;
             init_wrap_reg  <= 1'b0;
-            init_diff_reg  <= {DIFF_W{1'b0}};
             run_valid_reg  <= {PLANS{1'b0}};
             run_ok_reg     <= {PLANS{1'b0}};
-            run_reg        <= {PLANS * RUN_W{1'b0}};
             sent_reg       <= {PLANS{1'b0}};
             armed_reg      <= {PLANS{1'b0}};
             issued_reg     <= {PLANS{1'b0}};
             prod_valid_reg <= {PLANS{1'b0}};
-            rate_reg       <= {PLANS * RW{1'b0}};
-            prod_reg       <= {PLANS * PW{1'b0}};
-            acc_reg        <= {PLANS * PW{1'b0}};
-            tag_reg        <= {PLANS * TAGW{1'b0}};
-            sent_valid_reg <= {PLANS{1'b0}};
+            step_due_reg   <= {PLANS{1'b0}};
+            step_owed_reg  <= {PLANS{1'b0}};
+            phase_owed_reg <= {PLANS{1'b0}};
             req_valid_reg  <= 1'b0;
-            req_a_reg      <= {AW{1'b0}};
-            req_b_reg      <= {RW{1'b0}};
-            req_tag_reg    <= {TAGW{1'b0}};
         end else begin
             init_valid_reg <= open_valid;
             init_plan_reg  <= open_plan;
             init_ok_reg    <= open_ok;
             init_wrap_reg  <= open_wrap;
-            init_diff_reg  <= open_diff;
             run_valid_reg  <= run_valid_next;
             run_ok_reg     <= run_ok_next;
-            run_reg        <= run_next;
             sent_reg       <= sent_next;
             armed_reg      <= armed_next;
             issued_reg     <= issued_next;
             prod_valid_reg <= prod_valid_next;
-            rate_reg       <= rate_next;
-            prod_reg       <= prod_next;
-            acc_reg        <= acc_next;
-            tag_reg        <= tag_next;
-            sent_valid_reg <= sent_valid_next;
+            step_due_reg   <= step_due_next;
+            step_owed_reg  <= step_owed_next;
+            phase_owed_reg <= phase_owed_next;
             req_valid_reg  <= req_valid_next;
-            req_a_reg      <= req_a_next;
-            req_b_reg      <= req_b_next;
-            req_tag_reg    <= req_tag_next;
         end
     end
 
-    // Capture the departure phase
+    // Datapath without reset
+    always @(posedge clk) begin
+        init_diff_reg <= open_diff;
+        run_reg       <= run_next;
+        rate_reg      <= rate_next;
+        rate25_reg    <= rate25_next;
+        acc_reg       <= acc_next;
+        tag_reg       <= tag_next;
+        req_a_reg     <= req_a_next;
+        req_b_reg     <= req_b_next;
+        req_tag_reg   <= req_tag_next;
+    end
+
+    // Capture the departure phase, held for a phase that a product displaced
     always @(posedge clk) begin
         if (!rst_n || port_rst) begin
             phase_valid_reg <= 1'b0;
             phase_plan_reg  <= 1'b0;
-            phase_reg       <= {`ATW_PHASE_W{1'b0}};
         end else begin
             phase_valid_reg <= phase_valid;
-            phase_plan_reg  <= head_plan;
-            phase_reg       <= phase;
+            if (phase_valid) begin
+                phase_plan_reg <= head_plan;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (phase_valid) begin
+            phase_reg <= phase;
         end
     end
 
@@ -388,20 +423,15 @@ module atw_edit_rate #(
         end
     end
 
-    // Head plan as the calculator sees it
-    wire                     head_hit = mul_rsp_valid && issued_reg[head_plan] &&
-                                        !prod_valid_reg[head_plan] &&
-                                        mul_rsp_tag == tag_reg[head_plan*TAGW +: TAGW];
-    wire [RW-1:0] head_rate = rate_reg[head_plan*RW+:RW];
+    // Head plan as the calculator sees it, with the product of this cycle in its sum
+    wire [   RW-1:0] head_rate = rate_reg[head_plan*RW+:RW];
     wire [RUN_W-1:0] head_run_full = run_reg[head_plan*RUN_W+:RUN_W];
 
     assign head_run_ok = run_valid_reg[head_plan] && run_ok_reg[head_plan] &&
                          head_run_full[RUN_W-1:AW-1] == {(RUN_W-AW+1){head_run_full[RUN_W-1]}};
     assign head_run = {{(IW - RUN_W) {head_run_full[RUN_W-1]}}, head_run_full};
     assign head_prod_ready = (armed_reg[head_plan] && head_rate == {RW{1'b0}}) ||
-                             prod_valid_reg[head_plan] || head_hit;
-    assign head_prod = head_hit ? mul_rsp_product :
-                       (head_rate == {RW{1'b0}}) ? {PW{1'b0}} : prod_reg[head_plan*PW +: PW];
-    assign head_acc = (head_rate == {RW{1'b0}}) ? {PW{1'b0}} : acc_reg[head_plan*PW+:PW];
+                             prod_valid_reg[head_plan] || hit[head_plan];
+    assign head_sum = (head_rate == {RW{1'b0}}) ? {SUM_W{1'b0}} : acc_next[head_plan*SUM_W+:SUM_W];
 
 endmodule

@@ -215,7 +215,10 @@ module atw_edit_rate_chk #(
     input logic             rst_n,
     input logic             port_rst,
     input logic [PLANS-1:0] bump,
-    input logic [PLANS-1:0] take_back,
+    input logic [PLANS-1:0] step_due_reg,
+    input logic [PLANS-1:0] step_owed_reg,
+    input logic [PLANS-1:0] phase_owed_reg,
+    input logic [PLANS-1:0] hit,
     input logic [PLANS-1:0] phase_add,
     input logic [PLANS-1:0] sent_reg,
     input logic [PLANS-1:0] issued_reg
@@ -244,11 +247,17 @@ module atw_edit_rate_chk #(
     wire  [PLANS-1:0] issue_at_sof = issue_rose & sent_rose;
     wire  [PLANS-1:0] issue_after_sof = sent_rose_last & issue_rose;
 
-    // The run and the product take one term per plan and cycle, so two that met would lose one
+    // The running sum takes one term per plan and cycle, so two that met would lose one
     for (genvar p = 0; p < PLANS; p++) begin : g_plan
-        a_take_back: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-            take_back[p] |-> sent_reg[p] && !bump[p] && !phase_add[p])
-            else $error("atw_edit_rate: step taken back outside the cycle after sof");
+        a_step_phase: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+            step_due_reg[p] |-> !phase_add[p])
+            else $error("atw_edit_rate: cycle step and phase added in the same cycle");
+        a_owed_once: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+            hit[p] |-> !step_owed_reg[p] && !phase_owed_reg[p])
+            else $error("atw_edit_rate: product displaced a term that was already owed");
+        a_phase_owed: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+            phase_owed_reg[p] |-> !step_due_reg[p] && !step_owed_reg[p] && !phase_add[p])
+            else $error("atw_edit_rate: owed phase met another term");
         a_phase_sent: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
             phase_add[p] |-> sent_reg[p] && !bump[p])
             else $error("atw_edit_rate: phase added to a plan whose sof has not left");
@@ -348,7 +357,10 @@ bind atw_edit_rate atw_edit_rate_chk #(
     .rst_n     (rst_n),
     .port_rst  (port_rst),
     .bump      (bump),
-    .take_back (take_back),
+    .step_due_reg(step_due_reg),
+    .step_owed_reg(step_owed_reg),
+    .phase_owed_reg(phase_owed_reg),
+    .hit       (hit),
     .phase_add (phase_add),
     .sent_reg  (sent_reg),
     .issued_reg(issued_reg)
