@@ -432,6 +432,12 @@ module atw_edit_rate #(
     assign head_run = {{(IW - RUN_W) {head_run_full[RUN_W-1]}}, head_run_full};
     assign head_prod_ready = (armed_reg[head_plan] && head_rate == {RW{1'b0}}) ||
                              prod_valid_reg[head_plan] || hit[head_plan];
-    assign head_sum = (head_rate == {RW{1'b0}}) ? {SUM_W{1'b0}} : acc_next[head_plan*SUM_W+:SUM_W];
+
+    // The head has no step, phase or issue left while the calculator reads its sum, so a sum of
+    // its own adds the product of this cycle. This keeps the answer out of the plan adders.
+    wire [SUM_W-1:0] head_new = hit[head_plan] ? mul_rsp_product[PW-1:LOW_W] : {SUM_W{1'b0}};
+
+    assign head_sum = (head_rate == {RW{1'b0}}) ? {SUM_W{1'b0}} :
+                      acc_reg[head_plan*SUM_W+:SUM_W] + head_new;
 
 endmodule
