@@ -224,7 +224,8 @@ module atw_edit #(
     wire                              head_run_ok;
     wire    [                 IW-1:0] head_run;
     wire                              head_prod_ready;
-    wire    [   `ATW_EDIT_PROD_W-1:0] head_sum;
+    wire    [   `ATW_EDIT_PROD_W-1:0] head_prod;
+    wire    [   `ATW_EDIT_PROD_W-1:0] head_acc;
     wire                              phase_done;
     wire    [       `ATW_PHASE_W-1:0] phase_used;
     wire                              new_valid_reg;
@@ -590,7 +591,8 @@ module atw_edit #(
         .head_run_ok    (head_run_ok),
         .head_run       (head_run),
         .head_prod_ready(head_prod_ready),
-        .head_sum       (head_sum),
+        .head_prod      (head_prod),
+        .head_acc       (head_acc),
         .mul_req_valid  (mul_req_valid),
         .mul_req_ready  (mul_req_ready),
         .mul_req_a      (mul_req_a),
@@ -628,7 +630,8 @@ module atw_edit #(
         .head_run_ok    (head_run_ok),
         .head_run       (head_run),
         .head_prod_ready(head_prod_ready),
-        .head_sum       (head_sum),
+        .head_prod      (head_prod),
+        .head_acc       (head_acc),
         .phase_done     (phase_done),
         .phase_used     (phase_used),
         .edit_bad       (edit_bad),

@@ -23,7 +23,8 @@ module atw_edit_calc (
     input wire                        head_run_ok,
     input wire [      `ATW_IVL_W-1:0] head_run,
     input wire                        head_prod_ready,
-    input wire [`ATW_EDIT_PROD_W-1:0] head_sum,
+    input wire [`ATW_EDIT_PROD_W-1:0] head_prod,
+    input wire [`ATW_EDIT_PROD_W-1:0] head_acc,
 
     output wire                    phase_done,
     output wire [`ATW_PHASE_W-1:0] phase_used,
@@ -82,6 +83,7 @@ module atw_edit_calc (
     reg                      phase_now;
     reg                      window_end;
     reg [  `ATW_PHASE_W-1:0] used_phase;
+    reg [            PW-1:0] total;
     reg [            IW-1:0] scaled;
     reg [            IW-1:0] base_left;
     reg [            IW-1:0] base_right;
@@ -173,7 +175,8 @@ module atw_edit_calc (
         end
 
         // New correctionField, rounded down to 2^-16 ns
-        scaled  = {{(IW - (PW - SHIFT)) {head_sum[PW-1]}}, head_sum[PW-1:SHIFT]};
+        total   = head_prod + head_acc;
+        scaled  = {{(IW - (PW - SHIFT)) {total[PW-1]}}, total[PW-1:SHIFT]};
         new_add = origin_now ? {{(IW - `ATW_TS_FRAC_W) {1'b0}}, org_frac_reg} : scaled;
         if (!new_valid_reg && base_valid_reg) begin
             if (origin_now) begin

@@ -35,7 +35,8 @@ module atw_edit_rate #(
     output wire                        head_run_ok,
     output wire [      `ATW_IVL_W-1:0] head_run,
     output wire                        head_prod_ready,
-    output wire [`ATW_EDIT_PROD_W-1:0] head_sum,
+    output wire [`ATW_EDIT_PROD_W-1:0] head_prod,
+    output wire [`ATW_EDIT_PROD_W-1:0] head_acc,
 
     output wire                        mul_req_valid,
     input  wire                        mul_req_ready,
@@ -433,11 +434,11 @@ module atw_edit_rate #(
     assign head_prod_ready = (armed_reg[head_plan] && head_rate == {RW{1'b0}}) ||
                              prod_valid_reg[head_plan] || hit[head_plan];
 
-    // The head has no step, phase or issue left while the calculator reads its sum, so a sum of
-    // its own adds the product of this cycle. This keeps the answer out of the plan adders.
-    wire [SUM_W-1:0] head_new = hit[head_plan] ? mul_rsp_product[PW-1:LOW_W] : {SUM_W{1'b0}};
-
-    assign head_sum = (head_rate == {RW{1'b0}}) ? {SUM_W{1'b0}} :
-                      acc_reg[head_plan*SUM_W+:SUM_W] + head_new;
+    // The head has no step, phase or issue left while the calculator reads its sum, so the
+    // calculator adds the product of this cycle itself. This keeps the answer out of the plan
+    // adders and puts the whole sum in one module for synthesis.
+    assign head_prod = (hit[head_plan] && head_rate != {RW{1'b0}}) ?
+                       mul_rsp_product[PW-1:LOW_W] : {SUM_W{1'b0}};
+    assign head_acc = (head_rate == {RW{1'b0}}) ? {SUM_W{1'b0}} : acc_reg[head_plan*SUM_W+:SUM_W];
 
 endmodule
