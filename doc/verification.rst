@@ -1449,6 +1449,13 @@ and that request was issued at least 30 cycles earlier, far beyond the
 ``NUM_MUL`` - 1 wait. The hits of ``c_issue_after_sof`` at 8 ports come from
 untagged IPv4 Syncs.
 
+The running sum of the rate unit owes a step or the phase for one cycle when
+the multiplier answer arrives in the same cycle. The owed step is reached by
+``edit`` (mutant row 710 is killed), but the owed phase is not: it needs the
+answer of a tagged layer-2 transit Sync exactly four cycles after its ``sof``
+beat was accepted, and mutant row 711, which drops the owed phase, survives
+``edit``.
+
 Responder timestamp test
 ------------------------
 
