@@ -1419,9 +1419,11 @@ sums, with the clocks of the ingress ``sof`` cycle, and fails when no ingress
 before, so an egress sum delayed by an ingress sum would show as a wrong
 originTimestamp or correctionField.
 
-The rate unit asks the multiplier once per frame and takes one 12.5 ns step
-back in the cycle after the ``sof`` beat is accepted, except when the request
-is issued in that same cycle. The checker ``atw_edit_rate_chk``
+The rate unit asks the multiplier once per frame and adds the step of each
+cycle in which the run grew one cycle later. The run does not grow in the
+cycle in which the ``sof`` beat is accepted, and a request carries the growth
+of its own cycle in its operand, so neither adds a step. The checker
+``atw_edit_rate_chk``
 (dv/checkers/atw_edit_chk.sv) holds one cover point per plan for each
 alignment, and the testbench prints the hit counts and the nearest request on
 each side of its ``sof`` at the end of every run:
@@ -1461,6 +1463,13 @@ a request still waiting in the rate unit's own register can delay an issue,
 and that request was issued at least 30 cycles earlier, far beyond the
 ``NUM_MUL`` - 1 wait. The hits of ``c_issue_after_sof`` at 8 ports come from
 untagged IPv4 Syncs.
+
+The running sum of the rate unit owes a step or the phase for one cycle when
+the multiplier answer arrives in the same cycle. The owed step is reached by
+``edit`` (mutant row 710 is killed), but the owed phase is not: it needs the
+answer of a tagged layer-2 transit Sync exactly four cycles after its ``sof``
+beat was accepted, and mutant row 711, which drops the owed phase, survives
+``edit``.
 
 Responder timestamp test
 ------------------------
