@@ -1744,6 +1744,20 @@ port 1 passive. That move is a change of grandmaster as well, so a pulse 200
 cycles later is inside its excuse and must leave the roles and ``NBR_STATUS``
 as they are.
 
+The last case brings the new grandmaster in on the last port (port 3 of 4),
+so its vector wins the sweep against a running best from port 0 with another
+grandmasterIdentity. After a domain reset, the grandmaster with priority1 100
+is heard on port 0 and one with priority1 50 on port 3, and both keep sending.
+The roles must match the model with port 3 as slave, and ``GM_ID_LO`` and
+``GM_ID_HI`` must read the identity of the grandmaster on port 3. The first
+pulse of ``servo_unusable`` after the change must leave the roles as they are
+with no port demoted. Both grandmasters are then heard twice more, 200 cycles
+apart, and a second pulse must demote port 3 (``NBR_STATUS`` 0x0008_0000). The
+expected roles for a demoted port come from ``atw_bmca_auto`` run without the
+vector of that port, with the port passive when its vector is lower than the
+one this instance would send there. Here port 0 is slave and port 3 passive.
+Both vectors then time out, and ``NBR_STATUS`` must read 0.
+
 Results
 ~~~~~~~
 
@@ -1937,6 +1951,8 @@ old or new text rewritten.
 - Row 19 was waived from the change that added the waiver column until
   ``gate_large`` killed it. Rows 1, 21, 26 and 32 were marked equivalent in
   the same change, on written arguments only.
+- Row 755 was waived from the change that added it until the ``bmca`` unit
+  test brought a new grandmaster in on the last port.
 
 Rows 8, 12, 22 and 28 came back as rows 123 to 126 with their original
 faults. Rows 12 and 22 keep their own text, at the place it has now. Rows 8
@@ -2221,10 +2237,14 @@ domain (753) and the Announce interval of domain 0 read for every domain
 Row 755 takes the grandmaster change of a closing sweep from the running best
 when the vector of the last port wins. The close compares both candidates
 with the own identity and the recorded grandmaster in parallel, and this row
-selects the wrong one. With row 755 added, the same run killed the sixteen
-rows again and row 755 survived, because the ``bmca`` unit test brings every
-new grandmaster in on port 1 of 4 and never on the last port. The row is
-waived until the unit test has that case.
+selects the wrong one. With the fault, the sweep in which port 3 first wins
+notes no change, and every later sweep notes one, because the running best of
+ports 0 to 2 still holds the old grandmaster. The excuse is then armed again
+after each PTSF-unusable. The last case of the ``bmca`` unit test brings the
+new grandmaster in on port 3, and its second pulse of ``servo_unusable`` must
+demote that port. ``make mutants ROWS="755"`` killed row 755 at that check,
+and the run of the sixteen rows above, repeated with the new case, killed all
+sixteen again.
 
 Gate-level simulation
 ---------------------

@@ -433,9 +433,24 @@ module tb_bmca;
         return v;
     endfunction
 
+    // Roles with one port demoted, which the slave search skips while another vector is stored
+    function automatic atw_bmca_result_t demoted_roles(input atw_bmca_node_t node, input int demoted);
+        atw_bmca_node_t others = node;
+        atw_bmca_result_t expected;
+        bit any_other = 1'b0;
+        others.stored_valid[demoted] = 0;
+        for (int p = 0; p < NP; p++) any_other |= others.enabled[p] && others.stored_valid[p];
+        if (!any_other) return atw_bmca_auto(node);
+        expected = atw_bmca_auto(others);
+        if (node.enabled[demoted] && node.stored_valid[demoted] &&
+            atw_bmca_key(node.stored[demoted]) < atw_bmca_key(atw_bmca_sent(node, expected, demoted)))
+            expected.role[demoted] = ATW_BMCA_PASSIVE;
+        return expected;
+    endfunction
+
     // Wait up to two sweeps for the roles of domain 0 to match the model, then check the registers
-    task automatic expect_model_roles(input string what, input atw_bmca_node_t node);
-        atw_bmca_result_t expected = atw_bmca_auto(node);
+    task automatic expect_model_roles(input string what, input atw_bmca_node_t node, input int demoted = -1);
+        atw_bmca_result_t expected = (demoted < 0) ? atw_bmca_auto(node) : demoted_roles(node, demoted);
         logic [31:0] word = atw_bmca_role_word(expected, NP);
         int waited = 0;
         while (role[0 +: 2*NP] !== word[2*NP-1:0] && waited < 2 * ND * NP) begin
@@ -894,6 +909,77 @@ module tb_bmca;
             node.stored_valid[0] = 0;
             node.stored_valid[1] = 0;
             expect_model_roles("both timed out after the excuse checks", node);
+        end
+
+        // A better grandmaster on the last port wins the sweep against the running best of the others
+        $display("tb_bmca: better grandmaster on the last port");
+        begin
+            localparam int LAST = NP - 1;
+            localparam [63:0] FIRST_ID = 64'h001B_19FF_FE00_00A0;
+            localparam [63:0] LAST_ID = 64'h001B_19FF_FE00_00E0;
+            automatic atw_bmca_node_t node = atw_bmca_node_default(OWN_ID, NP);
+            for (int p = 0; p < NP; p++) node.enabled[p] = 1;
+
+            // Start from an empty domain
+            @(negedge clk);
+            dom_rst[0] = 1'b1;
+            dom_epoch[0 +: EW] = dom_epoch[0 +: EW] + 1'b1;
+            repeat (3) @(negedge clk);
+            dom_rst[0] = 1'b0;
+            reg_write_word(0, R_ANN_TIMEOUT, 32'd1_000_000);
+            expect_model_roles("last port, no grandmaster heard", node);
+
+            // Settle on the first grandmaster on port 0
+            send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+            node.stored_valid[0] = 1;
+            node.stored[0] = gm_vector(0, 8'd100, FIRST_ID);
+            expect_model_roles("last port, first grandmaster", node);
+            send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+            expect_reg("GM_ID_LO before the last port", 0, R_GM_ID_LO, FIRST_ID[31:0]);
+
+            // The grandmaster on the last port has priority1 50, the first keeps sending
+            node.stored_valid[LAST] = 1;
+            node.stored[LAST] = gm_vector(LAST, 8'd50, LAST_ID);
+            for (int k = 0; k < 3; k++) begin
+                send_desc(LAST, gm_announce(LAST, 0, 8'd50, LAST_ID, 3));
+                expect_model_roles($sformatf("last port grandmaster, Announce %0d", k), node);
+                send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+                expect_model_roles($sformatf("first grandmaster heard again, Announce %0d", k), node);
+            end
+            expect_reg("GM_ID_LO of the last port grandmaster", 0, R_GM_ID_LO, LAST_ID[31:0]);
+            expect_reg("GM_ID_HI of the last port grandmaster", 0, R_GM_ID_HI, LAST_ID[63:32]);
+
+            // The first PTSF-unusable after the change is excused
+            @(negedge clk);
+            servo_unusable[0] = 1'b1;
+            repeat (5) @(negedge clk);
+            servo_unusable[0] = 1'b0;
+            repeat (2 * ND * NP + NP) @(negedge clk);
+            expect_model_roles("PTSF-unusable after the change to the last port", node);
+            expect_reg("NBR_STATUS after the change to the last port", 0, R_NBR_STATUS, 32'h0000_0000);
+
+            // Later sweeps keep the same grandmaster, so a second PTSF-unusable demotes the last port
+            for (int k = 0; k < 2; k++) begin
+                send_desc(0, gm_announce(0, 0, 8'd100, FIRST_ID, 1));
+                send_desc(LAST, gm_announce(LAST, 0, 8'd50, LAST_ID, 3));
+                repeat (200) @(negedge clk);
+            end
+            expect_model_roles("last port grandmaster before the second PTSF-unusable", node);
+            @(negedge clk);
+            servo_unusable[0] = 1'b1;
+            repeat (5) @(negedge clk);
+            servo_unusable[0] = 1'b0;
+            repeat (2 * ND * NP + NP) @(negedge clk);
+            expect_model_roles("second PTSF-unusable on the last port", node, LAST);
+            expect_reg("NBR_STATUS on the second PTSF-unusable", 0, R_NBR_STATUS, 32'(1) << (16 + LAST));
+
+            // Both vectors time out
+            reg_write_word(0, R_ANN_TIMEOUT, 32'd2000);
+            repeat (2200) @(negedge clk);
+            node.stored_valid[0] = 0;
+            node.stored_valid[LAST] = 0;
+            expect_model_roles("last port and first timed out", node);
+            expect_reg("NBR_STATUS after the timeout", 0, R_NBR_STATUS, 32'h0000_0000);
         end
 
         // External configuration keeps one slave port per domain
