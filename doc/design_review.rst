@@ -201,11 +201,15 @@ without a test says so.
      - Registered block boundaries belong to the layout work, with a skid
        buffer or credits on every crossing handshake and an editor line deep
        enough for the added multiplier latency.
-     - not met: the multiplier handshake of ``atw_arith`` and ``atw_servo``
-       fits the request and grant budgets of doc/layout.rst, but the same-cycle
-       paths that scripts/pnr_paths.py lists through ``atw_pdelay``,
-       ``atw_sync``, ``atw_bmca``, ``atw_trace`` and ``atw_port`` have no skid
-       buffer or credits yet (see the known issues)
+     - met: the multiplier and divider handshakes of ``atw_arith`` fit the
+       request and grant budgets of doc/layout.rst and are the only
+       input-to-output paths that scripts/pnr_paths.py lists at the default
+       size. The engine front end pops records through a two-entry landing
+       buffer, the descriptor store, TX body memory, TX request lines and
+       pathTrace store choose their grant a cycle ahead, and every unit takes
+       the port reset and epochs through a register (doc/layout.rst, Paths
+       through a unit). ``trace_large``, ``relay``, ``pdelay`` and the formal
+       proofs of the front end, descriptor store and TX body memory cover them
    * - DR-23
      - With the four named stores at no cost, about 78,500 flip-flops remain,
        so a budget of 74,000 cannot be met, and at the default depth the

@@ -295,8 +295,8 @@ egress                          Follow_Up and Pdelay_Resp_Follow_Up (round
                                 robin between the two), Pdelay_Req,
                                 Announce, Signaling.
 Two engines write bodies to one The pdelay engine, then the sync engine,
-port's TX body memory           then the BMCA. The loser keeps its word and
-                                offers it again in the next cycle.
+port's TX body memory           then the BMCA, chosen a cycle ahead. The
+                                loser keeps its word and offers it again.
 Clients of the multiplier       Round robin, one issue per cycle; a client
                                 waits at most NUM_MUL - 1 cycles.
 Clients of the divider          Round robin, one divide at a time; a client
@@ -364,12 +364,12 @@ only during a port reset.
 ============== ================================================================
 Event          Effect on the slot
 ============== ================================================================
-alloc_req      In the same cycle ``alloc_grant`` is high with a free slot in
-               ``alloc_slot``, chosen round robin after the last one granted.
-               With no free slot ``alloc_grant`` stays low and you must drop
-               the trace. Each cycle with ``alloc_req`` high is one request.
-               The answer is combinational, so ``alloc_req`` must come from
-               a register.
+alloc_req      The store picks a free slot round robin after the last one
+               granted, from the slot states of the request cycle, and in
+               the next cycle ``alloc_grant`` is high with that slot in
+               ``alloc_slot``. With no free slot ``alloc_grant`` stays low in
+               that cycle and you must drop the trace. Each cycle with
+               ``alloc_req`` high is one request.
 done, keep=1   The slot passes from the parser to the queued descriptor.
 done, keep=0   The slot is freed.
 bm, commit=1   The slot becomes the committed trace of domain ``bm_dom`` and
@@ -402,6 +402,14 @@ port reset p   Every slot of store *p* that is not held by a builder or named
 The parser writes at most one entry every 4 cycles per port. Writes go through
 a two-entry buffer and always win the RAM, so a write is never lost and a read
 waits at most one cycle behind it.
+
+``rd_ready`` comes from a register. In every cycle a store chooses the builder
+it serves in the next cycle from the reads waiting now: its owner if the owner
+is reading it, otherwise the next waiting builder round robin. It chooses none
+for a cycle in which a buffered write takes the RAM. ``rd_ready`` of that
+builder is high in the next cycle whether or not it still reads, so a first
+read is accepted one cycle after ``rd_valid`` rises at the earliest, and an
+owner that keeps ``rd_valid`` high reads one entry per cycle.
 
 One Announce at a time streams a given store. The first builder whose read is
 accepted (round robin among the waiting builders) owns the store until it
@@ -596,7 +604,11 @@ the sourcePortIdentity of its Pdelay_Resp.
 
 The port and domain resets are registered. ``port_rst[p]`` follows
 ``PORT_RESET[p]`` or a low ``port_link_up[p]`` one cycle later and is high
-during core reset. ``dom_rst[d]`` follows ``DOM_RESET[d]`` or a clear
+during core reset. Every unit that uses a port reset (``atw_port``, the three
+engines and the pathTrace store) takes ``port_rst`` and the port epochs through
+a register of its own, so a port reset takes effect in those units two cycles
+after ``PORT_RESET[p]`` is set and ends two cycles after it is cleared, in
+all of them in the same cycle. ``dom_rst[d]`` follows ``DOM_RESET[d]`` or a clear
 ``DOM_CFG(d).ENABLE`` one cycle later. An epoch advances in the cycle in which
 its reset rises. ``IRQ_STATUS`` bits are sticky: an event sets its bit in the
 cycle after the event, and if you clear a bit in the same cycle as a new event
@@ -994,7 +1006,8 @@ Port                Dir    Width              Description
                                               read (valid, data, last, drop)
 ``s_rec_valid``     in     NUM_PORTS          Record waiting, per port
 ``s_rec_data``      in     NUM_PORTS x REC_W  Record of each port
-``s_rec_ready``     out    NUM_PORTS          Pop, at most one port per cycle
+``s_rec_ready``     out    NUM_PORTS          Pop, at most one port per cycle,
+                                              from a register
 ``work_req``        in     NUM_WORK           Work source *k* has work, level
 ``m_item_valid``    out    1                  An item is in the register
 ``m_item_ready``    in     1                  The engine takes the item
@@ -1006,11 +1019,24 @@ Port                Dir    Width              Description
 =================== ====== ================== ===========================================
 
 The register is loaded in every cycle in which it is empty or the engine takes
-it, so an engine that is ready in every cycle takes one item per cycle. A
-record is popped in the cycle it is loaded. When the descriptor class is
-granted, the front end requests the head descriptor of the chosen port from the
-cycle after, writes each word into the register as it arrives and shows the
-item in the cycle after the last word. It loads nothing else during the read. A
+it, so an engine that is ready in every cycle takes one item per cycle.
+
+Records pass through a two-entry landing buffer, so that ``s_rec_ready`` comes
+from a register. In every cycle in which the buffer keeps room for one more
+record whatever the engine takes, the front end chooses one port with a
+waiting record, round robin, and raises ``s_rec_ready`` of that port alone in
+the next cycle. ``s_rec_ready`` high without ``s_rec_valid`` pops nothing. The
+port popped in a cycle is not chosen for the next one, because its
+``s_rec_valid`` still shows the popped record, so one port is popped at most
+every second cycle while the other ports fill the cycles between. The record
+class is requested while the buffer holds a record or a record is being
+popped, and a record popped into an empty buffer is loaded in its pop cycle
+when the record class is granted. The choice of the port adds one cycle
+between a record's arrival and its load.
+
+When the descriptor class is granted, the front end requests the head
+descriptor of the chosen port from the cycle after, writes each word into the
+register as it arrives and shows the item in the cycle after the last word. It loads nothing else during the read. A
 descriptor with ``desc_word_drop`` is discarded and leaves the register empty.
 A descriptor therefore takes *F* = 2 + *N* + *W* cycles before the engine sees
 it, with *N* and *W* of the engine's class from the descriptor store. A work item carries
@@ -1030,8 +1056,9 @@ taking one item to taking the next, one turn of every class takes at most
   set after it is taken, such as a work source with more due entries, is
   taken again within *R* cycles of that take, so a request that stays set
   through a flood can last far longer than *R*,
-- a waiting record or descriptor of one port is taken within NUM_PORTS x *R*
-  cycles.
+- a waiting descriptor of one port is taken within NUM_PORTS x *R* cycles,
+- a waiting record of one port is popped within NUM_PORTS x *R* + 1 cycles,
+  and a popped record is loaded within 2 x *R* cycles of its pop.
 
 Each engine states its own *J* and *F*.
 
@@ -1090,8 +1117,9 @@ followed by a 3-cycle write-back and a 4-word load, so *J* = 3 x *w* + 24 + 3 +
 *F* = 2 + 10 + 12 = 24 cycles, and one turn of the five classes
 *R* = 5 x *J* + 24 cycles (274 with 4 ports, 334 with 8). A work source is
 served within *R* cycles of its request and, while its request stays set,
-within *R* cycles of its previous service. A record or descriptor of one port
-is taken within NUM_PORTS x *R* cycles (1,096 with 4 ports). Inside the Sync
+within *R* cycles of its previous service. A descriptor of one port is taken
+within NUM_PORTS x *R* cycles (1,096 with 4 ports), and a record of one port
+is popped within NUM_PORTS x *R* + 1 cycles (1,097 with 4 ports). Inside the Sync
 generation and Follow_Up relay sources the entries of all domains and ports
 are served round robin, so a due entry is served within
 NUM_DOMAINS x NUM_PORTS services of its source. Timers are served lowest domain
@@ -1232,8 +1260,10 @@ No sample is made when ``SAMPLE_ENABLE`` is clear, when that step epoch is no
 longer the domain's, when the preciseOriginTimestamp nanoseconds are 10^9 or
 more, when the sum of corrections and link delay is 2^29 ns or more in
 magnitude, or when the previous sample has not been taken yet. A waiting sample
-is withdrawn (``smp_valid`` falls without ``smp_ready``) in the cycle in which
-its step epoch or domain epoch goes stale.
+is withdrawn (``smp_valid`` falls without ``smp_ready``) in the cycle after the
+one in which its step epoch or domain epoch goes stale, because ``smp_valid``
+comes from a register. A sample taken in that one cycle is stale, and the
+servo drops it and counts it in ``STALE_DROP``.
 
 A pair also publishes the upstream context of the domain: *r* (also on
 ``dom_rate_ratio`` and in ``RATE_RATIO``), the preciseOriginTimestamp, the sum
@@ -1515,12 +1545,13 @@ domain reset clears what it would update.
 
 The BMCA reads one Announce or Signaling descriptor at a time, with the ports
 in round robin, into its own register and evaluates it in the cycle after the
-last word. It requests the next descriptor in the cycle of that last word, so
-reads follow each other every 6 + *W* cycles (*W* at most 17). A descriptor
-at the head of a port's announce class is granted within NUM_PORTS x 23
-cycles (92 with 4 ports, 184 with 8). A port whose frames are all Announce or
-Signaling sees no wait (*W* = 0), so the BMCA serves every port within
-NUM_PORTS x 6 cycles (24 with 4 ports, 48 with 8). That is below the 63 cycles
+last word. It requests the next descriptor in the cycle of that last word, and
+the grant comes one cycle after the request at the earliest, so reads follow
+each other every 7 + *W* cycles (*W* at most 17). A descriptor at the head of
+a port's announce class is granted within NUM_PORTS x 24 cycles (96 with 4
+ports, 192 with 8). A port whose frames are all Announce or Signaling sees no
+other wait (*W* = 0), so the BMCA serves every port within NUM_PORTS x 7
+cycles (28 with 4 ports, 56 with 8). That is below the 63 cycles
 between the shortest Signaling frames at 1 Gb/s, so an Announce and Signaling
 flood at line rate on every port drops nothing. At one beat per cycle the
 shortest Signaling frames are 39 cycles apart, which 4 ports still meet and 8
@@ -1665,13 +1696,14 @@ with one work source, the port timers (request, response timeout and pause),
 so its classes are record, descriptor and timer. The engine takes one item in
 every cycle (*J* = 1), and inside the timer class it serves the ports with a
 due timer round robin. A descriptor read takes *F* = 2 + 7 + 15 = 24 cycles,
-so one turn of the three classes takes *R* = 27 cycles. Every record,
-descriptor and timer event of a port is therefore taken within NUM_PORTS x 27
-cycles (108 with four ports). A port whose frames are all Pdelay messages sees
-no read wait, and the turn is then 12 cycles. At 1 Gb/s Pdelay frames of one
-port are at least 54 cycles apart, so a Pdelay flood at line rate on every port
-of a 4-port build (48 cycles per round) drops nothing. An 8-port build needs 96
-cycles per round and can drop under such a flood, counted in
+so one turn of the three classes takes *R* = 27 cycles. Every descriptor and
+timer event of a port is therefore taken within NUM_PORTS x 27 cycles (108
+with four ports), and every record popped within NUM_PORTS x 27 + 1 cycles. A
+port whose frames are all Pdelay messages waits only for the grant, one cycle
+after its request, and the turn is then 13 cycles. At 1 Gb/s Pdelay frames of
+one port are at least 54 cycles apart, so a Pdelay flood at line rate on every
+port of a 4-port build (52 cycles per round) drops nothing. An 8-port build
+needs 104 cycles per round and can drop under such a flood, counted in
 RX_DROP_PDELAY. A
 completed exchange is handed to a calculator, which takes one exchange at a
 time, lowest port first. It reads the exchange and the port's state from the
@@ -2349,11 +2381,15 @@ The rules are:
 - An engine raises ``desc_req`` from a register and holds it until
   ``desc_grant``. It withdraws the request when ``desc_valid`` falls first,
   which only a port reset can cause.
-- The grant is combinational. It goes to one requesting class at a time, round
-  robin, while no read is in progress and the port is not in reset.
+- The grant comes from a register. In every cycle the store chooses, round
+  robin, one class that requests now and is not granted now, for the next
+  cycle in which no read is in progress. The grant is raised in that cycle
+  unless the class has emptied or the port is in reset, so a grant comes one
+  cycle after the request at the earliest. It goes to one class at a time.
 - Words 0 to *N* - 1 follow in the *N* cycles after the grant, one per cycle,
   with *N* = 7 (pdelay), 10 (sync) or 5 (announce). The next grant can come in
-  the cycle of the last word, so reads run back to back.
+  the cycle of the last word for a request that waits, so reads run back to
+  back.
 - The slot returns to the free list after its last word is read, so a write
   never lands in a slot under read.
 - When the port epoch changes or port reset is asserted between the grant and
@@ -2365,7 +2401,8 @@ The rules are:
 
 An engine's request waits at most for the read in progress and one read of the
 third class, which is *W* cycles: 15 for the peer delay engine, 12 for the sync
-engine and 17 for the BMCA.
+engine and 17 for the BMCA. A request that finds the read port idle waits one
+cycle.
 
 When a layer-2 Announce's messageType arrives outside port reset, the parser
 asks the port's pathTrace store for a slot. It takes ``alloc_grant`` in the
@@ -2598,21 +2635,25 @@ Signaling, and each waits as it waits for a busy line. The pdelay engine's
 writer takes the responses in port order after they are posted, from the
 fields that the engine holds for them unchanged until they are taken.
 
-When words for one port meet in a cycle, the pdelay engine wins over the sync
-engine and both win over the BMCA. The loser sees its ready low, keeps the
-word and offers it again in the next cycle. Each line of a port holds at most
+The port offers each cycle of its body memory to one engine from a register.
+It chooses the engine for the next cycle from the words waiting now, so a
+body's first word is written one cycle after it is offered and the next words
+of the same body one per cycle. When words for one port meet in a cycle, the
+pdelay engine wins over the sync engine and both win over the BMCA. The loser
+sees its ready low, keeps the word and offers it again in the next cycle. Each line of a port holds at most
 one body, so between two requests that the builder takes, the winners can
 write at most 22 words to the port ahead of a loser (Pdelay_Resp and
 Pdelay_Resp_Follow_Up 4 words each, Sync and Follow_Up 7 each). A word for a
 port in reset is taken and dropped, and the writer drops the rest of that
 body. The word write is a valid and ready handshake from the engines to
-the port. A register stage on it at a block boundary needs a skid buffer, and
-each stage delays only the cycle in which the request can be taken, never the
-builder's reads or the editor.
+the port, with the ready from a register.
 
 The builder takes one TX request at a time, in a cycle in which it is idle and
 the port is not in reset, and raises ``txq_ready`` of the winning line for that
-cycle. A request with ``HAS_BODY`` set can be taken or dropped from the cycle
+cycle. The port chooses the winning line and the requests to drop one cycle
+ahead, from the requests posted in the cycle before that are not popped in it,
+so ``txq_ready`` comes from registers and a request is taken or dropped one
+cycle after it is first seen at the earliest. A request with ``HAS_BODY`` set can be taken or dropped from the cycle
 after its last body word is written. The lines win in the order Pdelay_Resp,
 Sync, then Follow_Up and Pdelay_Resp_Follow_Up (these two alternate when both
 wait), Pdelay_Req, Announce, Signaling. Two requests are taken and dropped at
@@ -2623,16 +2664,16 @@ once, whatever the builder is doing:
   *N* cycles after the last Pdelay_Resp request that was built (RESP_DROP).
 
 On an idle port (no frame in the builder or the editor, and no MAC TX frame in
-progress or waiting) a request without a body is taken in the cycle in which
-``txq_valid`` rises. A request posted with a body in cycle *T* rises
-``txq_valid`` in *T* + 1 and, when no other word for the port wins, is taken in
-*T* + 1 + *n* for a body of *n* words, or one cycle later for a pdelay
+progress or waiting) a request without a body is taken in the cycle after the
+one in which ``txq_valid`` rises. A request posted with a body in cycle *T*
+rises ``txq_valid`` in *T* + 1 and, when no other word for the port wins, is
+taken in *T* + 3 + *n* for a body of *n* words, or one cycle later for a pdelay
 response. The ``sof`` beat enters the editor in the first cycle with
 ``m_phy_tx_ready`` high from 3 cycles after the request is taken, and it is
 accepted on PHY TX in the depth-th cycle with ``m_phy_tx_ready`` high after
 that. With ready held high this is 3 + depth cycles (21 up to 4 ports). The
-body write adds its *n* cycles ahead of that, which a one-step edit counts as
-residence like any other wait. An Announce with a pathTrace TLV starts later,
+body write adds its *n* + 2 cycles ahead of that, which a one-step edit counts
+as residence like any other wait. An Announce with a pathTrace TLV starts later,
 once its first entries are buffered as described below. A request that finds
 the port busy also waits for the frame in progress and for the lines that win
 over it. The two-step record of a frame is committed to the record store when

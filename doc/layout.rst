@@ -116,44 +116,55 @@ stopping at flops and SRAM macros::
 
     scripts/pnr_paths.py atw_arith -G NUM_MUL=7 -G NUM_DIV=2
 
-It found the paths below in every unit at the default size.
+At the default size it finds these paths:
 
 ============== ================================================ ===================================
 Unit           Inputs                                           Outputs reached
 ============== ================================================ ===================================
-``atw_arith``  ``mul_req_valid``, ``rst_n``                     ``mul_req_ready``
-``atw_arith``  ``div_req_valid``, ``rst_n``                     ``div_req_ready``
-``atw_pdelay`` ``rec_valid``, ``desc_valid``                    ``rec_ready``
-``atw_pdelay`` ``port_rst``                                     ``body_valid``, ``rec_ready``
-``atw_sync``   ``rec_valid``, ``desc_valid``, ``is_gm``         ``rec_ready``
-``atw_sync``   ``dom_epoch``, ``dom_step_epoch``, ``dom_rst``   ``smp_valid``
-``atw_sync``   ``port_rst``                                     ``body_valid``
-``atw_bmca``   ``port_rst``                                     ``body_valid``
-``atw_trace``  ``alloc_req``, ``hold_valid``, ``hold_port``     ``alloc_grant``, ``alloc_slot``
-``atw_trace``  ``rd_valid``, ``rd_port``                        ``rd_ready``
-``atw_trace``  ``port_rst``                                     ``alloc_grant``, ``alloc_slot``,
-                                                                ``rd_ready``
-``atw_port``   ``body_valid``                                   ``body_ready``
-``atw_port``   ``txq_valid``, ``txq_data``                      ``txq_ready``
-``atw_port``   ``desc_req``                                     ``desc_grant``
-``atw_port``   ``port_epoch``                                   ``desc_word_drop``, ``txq_ready``
-``atw_port``   ``port_rst``                                     ``body_ready``, ``desc_grant``,
-                                                                ``desc_word_drop``,
-                                                                ``s_mac_tx_ready``,
-                                                                ``tr_rd_valid``, ``txq_ready``
+``atw_arith``  ``div_req_valid``                                ``div_req_ready``
+``atw_arith``  ``mul_req_valid``                                ``mul_req_ready``
+``atw_arith``  ``rst_n``                                        ``div_req_ready``, ``mul_req_ready``
 ============== ================================================ ===================================
 
-``atw_mon``, ``atw_servo``, ``atw_clk``, ``atw_regs`` and ``atw_io`` have no
-such path. Of the others only the multiplier and divider grants of
-``atw_arith`` are in a handshake class. The reset input of ``atw_arith`` reaches
-both grants through the reset buffer tree and one gate, and a data input leaves
-3.125 ns before a grant output for it. Every other path in the table misses its
-budget by construction and must be removed in its unit before the units are
-assembled.
-Two of them run through three units in one cycle: a port reset (from
-``atw_regs``) reaches ``body_valid`` of an engine, which ``atw_port`` turns
-into ``body_ready`` for the same engine, and it reaches ``tr_rd_valid`` of
-``atw_port``, which ``atw_trace`` turns into ``rd_ready``.
+The other ten units, ``atw_pdelay``, ``atw_sync``, ``atw_bmca``,
+``atw_trace``, ``atw_port``, ``atw_mon``, ``atw_servo``, ``atw_clk``,
+``atw_regs`` and ``atw_io``, have no such path. The paths of ``atw_arith`` are
+in the handshake classes. The reset input reaches both grants through the
+reset buffer tree and one gate, and a data input leaves 3.125 ns before a
+grant output for it.
+
+The other handshakes and resets that cross a unit boundary are cut as below.
+Each cut adds one cycle, which the interface specification states where it
+describes the crossing.
+
+======================== ================================== =====================================
+Unit                     Crossing                           Cut
+======================== ================================== =====================================
+``atw_pdelay``,          record pop (``rec_valid`` to       ``atw_eng_front`` offers the pop to
+``atw_sync``             ``rec_ready``)                     one port from a register, one cycle
+                                                            ahead, into a two-entry landing
+                                                            buffer
+``atw_sync``             offset sample (``dom_epoch``,      ``smp_valid`` is the sample
+                         ``dom_step_epoch``, ``dom_rst`` to register. A sample that goes stale
+                         ``smp_valid``)                     in the cycle it is taken is dropped
+                                                            by the servo.
+``atw_pdelay``,          port reset and port epochs         Taken through a register at the
+``atw_sync``,                                               unit's input, the same in every unit
+``atw_bmca``,                                               that uses them
+``atw_trace``,
+``atw_port``
+``atw_trace``            slot allocation (``alloc_req`` to  The slot chosen in the request cycle
+                         ``alloc_grant``, ``alloc_slot``)   is answered from a register in the
+                                                            next, when the parser takes it
+``atw_trace``            builder read (``rd_valid`` to      Each store offers itself to one
+                         ``rd_ready``)                      builder one cycle ahead
+``atw_port``             descriptor read (``desc_req`` to   The store chooses the class one
+                         ``desc_grant``)                    cycle ahead
+``atw_port``             body write (``body_valid`` to      The body memory is offered to one
+                         ``body_ready``)                    engine one cycle ahead
+``atw_port``             TX request (``txq_valid``,         The winning line and the lines to
+                         ``txq_data`` to ``txq_ready``)     drop are chosen one cycle ahead
+======================== ================================== =====================================
 
 Results
 -------

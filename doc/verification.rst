@@ -2396,10 +2396,15 @@ atw_tsu        A two-step record written exactly for a frame whose    record sto
                epoch and the port epoch of the write cycle, and
                reaches the engine its handle names unchanged and in
                order
-atw_eng_front  Every requesting class taken within R cycles and every three sets, see     abc pdr
-               waiting record and descriptor of a port within         below
-               NUM_PORTS x R cycles, R as the engine front end
-               section of the interface specification states it
+atw_eng_front  Every requesting class taken within R cycles, every    three sets, see     abc pdr
+               waiting descriptor of a port within NUM_PORTS x R      below
+               cycles and every waiting record popped within
+               NUM_PORTS x R + 1 cycles, R as the engine front end
+               section of the interface specification states it.
+               The landing buffer never takes a record when full,
+               every popped record reaches the engine once and in
+               order, and a freely chosen pop reaches the engine
+               with its data
 ============== ====================================================== =================== ===========
 
 The arithmetic engine's data path is not in the cone of any of these
@@ -2429,6 +2434,8 @@ not proved. Those results are compared with the reference model in the
   holds no slot (or in its ``build_done`` cycle), takes or drops only a line
   whose body is complete or that has none, never both in one cycle, and reads
   only the slot it holds.
+- An engine holds ``desc_req`` until the grant or until its class empties
+  (descriptor store).
 - The descriptor store of a port grants the front end only while the front
   end requests that port, a descriptor waits and no read of that port is in
   progress. It grants within *W* cycles of the request and then sends *N*

@@ -73,6 +73,20 @@ module atw_bmca #(
     localparam PW = `ATW_PORT_W;
     localparam RW = `ATW_ROLE_W;
 
+    // Take the port resets and epochs through a register, so that no path of the unit starts at them
+    reg [             NUM_PORTS-1:0] port_rst_reg;
+    reg [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_rst_reg   <= {NUM_PORTS{1'b1}};
+            port_epoch_reg <= {NUM_PORTS * `ATW_EPOCH_W{1'b0}};
+        end else begin
+            port_rst_reg   <= port_rst;
+            port_epoch_reg <= port_epoch;
+        end
+    end
+
     integer                            d;
     integer                            p;
 
@@ -213,7 +227,7 @@ module atw_bmca #(
                 cfg_priority1[d*8+:8], cfg_quality[d*32+:32], cfg_priority2[d*8+:8], cfg_clock_id
             };
             for (p = 0; p < NP; p = p + 1) begin
-                port_enable[d*NP+p] = !port_rst[p] && as_capable[p] && !dom_rst[d] &&
+                port_enable[d*NP+p] = !port_rst_reg[p] && as_capable[p] && !dom_rst[d] &&
                                       (cfg_port_role[(d*NP+p)*RW+:RW] != `ATW_ROLE_DISABLED) &&
                                       (!cfg_sig_required[d] || nbr_gptp[d*NP+p]);
                 if (!port_enable[d*NP+p]) begin
@@ -238,7 +252,7 @@ module atw_bmca #(
     ) u_cmp (
         .clk            (clk),
         .rst_n          (rst_n),
-        .port_rst       (port_rst),
+        .port_rst       (port_rst_reg),
         .dom_rst        (dom_rst),
         .cfg_clock_id   (cfg_clock_id),
         .own_system     (own_system),
@@ -265,8 +279,8 @@ module atw_bmca #(
     ) u_rx (
         .clk              (clk),
         .rst_n            (rst_n),
-        .port_rst         (port_rst),
-        .port_epoch       (port_epoch),
+        .port_rst         (port_rst_reg),
+        .port_epoch       (port_epoch_reg),
         .dom_rst          (dom_rst),
         .dom_epoch        (dom_epoch),
         .now              (now_reg),
@@ -323,8 +337,8 @@ module atw_bmca #(
     ) u_tx (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .port_rst            (port_rst),
-        .port_epoch          (port_epoch),
+        .port_rst            (port_rst_reg),
+        .port_epoch          (port_epoch_reg),
         .dom_rst             (dom_rst),
         .dom_epoch           (dom_epoch),
         .now                 (now_reg),

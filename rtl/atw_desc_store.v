@@ -100,6 +100,12 @@ module atw_desc_store (
     wire    [         CW-1:0] arb_index;
     wire                      arb_valid;
     wire                      grant;
+    reg                       offer_valid_reg;
+    reg                       offer_valid_next;
+    reg     [         NC-1:0] offer_reg;
+    reg     [         NC-1:0] offer_next;
+    reg     [         CW-1:0] offer_index_reg;
+    reg     [         CW-1:0] offer_index_next;
     wire    [         SW-1:0] head_slot;
     wire                      alloc_found;
     wire    [         SW-1:0] alloc_slot;
@@ -142,8 +148,9 @@ module atw_desc_store (
     assign wr_en         = s_word_valid && wr_busy_reg && !port_rst;
     assign s_open_accept = open;
 
-    // Grant the read port to one class at a time
-    assign arb_req       = desc_req & desc_valid;
+    // Pick the class for the next free cycle of the read port from the requests of this cycle,
+    // leaving out the class granted now, which still holds its request
+    assign arb_req       = desc_req & desc_valid & ~desc_grant;
 
     atw_rr_arb #(
         .N(NC)
@@ -151,15 +158,22 @@ module atw_desc_store (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (arb_req),
-        .advance    (grant),
+        .advance    (offer_valid_next),
         .grant      (arb_grant),
         .grant_index(arb_index),
         .grant_valid(arb_valid)
     );
 
-    assign grant = arb_valid && !rd_busy_reg && !port_rst;
-    assign desc_grant = grant ? arb_grant : {NC{1'b0}};
-    assign head_slot  = queue_reg[({30'd0, arb_index} * DEPTH + {30'd0, head_reg[arb_index*PTR_W+:PTR_W]}) * SW+:SW];
+    always @(*) begin
+        offer_valid_next = arb_valid && !rd_busy_next;
+        offer_next       = arb_grant;
+        offer_index_next = arb_index;
+    end
+
+    // Grant from the register, unless a port reset emptied the class meanwhile
+    assign grant = offer_valid_reg && ((offer_reg & desc_valid) != {NC{1'b0}}) && !port_rst;
+    assign desc_grant = grant ? offer_reg : {NC{1'b0}};
+    assign head_slot  = queue_reg[({30'd0, offer_index_reg} * DEPTH + {30'd0, head_reg[offer_index_reg*PTR_W+:PTR_W]}) * SW+:SW];
 
     // Issue one read per cycle from the grant to the last word
     always @(*) begin
@@ -178,12 +192,12 @@ module atw_desc_store (
         if (grant) begin
             ram_rd_en     = 1'b1;
             ram_rd_addr   = {head_slot, {XW{1'b0}}};
-            ram_rd_last   = (last_word(arb_index) == {XW{1'b0}});
-            ram_rd_class  = arb_index;
+            ram_rd_last   = (last_word(offer_index_reg) == {XW{1'b0}});
+            ram_rd_class  = offer_index_reg;
             ram_rd_slot   = head_slot;
             rd_busy_next  = !ram_rd_last;
             rd_slot_next  = head_slot;
-            rd_class_next = arb_index;
+            rd_class_next = offer_index_reg;
             rd_word_next  = {{(XW - 1) {1'b0}}, 1'b1};
             rd_epoch_next = port_epoch;
             rd_stale_next = 1'b0;
@@ -257,37 +271,43 @@ module atw_desc_store (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            free_reg      <= {NS{1'b1}};
-            head_reg      <= {(NC * PTR_W) {1'b0}};
-            level_reg     <= {(NC * LEVEL_W) {1'b0}};
-            wr_busy_reg   <= 1'b0;
-            wr_slot_reg   <= {SW{1'b0}};
-            rd_busy_reg   <= 1'b0;
-            rd_slot_reg   <= {SW{1'b0}};
-            rd_class_reg  <= 2'd0;
-            rd_word_reg   <= {XW{1'b0}};
-            rd_epoch_reg  <= {EW{1'b0}};
-            rd_stale_reg  <= 1'b0;
-            out_valid_reg <= 1'b0;
-            out_last_reg  <= 1'b0;
-            out_class_reg <= 2'd0;
-            out_slot_reg  <= {SW{1'b0}};
+            free_reg        <= {NS{1'b1}};
+            head_reg        <= {(NC * PTR_W) {1'b0}};
+            level_reg       <= {(NC * LEVEL_W) {1'b0}};
+            wr_busy_reg     <= 1'b0;
+            wr_slot_reg     <= {SW{1'b0}};
+            rd_busy_reg     <= 1'b0;
+            rd_slot_reg     <= {SW{1'b0}};
+            rd_class_reg    <= 2'd0;
+            rd_word_reg     <= {XW{1'b0}};
+            rd_epoch_reg    <= {EW{1'b0}};
+            rd_stale_reg    <= 1'b0;
+            offer_valid_reg <= 1'b0;
+            offer_reg       <= {NC{1'b0}};
+            offer_index_reg <= {CW{1'b0}};
+            out_valid_reg   <= 1'b0;
+            out_last_reg    <= 1'b0;
+            out_class_reg   <= 2'd0;
+            out_slot_reg    <= {SW{1'b0}};
         end else begin
-            free_reg      <= free_next;
-            head_reg      <= head_next;
-            level_reg     <= level_next;
-            wr_busy_reg   <= wr_busy_next;
-            wr_slot_reg   <= wr_slot_next;
-            rd_busy_reg   <= rd_busy_next;
-            rd_slot_reg   <= rd_slot_next;
-            rd_class_reg  <= rd_class_next;
-            rd_word_reg   <= rd_word_next;
-            rd_epoch_reg  <= rd_epoch_next;
-            rd_stale_reg  <= rd_stale_next;
-            out_valid_reg <= ram_rd_en;
-            out_last_reg  <= ram_rd_last;
-            out_class_reg <= ram_rd_class;
-            out_slot_reg  <= ram_rd_slot;
+            free_reg        <= free_next;
+            head_reg        <= head_next;
+            level_reg       <= level_next;
+            wr_busy_reg     <= wr_busy_next;
+            wr_slot_reg     <= wr_slot_next;
+            rd_busy_reg     <= rd_busy_next;
+            rd_slot_reg     <= rd_slot_next;
+            rd_class_reg    <= rd_class_next;
+            rd_word_reg     <= rd_word_next;
+            rd_epoch_reg    <= rd_epoch_next;
+            rd_stale_reg    <= rd_stale_next;
+            offer_valid_reg <= offer_valid_next;
+            offer_reg       <= offer_next;
+            offer_index_reg <= offer_index_next;
+            out_valid_reg   <= ram_rd_en;
+            out_last_reg    <= ram_rd_last;
+            out_class_reg   <= ram_rd_class;
+            out_slot_reg    <= ram_rd_slot;
         end
     end
 

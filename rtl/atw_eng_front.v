@@ -75,7 +75,6 @@ module atw_eng_front #(
     wire [     CLASS_W-1:0] class_index;
     /* verilator lint_on UNUSEDSIGNAL */
     wire                    class_valid;
-    wire [          NP-1:0] rec_grant;
     wire [PORT_INDEX_W-1:0] rec_index;
     wire                    rec_any;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -85,6 +84,29 @@ module atw_eng_front #(
     wire                    desc_any;
     wire [    NUM_WORK-1:0] held_work;
     wire [      DATA_W-1:0] rec_word;
+
+    // Record landing buffer
+    reg  [          NP-1:0] rec_sel_reg;
+    reg  [          NP-1:0] rec_sel_next;
+    reg  [PORT_INDEX_W-1:0] rec_sel_port_reg;
+    reg  [PORT_INDEX_W-1:0] rec_sel_port_next;
+    reg  [             1:0] land_count_reg;
+    reg  [             1:0] land_count_next;
+    reg  [PORT_INDEX_W-1:0] land_head_port_reg;
+    reg  [PORT_INDEX_W-1:0] land_head_port_next;
+    reg  [       REC_W-1:0] land_head_data_reg;
+    reg  [       REC_W-1:0] land_head_data_next;
+    reg  [PORT_INDEX_W-1:0] land_tail_port_reg;
+    reg  [PORT_INDEX_W-1:0] land_tail_port_next;
+    reg  [       REC_W-1:0] land_tail_data_reg;
+    reg  [       REC_W-1:0] land_tail_data_next;
+    wire                    rec_in;
+    wire [       REC_W-1:0] rec_in_data;
+    wire                    rec_deq;
+    wire                    land_room;
+    wire [          NP-1:0] offer_grant;
+    wire [PORT_INDEX_W-1:0] offer_index;
+    wire                    offer_any;
 
     // Skip a work source while its item is in the register, also in the cycle it is taken,
     // because the request of that source reflects its state before the work is done.
@@ -110,17 +132,18 @@ module atw_eng_front #(
     );
 
     // Pick a port per class
+    // Offer the next pop to one port from a register, skipping the port popped now
     atw_rr_arb #(
         .N      (NP),
         .INDEX_W(PORT_INDEX_W)
     ) u_rec_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (s_rec_valid),
-        .advance    (take && class_grant[CLASS_REC]),
-        .grant      (rec_grant),
-        .grant_index(rec_index),
-        .grant_valid(rec_any)
+        .req        (s_rec_valid & ~rec_sel_reg),
+        .advance    (land_room),
+        .grant      (offer_grant),
+        .grant_index(offer_index),
+        .grant_valid(offer_any)
     );
 
     atw_rr_arb #(
@@ -136,10 +159,47 @@ module atw_eng_front #(
         .grant_valid(desc_any)
     );
 
-    assign rec_word    = {{(DATA_W - REC_W) {1'b0}}, s_rec_data[rec_index*REC_W+:REC_W]};
+    // Pop the offered port, whose record lands in the buffer or passes to the item register
+    assign s_rec_ready = rec_sel_reg;
+    assign rec_in = |(s_rec_valid & rec_sel_reg);
+    assign rec_in_data = s_rec_data[rec_sel_port_reg*REC_W+:REC_W];
+    assign rec_any = (land_count_reg != 2'd0) || rec_in;
+    assign rec_index = (land_count_reg != 2'd0) ? land_head_port_reg : rec_sel_port_reg;
+    assign rec_word = {
+        {(DATA_W - REC_W) {1'b0}}, (land_count_reg != 2'd0) ? land_head_data_reg : rec_in_data
+    };
+    assign rec_deq = take && class_grant[CLASS_REC];
 
-    // Pop the granted record port
-    assign s_rec_ready = (take && class_grant[CLASS_REC]) ? rec_grant : {NP{1'b0}};
+    // Offer a pop only when the buffer keeps room for it whatever the engine takes
+    assign land_room = (land_count_next != 2'd2) && offer_any;
+
+    always @(*) begin
+        land_count_next     = land_count_reg + {1'b0, rec_in} - {1'b0, rec_deq};
+        land_head_port_next = land_head_port_reg;
+        land_tail_port_next = land_tail_port_reg;
+        land_head_data_next = land_head_data_reg;
+        land_tail_data_next = land_tail_data_reg;
+
+        // Shift out the head taken by the engine
+        if (rec_deq && (land_count_reg != 2'd0)) begin
+            land_head_port_next = land_tail_port_reg;
+            land_head_data_next = land_tail_data_reg;
+        end
+
+        // Keep a popped record the engine did not take in this cycle
+        if (rec_in && !(rec_deq && (land_count_reg == 2'd0))) begin
+            if (land_count_reg - {1'b0, rec_deq} == 2'd0) begin
+                land_head_port_next = rec_sel_port_reg;
+                land_head_data_next = rec_in_data;
+            end else begin
+                land_tail_port_next = rec_sel_port_reg;
+                land_tail_data_next = rec_in_data;
+            end
+        end
+
+        rec_sel_next      = land_room ? offer_grant : {NP{1'b0}};
+        rec_sel_port_next = land_room ? offer_index : rec_sel_port_reg;
+    end
 
     // Ask the fetched port for its head descriptor until granted
     genvar g;
@@ -204,27 +264,37 @@ module atw_eng_front #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            item_valid_reg <= 1'b0;
-            item_kind_reg  <= {NC{1'b0}};
-            item_port_reg  <= {PORT_INDEX_W{1'b0}};
-            fetch_reg      <= 1'b0;
-            granted_reg    <= 1'b0;
-            fetch_port_reg <= {PORT_INDEX_W{1'b0}};
-            fetch_word_reg <= {WORD_W{1'b0}};
+            item_valid_reg   <= 1'b0;
+            item_kind_reg    <= {NC{1'b0}};
+            item_port_reg    <= {PORT_INDEX_W{1'b0}};
+            fetch_reg        <= 1'b0;
+            granted_reg      <= 1'b0;
+            fetch_port_reg   <= {PORT_INDEX_W{1'b0}};
+            fetch_word_reg   <= {WORD_W{1'b0}};
+            rec_sel_reg      <= {NP{1'b0}};
+            rec_sel_port_reg <= {PORT_INDEX_W{1'b0}};
+            land_count_reg   <= 2'd0;
         end else begin
-            item_valid_reg <= item_valid_next;
-            item_kind_reg  <= item_kind_next;
-            item_port_reg  <= item_port_next;
-            fetch_reg      <= fetch_next;
-            granted_reg    <= granted_next;
-            fetch_port_reg <= fetch_port_next;
-            fetch_word_reg <= fetch_word_next;
+            item_valid_reg   <= item_valid_next;
+            item_kind_reg    <= item_kind_next;
+            item_port_reg    <= item_port_next;
+            fetch_reg        <= fetch_next;
+            granted_reg      <= granted_next;
+            fetch_port_reg   <= fetch_port_next;
+            fetch_word_reg   <= fetch_word_next;
+            rec_sel_reg      <= rec_sel_next;
+            rec_sel_port_reg <= rec_sel_port_next;
+            land_count_reg   <= land_count_next;
         end
     end
 
     // Datapath without reset
     always @(posedge clk) begin
-        item_data_reg <= item_data_next;
+        item_data_reg      <= item_data_next;
+        land_head_port_reg <= land_head_port_next;
+        land_tail_port_reg <= land_tail_port_next;
+        land_head_data_reg <= land_head_data_next;
+        land_tail_data_reg <= land_tail_data_next;
     end
 
     assign m_item_valid = item_valid_reg;

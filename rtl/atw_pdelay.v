@@ -78,6 +78,20 @@ module atw_pdelay #(
     localparam NUM_KINDS = NUM_WORK + 2;
     localparam RECORD_W = 256;
 
+    // Take the port resets and epochs through a register, so that no path of the unit starts at them
+    reg [             NUM_PORTS-1:0] port_rst_reg;
+    reg [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_rst_reg   <= {NUM_PORTS{1'b1}};
+            port_epoch_reg <= {NUM_PORTS * `ATW_EPOCH_W{1'b0}};
+        end else begin
+            port_rst_reg   <= port_rst;
+            port_epoch_reg <= port_epoch;
+        end
+    end
+
     // Configuration
     wire                  cfg_enable;
     wire [          31:0] cfg_interval;
@@ -200,8 +214,8 @@ module atw_pdelay #(
     ) u_seq (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .port_rst            (port_rst),
-        .port_epoch          (port_epoch),
+        .port_rst            (port_rst_reg),
+        .port_epoch          (port_epoch_reg),
         .cfg_clock_id        (cfg_clock_id),
         .cfg_enable          (cfg_enable),
         .cfg_interval        (cfg_interval),
@@ -261,8 +275,8 @@ module atw_pdelay #(
     ) u_calc (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .port_rst            (port_rst),
-        .port_epoch          (port_epoch),
+        .port_rst            (port_rst_reg),
+        .port_epoch          (port_epoch_reg),
         .cfg_nrr_window      (cfg_nrr_window),
         .cfg_gate            (cfg_gate),
         .cfg_gate_limit      (cfg_gate_limit),

@@ -145,6 +145,20 @@ module atw_port #(
     output wire [`ATW_IRQ_W-1:0] irq_event
 );
 
+    // Take the port resets and epochs through a register, so that no path of the unit starts at them
+    reg                    port_rst_reg;
+    reg [`ATW_EPOCH_W-1:0] port_epoch_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_rst_reg   <= 1'b1;
+            port_epoch_reg <= {`ATW_EPOCH_W{1'b0}};
+        end else begin
+            port_rst_reg   <= port_rst;
+            port_epoch_reg <= port_epoch;
+        end
+    end
+
     // Register responses of the four units
     wire [`ATW_REG_DATA_W-1:0] rx_rdata;
     wire [`ATW_REG_DATA_W-1:0] tsu_rdata;
@@ -206,8 +220,8 @@ module atw_port #(
         .clk              (clk),
         .rst_n            (rst_n),
         .port_index       (port_index),
-        .port_rst         (port_rst),
-        .port_epoch       (port_epoch),
+        .port_rst         (port_rst_reg),
+        .port_epoch       (port_epoch_reg),
         .dom_epoch        (dom_epoch),
         .cfg_clock_id     (cfg_clock_id),
         .cfg_dom_enable   (cfg_dom_enable),
@@ -268,8 +282,8 @@ module atw_port #(
         .clk             (clk),
         .rst_n           (rst_n),
         .port_index      (port_index),
-        .port_rst        (port_rst),
-        .port_epoch      (port_epoch),
+        .port_rst        (port_rst_reg),
+        .port_epoch      (port_epoch_reg),
         .reg_valid       (reg_valid),
         .reg_write       (reg_write),
         .reg_addr        (reg_addr),
@@ -317,8 +331,8 @@ module atw_port #(
         .clk             (clk),
         .rst_n           (rst_n),
         .port_index      (port_index),
-        .port_rst        (port_rst),
-        .port_epoch      (port_epoch),
+        .port_rst        (port_rst_reg),
+        .port_epoch      (port_epoch_reg),
         .cfg_clock_id    (cfg_clock_id),
         .reg_valid       (reg_valid),
         .reg_write       (reg_write),
@@ -378,7 +392,7 @@ module atw_port #(
         .clk                 (clk),
         .rst_n               (rst_n),
         .port_index          (port_index),
-        .port_rst            (port_rst),
+        .port_rst            (port_rst_reg),
         .port_speed          (port_speed),
         .local_time          (local_time),
         .cfg_dom_enable      (cfg_dom_enable),

@@ -136,23 +136,32 @@ module atw_port_tx #(
 
     reg [NQ-1:0] stale;
     reg [NQ-1:0] posted;
-    reg [NQ-1:0] drop;
     reg [NQ-1:0] want;
-    reg [2:0] pick;
-    reg pick_valid;
     reg [QW-1:0] pick_req;
+
+    // Request picked and requests to drop in the cycle before
+    reg [2:0] pick_reg;
+    reg [2:0] pick_next;
+    reg pick_valid_reg;
+    reg pick_valid_next;
+    reg [NQ-1:0] drop_reg;
+    reg [NQ-1:0] drop_next;
+    reg [NQ-1:0] stale_reg;
+    reg [NQ-1:0] stale_next;
+    reg follow_last_reg;
+    reg follow_last_next;
+    reg [NQ-1:0] drop;
     /* verilator lint_off UNUSEDSIGNAL */
     reg [QW-1:0] line_req;
     /* verilator lint_on UNUSEDSIGNAL */
     reg too_soon;
+    reg follow_index;
+    reg follow_valid;
     reg mac_wait;
     reg local_wait;
     reg reg_window;
     reg [7:0] reg_offset;
 
-    wire [1:0] follow_grant;
-    wire follow_index;
-    wire follow_valid;
     wire build_ready;
     wire build_valid;
     wire [`ATW_BEAT_W-1:0] build_data;
@@ -167,7 +176,8 @@ module atw_port_tx #(
     wire [`ATW_TXB_SLOT_W+`ATW_TXB_INDEX_W-1:0] body_rd_addr;
     wire [`ATW_TXB_DATA_W-1:0] body_rd_data;
     wire build_done;
-    wire build_take = pick_valid && build_ready;
+    wire pick_live = pick_valid_reg && txq_valid[pick_reg];
+    wire build_take = pick_live && build_ready;
     wire build_fire = build_valid && (sel_reg == SEL_LOCAL) && m_ready;
     wire mac_valid = (skid_count_reg != 2'd0);
     wire [`ATW_BEAT_W-1:0] mac_data = skid_head_reg[MAC_W-1-:`ATW_BEAT_W];
@@ -197,23 +207,6 @@ module atw_port_tx #(
         s_mac_tx_sw_tag
     };
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [1:0] unused_grant = follow_grant;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Follow_Up and Pdelay_Resp_Follow_Up share one level
-    atw_rr_arb #(
-        .N(2)
-    ) u_follow_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (want[`ATW_TXQ_PD_RFU:`ATW_TXQ_FOLLOW_UP]),
-        .advance    (build_take && (pick == `ATW_TXQ_FOLLOW_UP || pick == `ATW_TXQ_PD_RFU)),
-        .grant      (follow_grant),
-        .grant_index(follow_index),
-        .grant_valid(follow_valid)
-    );
-
     atw_tx_store u_store (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -223,7 +216,7 @@ module atw_port_tx #(
         .s_ready   (s_body_ready),
         .line_full (body_full),
         .take      (build_take),
-        .take_line (pick),
+        .take_line (pick_reg),
         .take_slot (build_slot),
         .drop      (drop),
         .build_done(build_done),
@@ -239,9 +232,9 @@ module atw_port_tx #(
         .port_rst     (port_rst),
         .cfg_clock_id (cfg_clock_id),
         .src_mac      (src_mac_reg),
-        .s_valid      (pick_valid),
+        .s_valid      (pick_live),
         .s_ready      (build_ready),
-        .s_line       (pick),
+        .s_line       (pick_reg),
         .s_req        (pick_req),
         .s_slot       (build_slot),
         .body_rd_en   (body_rd_en),
@@ -269,46 +262,62 @@ module atw_port_tx #(
         .underrun     (build_underrun)
     );
 
-    // Drop stale requests and Pdelay_Resp inside the spacing, then pick by priority
+    // Pop the request picked and the requests dropped in the cycle before, so that the ready
+    // comes from a register. A request still posted then is the one that was seen.
     always @(*) begin
-        too_soon = (spacing_reg != 32'd0) && (since_resp_reg < spacing_reg);
+        pick_req = txq_data[pick_reg*QW+:QW];
+        drop     = drop_reg & txq_valid & {NQ{!port_rst}};
         for (i = 0; i < NQ; i = i + 1) begin
-            line_req  = txq_data[i*QW+:QW];
-            stale[i]  = line_req[`ATW_Q_PORT_EPOCH] != port_epoch;
+            txq_ready[i] = !port_rst && (drop_reg[i] ||
+                                         (pick_valid_reg && build_ready && {29'd0, pick_reg} == i));
+        end
+    end
+
+    // Drop stale requests and Pdelay_Resp inside the spacing, then pick by priority, for the next
+    // cycle and from the requests not popped in this one
+    always @(*) begin
+        too_soon = (spacing_reg != 32'd0) && (since_resp_next < spacing_reg);
+        for (i = 0; i < NQ; i = i + 1) begin
+            line_req = txq_data[i*QW+:QW];
+            stale[i] = line_req[`ATW_Q_PORT_EPOCH] != port_epoch;
 
             // A request counts once its body is in the slot
-            posted[i] = txq_valid[i] && (!line_req[`ATW_Q_HAS_BODY] || body_full[i]);
+            posted[i] = txq_valid[i] && !txq_ready[i] && (!line_req[`ATW_Q_HAS_BODY] || body_full[i]);
         end
-        drop       = posted & (stale | ({{(NQ - 1) {1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
-        want       = posted & ~drop;
+        drop_next = posted & (stale | ({{(NQ - 1) {1'b0}}, too_soon} << `ATW_TXQ_PD_RESP));
+        stale_next = stale;
+        want = posted & ~drop_next;
 
-        pick_valid = 1'b1;
+        // Follow_Up and Pdelay_Resp_Follow_Up share one level and take turns
+        follow_valid = want[`ATW_TXQ_FOLLOW_UP] || want[`ATW_TXQ_PD_RFU];
+        follow_index = (want[`ATW_TXQ_FOLLOW_UP] && want[`ATW_TXQ_PD_RFU]) ?
+            !follow_last_reg : want[`ATW_TXQ_PD_RFU];
+        follow_last_next = follow_last_reg;
+        if (build_take && (pick_reg == `ATW_TXQ_FOLLOW_UP || pick_reg == `ATW_TXQ_PD_RFU)) begin
+            follow_last_next = (pick_reg == `ATW_TXQ_PD_RFU);
+        end
+
+        pick_valid_next = 1'b1;
         if (want[`ATW_TXQ_PD_RESP]) begin
-            pick = `ATW_TXQ_PD_RESP;
+            pick_next = `ATW_TXQ_PD_RESP;
         end else if (want[`ATW_TXQ_SYNC]) begin
-            pick = `ATW_TXQ_SYNC;
+            pick_next = `ATW_TXQ_SYNC;
         end else if (follow_valid) begin
-            pick = follow_index ? `ATW_TXQ_PD_RFU : `ATW_TXQ_FOLLOW_UP;
+            pick_next = follow_index ? `ATW_TXQ_PD_RFU : `ATW_TXQ_FOLLOW_UP;
         end else if (want[`ATW_TXQ_PD_REQ]) begin
-            pick = `ATW_TXQ_PD_REQ;
+            pick_next = `ATW_TXQ_PD_REQ;
         end else if (want[`ATW_TXQ_ANNOUNCE]) begin
-            pick = `ATW_TXQ_ANNOUNCE;
+            pick_next = `ATW_TXQ_ANNOUNCE;
         end else begin
-            pick       = `ATW_TXQ_SIGNALING;
-            pick_valid = want[`ATW_TXQ_SIGNALING];
-        end
-        pick_valid = pick_valid && !port_rst;
-        pick_req   = txq_data[pick*QW+:QW];
-
-        for (i = 0; i < NQ; i = i + 1) begin
-            txq_ready[i] = !port_rst && (drop[i] || (build_take && {29'd0, pick} == i));
+            pick_next       = `ATW_TXQ_SIGNALING;
+            pick_valid_next = want[`ATW_TXQ_SIGNALING];
         end
     end
 
     // Count cycles since the last Pdelay_Resp taken
     always @(*) begin
         since_resp_next = since_resp_reg;
-        if (build_take && pick == `ATW_TXQ_PD_RESP) begin
+        if (build_take && pick_reg == `ATW_TXQ_PD_RESP) begin
             since_resp_next = 32'd1;
         end else if (since_resp_reg != 32'hFFFF_FFFF) begin
             since_resp_next = since_resp_reg + 1'b1;
@@ -322,7 +331,7 @@ module atw_port_tx #(
         mac_wait       = mac_valid && mac_sof;
 
         // A request being taken or built counts as a waiting local frame
-        local_wait     = build_valid || !build_ready || pick_valid;
+        local_wait     = build_valid || !build_ready || pick_valid_reg;
         case (sel_reg)
             SEL_NONE: begin
                 if (local_wait && !(mac_wait && local_run_reg >= mac_fair_reg)) begin
@@ -472,13 +481,14 @@ module atw_port_tx #(
         end
 
         for (i = 0; i < NQ; i = i + 1) begin
-            sent_next[i*32+:32] = count_up(sent_next[i*32+:32], build_take && {29'd0, pick} == i);
+            sent_next[i*32+:32] =
+                count_up(sent_next[i*32+:32], build_take && {29'd0, pick_reg} == i);
         end
-        resp_drop_next = count_up(resp_drop_next,
-                                  !port_rst && drop[`ATW_TXQ_PD_RESP] && !stale[`ATW_TXQ_PD_RESP]);
+        resp_drop_next =
+            count_up(resp_drop_next, drop[`ATW_TXQ_PD_RESP] && !stale_reg[`ATW_TXQ_PD_RESP]);
         // Count every stale request, two lines can drop in one cycle
         for (i = 0; i < NQ; i = i + 1) begin
-            stale_drop_next = count_up(stale_drop_next, !port_rst && drop[i] && stale[i]);
+            stale_drop_next = count_up(stale_drop_next, drop[i] && stale_reg[i]);
         end
         headless_next   = count_up(headless_next, headless && mac_pop);
         mac_frames_next = count_up(mac_frames_next, mac_fire && mac_sof && sel_reg == SEL_MAC);
@@ -515,21 +525,31 @@ module atw_port_tx #(
 
     always @(posedge clk) begin
         if (!rst_n || port_rst) begin
-            since_resp_reg <= 32'hFFFF_FFFF;
-            sel_reg        <= SEL_NONE;
-            local_run_reg  <= 8'd0;
-            skid_count_reg <= 2'd0;
-            skid_head_reg  <= {MAC_W{1'b0}};
-            skid_tail_reg  <= {MAC_W{1'b0}};
-            mac_ready_reg  <= 1'b1;
+            since_resp_reg  <= 32'hFFFF_FFFF;
+            pick_reg        <= 3'd0;
+            pick_valid_reg  <= 1'b0;
+            drop_reg        <= {NQ{1'b0}};
+            stale_reg       <= {NQ{1'b0}};
+            follow_last_reg <= 1'b0;
+            sel_reg         <= SEL_NONE;
+            local_run_reg   <= 8'd0;
+            skid_count_reg  <= 2'd0;
+            skid_head_reg   <= {MAC_W{1'b0}};
+            skid_tail_reg   <= {MAC_W{1'b0}};
+            mac_ready_reg   <= 1'b1;
         end else begin
-            since_resp_reg <= since_resp_next;
-            sel_reg        <= sel_next;
-            local_run_reg  <= local_run_next;
-            skid_count_reg <= skid_count_next;
-            skid_head_reg  <= skid_head_next;
-            skid_tail_reg  <= skid_tail_next;
-            mac_ready_reg  <= mac_ready_next;
+            since_resp_reg  <= since_resp_next;
+            pick_reg        <= pick_next;
+            pick_valid_reg  <= pick_valid_next;
+            drop_reg        <= drop_next;
+            stale_reg       <= stale_next;
+            follow_last_reg <= follow_last_next;
+            sel_reg         <= sel_next;
+            local_run_reg   <= local_run_next;
+            skid_count_reg  <= skid_count_next;
+            skid_head_reg   <= skid_head_next;
+            skid_tail_reg   <= skid_tail_next;
+            mac_ready_reg   <= mac_ready_next;
         end
     end
 

@@ -83,6 +83,20 @@ module atw_sync #(
     localparam DOMW = `ATW_DOM_W;
     localparam TLV_W = 144;
 
+    // Take the port resets and epochs through a register, so that no path of the unit starts at them
+    reg [             NUM_PORTS-1:0] port_rst_reg;
+    reg [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_rst_reg   <= {NUM_PORTS{1'b1}};
+            port_epoch_reg <= {NUM_PORTS * `ATW_EPOCH_W{1'b0}};
+        end else begin
+            port_rst_reg   <= port_rst;
+            port_epoch_reg <= port_epoch;
+        end
+    end
+
     // Work sources of the front end: Follow_Up relay, Sync generation, timers
     localparam NUM_WORK = 3;
     localparam NUM_KINDS = NUM_WORK + 2;
@@ -250,7 +264,7 @@ module atw_sync #(
                     slave_port[d*PW+:PW] = p[PW-1:0];
                 end
                 master_mask[d*NP+p] = (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_MASTER)
-                                   && as_capable[p] && !port_rst[p];
+                                   && as_capable[p] && !port_rst_reg[p];
             end
         end
     end
@@ -301,7 +315,7 @@ module atw_sync #(
     ) u_slave (
         .clk            (clk),
         .rst_n          (rst_n),
-        .port_rst       (port_rst),
+        .port_rst       (port_rst_reg),
         .dom_rst        (dom_rst),
         .is_gm          (is_gm),
         .slave_valid    (slave_valid),
@@ -338,7 +352,7 @@ module atw_sync #(
     ) u_relay (
         .clk               (clk),
         .rst_n             (rst_n),
-        .port_rst          (port_rst),
+        .port_rst          (port_rst_reg),
         .dom_rst           (dom_rst),
         .one_step_oper     (one_step_oper),
         .sync_busy_next    (sync_busy_next),
@@ -382,8 +396,8 @@ module atw_sync #(
     ) u_seq (
         .clk               (clk),
         .rst_n             (rst_n),
-        .port_rst          (port_rst),
-        .port_epoch        (port_epoch),
+        .port_rst          (port_rst_reg),
+        .port_epoch        (port_epoch_reg),
         .dom_rst           (dom_rst),
         .dom_epoch         (dom_epoch),
         .dom_step_epoch    (dom_step_epoch),
@@ -507,8 +521,8 @@ module atw_sync #(
     ) u_store (
         .clk           (clk),
         .rst_n         (rst_n),
-        .port_rst      (port_rst),
-        .port_epoch    (port_epoch),
+        .port_rst      (port_rst_reg),
+        .port_epoch    (port_epoch_reg),
         .dom_rst       (dom_rst),
         .dom_epoch     (dom_epoch),
         .start         (st_start),
@@ -606,8 +620,8 @@ module atw_sync #(
     ) u_tx (
         .clk              (clk),
         .rst_n            (rst_n),
-        .port_rst         (port_rst),
-        .port_epoch       (port_epoch),
+        .port_rst         (port_rst_reg),
+        .port_epoch       (port_epoch_reg),
         .dom_epoch        (dom_epoch),
         .dom_step_epoch   (dom_step_epoch),
         .cfg_dom_number   (cfg_dom_number),

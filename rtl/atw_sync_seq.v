@@ -672,7 +672,7 @@ module atw_sync_seq #(
     )) && !dom_rst[smp_di];
     assign smp_dom = smp_data_reg[`ATW_S_DOM];
     assign smp_di = smp_dom[DIW-1:0];
-    assign smp_valid = smp_valid_reg && smp_fresh;
+    assign smp_valid = smp_valid_reg;
     assign smp_data = smp_data_reg;
     assign item_ready = ((state_reg == S_IDLE) && (!item_valid || (!start_any && rec_room)))
         || ((state_reg == S_LOAD) && st_loaded);

@@ -12,8 +12,8 @@ module atw_trace #(
 
     // Parser side, per port
     input  wire [                  NUM_PORTS-1:0] alloc_req,
-    output reg  [                  NUM_PORTS-1:0] alloc_grant,
-    output reg  [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] alloc_slot,
+    output wire [                  NUM_PORTS-1:0] alloc_grant,
+    output wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] alloc_slot,
     input  wire [                  NUM_PORTS-1:0] wr_valid,
     input  wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] wr_slot,
     input  wire [                NUM_PORTS*6-1:0] wr_index,
@@ -70,6 +70,17 @@ module atw_trace #(
     localparam [PW:0] NP_LIMIT = NP[PW:0];
     localparam NM = `ATW_MAX_PORTS * SPAN;
 
+    // Take the port resets through a register, so that no path of the unit starts at them
+    reg [NUM_PORTS-1:0] port_rst_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_rst_reg <= {NUM_PORTS{1'b1}};
+        end else begin
+            port_rst_reg <= port_rst;
+        end
+    end
+
     genvar g;
     integer                 p;
     integer                 d;
@@ -96,6 +107,10 @@ module atw_trace #(
     reg     [NP*SLOT_W-1:0] hold_slot_next;
     reg     [NP*SLOT_W-1:0] alloc_ptr_reg;
     reg     [NP*SLOT_W-1:0] alloc_ptr_next;
+    reg     [       NP-1:0] alloc_grant_reg;
+    reg     [       NP-1:0] alloc_grant_next;
+    reg     [NP*SLOT_W-1:0] alloc_slot_reg;
+    reg     [NP*SLOT_W-1:0] alloc_slot_next;
 
     // Store ownership and read pipeline
     reg     [       NP-1:0] owner_valid_reg;
@@ -103,6 +118,12 @@ module atw_trace #(
     reg     [    NP*PW-1:0] owner_reg;
     reg     [    NP*PW-1:0] owner_next;
     reg     [       NP-1:0] read_reg;
+    reg     [       NP-1:0] offer_valid_reg;
+    reg     [       NP-1:0] offer_valid_next;
+    reg     [       NP-1:0] offer_new_reg;
+    reg     [       NP-1:0] offer_new_next;
+    reg     [    NP*PW-1:0] offer_reader_reg;
+    reg     [    NP*PW-1:0] offer_reader_next;
     reg     [    NP*PW-1:0] reader_reg;
     reg     [       NP-1:0] rsp_valid_next;
     reg     [    NP*64-1:0] rsp_data_next;
@@ -130,10 +151,11 @@ module atw_trace #(
     wire    [ NP*ARB_W-1:0] arb_index;
     wire    [       NP-1:0] arb_valid;
     reg     [    NP*PW-1:0] arb_port;
-    reg     [       NP-1:0] owner_req;
     reg     [       NP-1:0] store_accept;
     reg     [    NP*PW-1:0] store_reader;
     reg     [       NP-1:0] store_take;
+    reg     [       NP-1:0] write_soon;
+    reg     [       NP-1:0] owner_next_req;
     reg     [       NP-1:0] ram_en;
     reg     [       NP-1:0] ram_we;
     // Slot and index are concatenated, so the top bits are unused when the store needs fewer
@@ -181,10 +203,10 @@ module atw_trace #(
         hold_port_next    = hold_port_reg;
         hold_slot_next    = hold_slot_reg;
         alloc_ptr_next    = alloc_ptr_reg;
-        alloc_grant       = {NP{1'b0}};
-        alloc_slot        = {NP * SLOT_W{1'b0}};
+        alloc_grant_next  = {NP{1'b0}};
+        alloc_slot_next   = alloc_slot_reg;
 
-        // Answer in the request cycle from the round-robin pointer
+        // Pick in the request cycle from the round-robin pointer and answer in the next
         for (p = 0; p < NP; p = p + 1) begin
             found     = 1'b0;
             candidate = {SLOT_W{1'b0}};
@@ -199,9 +221,9 @@ module atw_trace #(
                     candidate = probe;
                 end
             end
-            if (alloc_req[p] && !port_rst[p] && found) begin
-                alloc_grant[p] = 1'b1;
-                alloc_slot[p*SLOT_W+:SLOT_W] = candidate;
+            if (alloc_req[p] && !port_rst_reg[p] && found) begin
+                alloc_grant_next[p] = 1'b1;
+                alloc_slot_next[p*SLOT_W+:SLOT_W] = candidate;
                 alloc_ptr_next[p*SLOT_W+:SLOT_W]   = ({1'b0, candidate} == SLOT_LIMIT - 1'b1) ?
                                                      {SLOT_W{1'b0}} : candidate + 1'b1;
                 parse_next[{p[PW-1:0], candidate}] = 1'b1;
@@ -244,7 +266,7 @@ module atw_trace #(
 
         // Port reset frees every slot not held by a builder or a posted request
         for (p = 0; p < NP; p = p + 1) begin
-            if (port_rst[p]) begin
+            if (port_rst_reg[p]) begin
                 parse_next[p*SPAN+:SPAN] = {SPAN{1'b0}};
                 desc_next[p*SPAN+:SPAN]  = {SPAN{1'b0}};
                 hold_valid_next[p]       = 1'b0;
@@ -262,7 +284,7 @@ module atw_trace #(
         store_req = {NP * NP{1'b0}};
         for (b = 0; b < NP; b = b + 1) begin
             for (q = 0; q < NP; q = q + 1) begin
-                store_req[q*NP+b] = rd_valid[b] && !port_rst[b] && (rd_port[b*PW+:PW] == q[PW-1:0]);
+                store_req[q*NP+b] = rd_valid[b] && !port_rst_reg[b] && (rd_port[b*PW+:PW] == q[PW-1:0]);
             end
         end
     end
@@ -275,7 +297,7 @@ module atw_trace #(
                 .clk        (clk),
                 .rst_n      (rst_n),
                 .req        (store_req[g*NP+:NP]),
-                .advance    (store_take[g]),
+                .advance    (offer_new_next[g]),
                 .grant      (arb_grant[g*NP+:NP]),
                 .grant_index(arb_index[g*ARB_W+:ARB_W]),
                 .grant_valid(arb_valid[g])
@@ -288,8 +310,8 @@ module atw_trace #(
             ) u_wbuf (
                 .clk(clk),
                 .rst_n(rst_n),
-                .clear(port_rst[g]),
-                .s_valid(wr_valid[g] && !port_rst[g]),
+                .clear(port_rst_reg[g]),
+                .s_valid(wr_valid[g] && !port_rst_reg[g]),
                 .s_ready(wbuf_ready[g]),
                 .s_data({
                     wr_slot[g*SLOT_W+:SLOT_W],
@@ -316,49 +338,42 @@ module atw_trace #(
         end
     endgenerate
 
-    // Widen arbiter indices and pick the owner's request
+    // Widen arbiter indices
     always @(*) begin
-        arb_port  = {NP * PW{1'b0}};
-        owner_req = {NP{1'b0}};
+        arb_port = {NP * PW{1'b0}};
         for (q = 0; q < NP; q = q + 1) begin
             arb_port[q*PW+:PW] = {{(PW - ARB_W) {1'b0}}, arb_index[q*ARB_W+:ARB_W]};
-            for (b = 0; b < NP; b = b + 1) begin
-                if (owner_reg[q*PW+:PW] == b[PW-1:0]) begin
-                    owner_req[q] = store_req[q*NP+b];
-                end
-            end
         end
     end
 
-    // Serve the owner, or take a new owner from the arbiter
+    // Accept the read of the builder offered the store, unless the builder has moved on
     always @(*) begin
         store_accept = {NP{1'b0}};
         store_take   = {NP{1'b0}};
-        store_reader = owner_reg;
+        store_reader = offer_reader_reg;
         rd_ready     = {NP{1'b0}};
         ram_en       = {NP{1'b0}};
         ram_we       = {NP{1'b0}};
         ram_addr     = {NP * ADDR_W{1'b0}};
         for (q = 0; q < NP; q = q + 1) begin
-            if (!owner_valid_reg[q]) begin
-                store_reader[q*PW+:PW] = arb_port[q*PW+:PW];
+            for (b = 0; b < NP; b = b + 1) begin
+                if (offer_valid_reg[q] && (offer_reader_reg[q*PW+:PW] == b[PW-1:0])) begin
+                    rd_ready[b] = 1'b1;
+                    if (store_req[q*NP+b]) begin
+                        store_accept[q] = 1'b1;
+                        store_take[q] = offer_new_reg[q];
+                        ram_addr[q*ADDR_W+:ADDR_W] = {
+                            rd_slot[b*SLOT_W+:SLOT_W], rd_index[b*INDEX_W+:INDEX_W]
+                        };
+                    end
+                end
             end
             if (wbuf_valid[q]) begin
                 ram_en[q]                  = 1'b1;
                 ram_we[q]                  = 1'b1;
                 ram_addr[q*ADDR_W+:ADDR_W] = wbuf_data[q*WBUF_W+ENTRY_W+:ADDR_W];
-            end else if (owner_valid_reg[q] ? owner_req[q] : arb_valid[q]) begin
-                store_accept[q] = 1'b1;
-                store_take[q]   = !owner_valid_reg[q];
-                ram_en[q]       = 1'b1;
-                for (b = 0; b < NP; b = b + 1) begin
-                    if (store_reader[q*PW+:PW] == b[PW-1:0]) begin
-                        ram_addr[q*ADDR_W+:ADDR_W] = {
-                            rd_slot[b*SLOT_W+:SLOT_W], rd_index[b*INDEX_W+:INDEX_W]
-                        };
-                        rd_ready[b] = 1'b1;
-                    end
-                end
+            end else if (store_accept[q]) begin
+                ram_en[q] = 1'b1;
             end
         end
     end
@@ -369,13 +384,40 @@ module atw_trace #(
         owner_next       = owner_reg;
         for (q = 0; q < NP; q = q + 1) begin
             for (b = 0; b < NP; b = b + 1) begin
-                if ((hold_valid[b] || port_rst[b]) && (owner_reg[q*PW+:PW] == b[PW-1:0])) begin
+                if ((hold_valid[b] || port_rst_reg[b]) && (owner_reg[q*PW+:PW] == b[PW-1:0])) begin
                     owner_valid_next[q] = 1'b0;
                 end
             end
             if (store_take[q]) begin
                 owner_valid_next[q]  = 1'b1;
-                owner_next[q*PW+:PW] = arb_port[q*PW+:PW];
+                owner_next[q*PW+:PW] = offer_reader_reg[q*PW+:PW];
+            end
+        end
+    end
+
+    // Offer each store for the next cycle to its owner, or to a new owner from the arbiter.
+    // A buffered write takes the RAM in the next cycle when the buffer is full or takes a word now.
+    always @(*) begin
+        offer_valid_next  = {NP{1'b0}};
+        offer_new_next    = {NP{1'b0}};
+        offer_reader_next = offer_reader_reg;
+        owner_next_req    = {NP{1'b0}};
+        for (q = 0; q < NP; q = q + 1) begin
+            write_soon[q] = (wbuf_level[q*2+:2] == 2'd2) || (wr_valid[q] && !port_rst_reg[q]);
+            for (b = 0; b < NP; b = b + 1) begin
+                if (owner_next[q*PW+:PW] == b[PW-1:0]) begin
+                    owner_next_req[q] = store_req[q*NP+b];
+                end
+            end
+            if (!write_soon[q]) begin
+                if (owner_valid_next[q]) begin
+                    offer_valid_next[q]         = owner_next_req[q];
+                    offer_reader_next[q*PW+:PW] = owner_next[q*PW+:PW];
+                end else begin
+                    offer_valid_next[q]         = arb_valid[q];
+                    offer_new_next[q]           = arb_valid[q];
+                    offer_reader_next[q*PW+:PW] = arb_port[q*PW+:PW];
+                end
             end
         end
     end
@@ -386,7 +428,7 @@ module atw_trace #(
         rsp_data_next  = rsp_data;
         for (b = 0; b < NP; b = b + 1) begin
             for (q = 0; q < NP; q = q + 1) begin
-                if (read_reg[q] && (reader_reg[q*PW+:PW] == b[PW-1:0]) && !port_rst[b]) begin
+                if (read_reg[q] && (reader_reg[q*PW+:PW] == b[PW-1:0]) && !port_rst_reg[b]) begin
                     rsp_valid_next[b]                 = 1'b1;
                     rsp_data_next[b*ENTRY_W+:ENTRY_W] = ram_rdata[q*ENTRY_W+:ENTRY_W];
                 end
@@ -405,6 +447,11 @@ module atw_trace #(
             hold_port_reg    <= {NP * PW{1'b0}};
             hold_slot_reg    <= {NP * SLOT_W{1'b0}};
             alloc_ptr_reg    <= {NP * SLOT_W{1'b0}};
+            alloc_grant_reg  <= {NP{1'b0}};
+            alloc_slot_reg   <= {NP * SLOT_W{1'b0}};
+            offer_valid_reg  <= {NP{1'b0}};
+            offer_new_reg    <= {NP{1'b0}};
+            offer_reader_reg <= {NP * PW{1'b0}};
             owner_valid_reg  <= {NP{1'b0}};
             owner_reg        <= {NP * PW{1'b0}};
             read_reg         <= {NP{1'b0}};
@@ -421,6 +468,11 @@ module atw_trace #(
             hold_port_reg    <= hold_port_next;
             hold_slot_reg    <= hold_slot_next;
             alloc_ptr_reg    <= alloc_ptr_next;
+            alloc_grant_reg  <= alloc_grant_next;
+            alloc_slot_reg   <= alloc_slot_next;
+            offer_valid_reg  <= offer_valid_next;
+            offer_new_reg    <= offer_new_next;
+            offer_reader_reg <= offer_reader_next;
             owner_valid_reg  <= owner_valid_next;
             owner_reg        <= owner_next;
             read_reg         <= store_accept;
@@ -429,5 +481,8 @@ module atw_trace #(
             rsp_data         <= rsp_data_next;
         end
     end
+
+    assign alloc_grant = alloc_grant_reg;
+    assign alloc_slot  = alloc_slot_reg;
 
 endmodule

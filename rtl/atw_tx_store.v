@@ -45,6 +45,10 @@ module atw_tx_store (
     reg     [   SW-1:0] hold_slot_reg;
     reg     [   SW-1:0] hold_slot_next;
 
+    // Engine offered the write port, chosen in the cycle before
+    reg     [   NE-1:0] offer_reg;
+    reg     [   NE-1:0] offer_next;
+
     // Granted word
     reg                 write;
     reg     [   WW-1:0] word;
@@ -68,21 +72,24 @@ module atw_tx_store (
         .index  (free_slot)
     );
 
-    // Grant the lowest engine, take and drop words while the port is in reset
+    // Offer the next cycle to the lowest waiting engine, take and drop words while the port is in reset
     always @(*) begin
-        s_ready = {NE{1'b0}};
-        word    = s_data[0+:WW];
-        write   = 1'b0;
+        offer_next = {NE{1'b0}};
         for (e = NE - 1; e >= 0; e = e - 1) begin
             if (s_valid[e]) begin
-                s_ready    = {NE{1'b0}};
-                s_ready[e] = 1'b1;
-                word       = s_data[e*WW+:WW];
-                write      = !port_rst;
+                offer_next    = {NE{1'b0}};
+                offer_next[e] = 1'b1;
             end
         end
-        if (port_rst) begin
-            s_ready = {NE{1'b1}};
+
+        s_ready = port_rst ? {NE{1'b1}} : offer_reg;
+        word    = s_data[0+:WW];
+        write   = 1'b0;
+        for (e = 0; e < NE; e = e + 1) begin
+            if (offer_reg[e]) begin
+                word  = s_data[e*WW+:WW];
+                write = s_valid[e] && !port_rst;
+            end
         end
         line    = word[`ATW_W_LINE];
 
@@ -138,6 +145,7 @@ module atw_tx_store (
             slot_reg      <= {NQ * SW{1'b0}};
             hold_reg      <= 1'b0;
             hold_slot_reg <= {SW{1'b0}};
+            offer_reg     <= {NE{1'b0}};
         end else begin
             used_reg      <= used_next;
             open_reg      <= open_next;
@@ -145,6 +153,7 @@ module atw_tx_store (
             slot_reg      <= slot_next;
             hold_reg      <= hold_next;
             hold_slot_reg <= hold_slot_next;
+            offer_reg     <= offer_next;
         end
     end
 

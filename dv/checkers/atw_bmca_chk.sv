@@ -34,8 +34,9 @@ module atw_bmca_chk #(
     localparam QW = `ATW_TXREQ_W;
     localparam RW = `ATW_ROLE_W;
 
-    // A descriptor fetch takes 6 cycles from grant to grant, plus the wait for the read port
-    localparam FETCH = 6 + `ATW_DS_WORDS + `ATW_DP_WORDS;
+    // A descriptor fetch takes 7 cycles from grant to grant, the grant coming one cycle after
+    // the request, plus the wait for the read port
+    localparam FETCH = 7 + `ATW_DS_WORDS + `ATW_DP_WORDS;
 
     // One descriptor at a time
     a_desc_onehot: assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,7 +159,7 @@ bind atw_bmca atw_bmca_chk #(
 ) u_bmca_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .port_rst      (port_rst),
+    .port_rst      (port_rst_reg),
     .dom_rst       (dom_rst),
     .as_capable    (as_capable),
     .desc_valid    (desc_valid),

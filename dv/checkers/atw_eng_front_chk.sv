@@ -13,6 +13,7 @@ module atw_eng_front_chk #(
     input logic                   granted_reg,
     input logic [NUM_PORTS-1:0]   s_rec_valid,
     input logic [NUM_PORTS-1:0]   s_rec_ready,
+    input logic [1:0]             land_count_reg,
     input logic [NUM_CLASSES-1:0] class_req,
     input logic                   take,
     input logic [NUM_CLASSES-1:0] class_grant,
@@ -37,10 +38,14 @@ module atw_eng_front_chk #(
         else $error("atw_eng_front: grant lost");
     assert property (m_item_valid |-> !fetch_reg)
         else $error("atw_eng_front: item valid during a descriptor fetch");
-    assert property ((s_rec_ready & ~s_rec_valid) == '0)
-        else $error("atw_eng_front: record popped while not valid");
-    assert property ($onehot0(s_rec_ready | s_desc_grant))
-        else $error("atw_eng_front: more than one item popped in a cycle");
+    assert property ($onehot0(s_rec_ready))
+        else $error("atw_eng_front: record pop offered to more than one port");
+
+    // The landing buffer takes every popped record
+    assert property (land_count_reg <= 2'd2)
+        else $error("atw_eng_front: landing buffer count out of range");
+    assert property (((s_rec_valid & s_rec_ready) != '0) |-> (land_count_reg != 2'd2))
+        else $error("atw_eng_front: record popped into a full landing buffer");
     assert property (take |-> $onehot(class_grant))
         else $error("atw_eng_front: take without exactly one class granted");
 
@@ -81,7 +86,7 @@ module atw_eng_front_chk #(
         for (int p = 0; p < NUM_PORTS; p++) begin
             if (!rst_n || !s_rec_valid[p] || s_rec_ready[p]) begin
                 rec_passed[p] <= '0;
-            end else if ((s_rec_ready != '0) && (rec_passed[p] != 8'hFF)) begin
+            end else if (((s_rec_valid & s_rec_ready) != '0) && (rec_passed[p] != 8'hFF)) begin
                 rec_passed[p] <= rec_passed[p] + 8'd1;
             end
             if (!rst_n || !s_desc_valid[p] || s_desc_grant[p]) begin
@@ -117,6 +122,7 @@ bind atw_eng_front atw_eng_front_chk #(
     .granted_reg (granted_reg),
     .s_rec_valid (s_rec_valid),
     .s_rec_ready (s_rec_ready),
+    .land_count_reg(land_count_reg),
     .class_req   (class_req),
     .take        (take),
     .class_grant (class_grant),

@@ -48,11 +48,12 @@ module atw_pdelay_chk #(
     // Pops only of valid items
     assert property ((desc_grant & ~desc_valid) == '0)
         else $error("atw_pdelay: descriptor granted while not valid");
-    assert property ((rec_ready & ~rec_valid) == '0)
-        else $error("atw_pdelay: record popped while not valid");
+    assert property ($onehot0(rec_ready))
+        else $error("atw_pdelay: record pop offered to more than one port");
     // Records get one turn of the three classes per port, and a turn lasts
-    // up to 27 cycles when it holds a descriptor read
-    localparam REC_WAIT_MAX = 27 * NUM_PORTS;
+    // up to 27 cycles when it holds a descriptor read. A record is offered
+    // one cycle after the landing buffer makes room.
+    localparam REC_WAIT_MAX = 27 * NUM_PORTS + 1;
 
     logic [7:0] rec_wait [NUM_PORTS];
 
@@ -74,8 +75,8 @@ module atw_pdelay_chk #(
         end
     endgenerate
 
-    assert property ($onehot0(rec_ready | desc_grant))
-        else $error("atw_pdelay: more than one item popped in a cycle");
+    assert property ($onehot0(desc_grant))
+        else $error("atw_pdelay: more than one descriptor granted in a cycle");
 
     // Compare the TX requests with their last values outside the properties.
     // A property that names a request bus copies all of it at every sampling
@@ -162,7 +163,7 @@ bind atw_pdelay atw_pdelay_chk #(
 ) u_atw_pdelay_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .port_rst     (port_rst),
+    .port_rst     (port_rst_reg),
     .desc_valid   (desc_valid),
     .desc_grant   (desc_grant),
     .rec_valid    (rec_valid),

@@ -100,9 +100,11 @@ module atw_port_tx_chk (
         end
     endgenerate
 
-    // Every request handed over is either built or dropped and counted, never both
+    // Every request handed over is either built or dropped and counted, never both. The ready
+    // comes from a register and can be high on an empty line, which hands over nothing.
     a_take_or_drop: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-        txq_ready == (drop | ({{(`ATW_NUM_TXQ - 1) {1'b0}}, build_take} << pick)) && !(build_take && drop[pick]))
+        (txq_valid & txq_ready) == (drop | ({{(`ATW_NUM_TXQ - 1) {1'b0}}, build_take} << pick)) &&
+        !(build_take && drop[pick]))
         else $error("atw_port_tx: TX request handed over without a build or a drop");
     a_drop_counted: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         (drop & ~stale & ~(`ATW_NUM_TXQ'(1) << `ATW_TXQ_PD_RESP)) == '0)
@@ -163,7 +165,7 @@ bind atw_port_tx atw_port_tx_chk u_atw_port_tx_chk (
     .tr_rsp_valid  (tr_rsp_valid),
     .build_underrun(build_underrun),
     .build_take    (build_take),
-    .pick          (pick),
+    .pick          (pick_reg),
     .drop          (drop),
-    .stale         (stale)
+    .stale         (stale_reg)
 );

@@ -21,6 +21,9 @@ module atw_trace_chk #(
     input logic [NUM_PORTS*SW-1:0]          done_slot,
     input logic [NUM_PORTS-1:0]             rd_valid,
     input logic [NUM_PORTS-1:0]             rd_ready,
+    input logic [NUM_PORTS*`ATW_PORT_W-1:0] rd_port,
+    input logic [NUM_PORTS-1:0]             store_accept,
+    input logic [NUM_PORTS-1:0]             wbuf_valid,
     input logic [NUM_PORTS-1:0]             rsp_valid,
     input logic [NUM_PORTS-1:0]             hold_valid,
     input logic [NUM_PORTS*`ATW_PORT_W-1:0] hold_port,
@@ -95,7 +98,7 @@ module atw_trace_chk #(
             assign write_index = {p[PW-1:0], wr_slot[p*SW +: SW]};
             assign done_index = {p[PW-1:0], done_slot[p*SW +: SW]};
 
-            // Grant answers a request of the same cycle
+            // The slot is chosen in the request cycle and answered in the next
             a_grant_with_req: assert property (@(posedge clk) disable iff (!rst_n)
                 alloc_grant[p] |-> alloc_req[p] && !port_rst[p]);
 
@@ -136,9 +139,11 @@ module atw_trace_chk #(
             a_write_rate: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
                 wr_valid[p] |=> !wr_valid[p] ##1 !wr_valid[p] ##1 !wr_valid[p]);
 
-            // Responses follow granted reads only
-            a_ready_needs_valid: assert property (@(posedge clk) disable iff (!rst_n)
-                rd_ready[p] |-> rd_valid[p]);
+            // Responses follow granted reads only, and the store offered performs the read
+            a_ready_to_store: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
+                rd_valid[p] && rd_ready[p] |-> store_accept[rd_port[p*PW +: PW]]);
+            a_read_not_on_write: assert property (@(posedge clk) disable iff (!rst_n)
+                !(store_accept[p] && wbuf_valid[p]));
             a_read_answered: assert property (@(posedge clk) disable iff (!rst_n || port_rst[p])
                 rd_valid[p] && rd_ready[p] |-> ##2 rsp_valid[p]);
 
@@ -163,10 +168,10 @@ bind atw_trace atw_trace_chk #(
 ) u_trace_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .port_rst   (port_rst),
+    .port_rst   (port_rst_reg),
     .alloc_req  (alloc_req),
-    .alloc_grant(alloc_grant),
-    .alloc_slot (alloc_slot),
+    .alloc_grant(alloc_grant_next),
+    .alloc_slot (alloc_slot_next),
     .wr_valid   (wr_valid),
     .wr_slot    (wr_slot),
     .wbuf_ready (wbuf_ready),
@@ -174,6 +179,9 @@ bind atw_trace atw_trace_chk #(
     .done_slot  (done_slot),
     .rd_valid   (rd_valid),
     .rd_ready   (rd_ready),
+    .rd_port    (rd_port),
+    .store_accept(store_accept),
+    .wbuf_valid (wbuf_valid),
     .rsp_valid  (rsp_valid),
     .hold_valid (hold_valid),
     .hold_port  (hold_port),

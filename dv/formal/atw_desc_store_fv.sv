@@ -92,6 +92,23 @@ module atw_desc_store_fv #(
         assume (s_class < NC);
     end
 
+    // An engine holds its request until the grant, or until its class empties
+    reg [NC-1:0] req_held_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            req_held_reg <= {NC{1'b0}};
+        end else begin
+            req_held_reg <= desc_req & ~desc_grant;
+        end
+    end
+
+    always @(*) begin
+        if (started_reg && rst_n) begin
+            assume ((req_held_reg & desc_valid & ~desc_req) == {NC{1'b0}});
+        end
+    end
+
     wire checking = started_reg && rst_n;
 
     // Follow the open slot from the interface: a close keeps it when its

@@ -19,7 +19,8 @@ module atw_eng_front_fv #(
     input wire [                 NUM_PORTS-1:0] s_rec_valid,
     input wire [           NUM_PORTS*REC_W-1:0] s_rec_data,
     input wire [                  NUM_WORK-1:0] work_req,
-    input wire                                  m_item_ready
+    input wire                                  m_item_ready,
+    input wire [                             2:0] watch_index
 );
 
     localparam NP = NUM_PORTS;
@@ -31,6 +32,9 @@ module atw_eng_front_fv #(
     localparam FETCH = 2 + DESC_WORDS + GRANT_WAIT;
     localparam TURN = NC * JOB_CYCLES + FETCH;
     localparam PORT_TURN = NP * TURN;
+
+    // A record is offered in the cycle after the landing buffer has room
+    localparam REC_TURN = PORT_TURN + 1;
 
     wire [        NP-1:0] s_desc_req;
     wire [        NP-1:0] s_rec_ready;
@@ -148,8 +152,9 @@ module atw_eng_front_fv #(
         end
     end
 
-    // Class requests and takes as the engine front end section names them
-    wire [NC-1:0] class_wants = {work_req, |s_desc_valid, |s_rec_valid};
+    // Class requests and takes as the engine front end section names them, the record class
+    // with a record landed or popped
+    wire [NC-1:0] class_wants = {work_req, |s_desc_valid, dut.rec_any};
     wire [NC-1:0] class_taken = dut.take ? dut.class_grant : {NC{1'b0}};
     wire [NP-1:0] desc_taken = (dut.take && dut.class_grant[1]) ? dut.desc_grant : {NP{1'b0}};
 
@@ -188,8 +193,57 @@ module atw_eng_front_fv #(
                 assert (class_wait_reg[16*k+:16] <= TURN);
             end
             for (p = 0; p < NP; p = p + 1) begin
-                assert (rec_wait_reg[16*p+:16] <= PORT_TURN);
+                assert (rec_wait_reg[16*p+:16] <= REC_TURN);
                 assert (desc_wait_reg[16*p+:16] <= PORT_TURN);
+            end
+        end
+    end
+
+    // Every popped record reaches the engine once and in order: count the records popped and
+    // taken as items, modulo 8 as at most three are held, and keep the data of the last pop
+    // with a chosen count to compare with its item
+    reg [2:0] popped_reg;
+    reg [2:0] taken_reg;
+    wire      pop = |(s_rec_valid & s_rec_ready);
+    wire      rec_taken = engine_take && m_item_kind[0];
+    wire [2:0] held = {1'd0, dut.land_count_reg} + {2'd0, m_item_valid && m_item_kind[0]};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            popped_reg <= 3'd0;
+            taken_reg  <= 3'd0;
+        end else begin
+            popped_reg <= popped_reg + {2'd0, pop};
+            taken_reg  <= taken_reg + {2'd0, rec_taken};
+        end
+    end
+
+    reg [2:0]       watch_index_reg;
+    reg [REC_W-1:0] watch_data_reg;
+    reg             watch_popped_reg;
+
+    always @(posedge clk) begin
+        watch_index_reg <= watch_index;
+        if (!rst_n) begin
+            watch_popped_reg <= 1'b0;
+        end else if (pop && (popped_reg == watch_index)) begin
+            watch_popped_reg <= 1'b1;
+            watch_data_reg   <= s_rec_data[dut.rec_sel_port_reg*REC_W+:REC_W];
+        end
+    end
+
+    always @(*) begin
+        if (started_reg) begin
+            assume (watch_index == watch_index_reg);
+        end
+        if (checking) begin
+            assert (dut.land_count_reg <= 2'd2);
+            if (pop) begin
+                assert (dut.land_count_reg != 2'd2);
+            end
+            assert (popped_reg - taken_reg == held);
+            if (rec_taken && watch_popped_reg && (taken_reg == watch_index)) begin
+                assert (m_item_rec == watch_data_reg);
             end
         end
     end

@@ -64,20 +64,21 @@ module atw_tx_store_fv #(
 
     wire checking = started_reg && rst_n && !port_rst;
 
-    // Pick the word that wins the port, the lowest engine first
-    reg [WW-1:0] word;
+    // Take the word of the engine whose valid and ready are both high
+    wire [NE-1:0] fire = s_valid & s_ready;
+    reg  [WW-1:0] word;
     integer e;
 
     always @(*) begin
         word = s_data[0+:WW];
         for (e = NE - 1; e >= 0; e = e - 1) begin
-            if (s_valid[e]) begin
+            if (fire[e]) begin
                 word = s_data[e*WW+:WW];
             end
         end
     end
 
-    wire          write = (|s_valid) && !port_rst;
+    wire          write = (|fire) && !port_rst;
     wire [   2:0] line = word[`ATW_W_LINE];
     wire [XW-1:0] index = word[`ATW_W_INDEX];
     wire          last = word[`ATW_W_LAST];
@@ -235,6 +236,10 @@ module atw_tx_store_fv #(
             if (hold_reg) begin
                 assert (dut.hold_slot_reg == hold_slot_reg);
             end
+
+            // One engine at a time has the port
+            assert ((s_ready & (s_ready - 1'b1)) == {NE{1'b0}});
+            assert (dut.write == write);
 
             // Every used slot has exactly one owner, a body opens a free slot
             assert (!owned_twice);

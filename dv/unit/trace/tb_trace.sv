@@ -101,6 +101,12 @@ module tb_trace #(
     int          m_alloc_ptr [NP];
     bit          m_exp_grant [NP];
     int          m_exp_slot [NP];
+    bit          m_ans_grant [NP];
+    int          m_ans_slot [NP];
+    bit          m_rst [NP];
+    bit          m_offer_valid [NP];
+    bit          m_offer_new [NP];
+    int          m_offer_reader [NP];
     bit          m_owner_valid [NP];
     int          m_owner [NP];
     int          m_rr_ptr [NP];
@@ -169,10 +175,19 @@ module tb_trace #(
 
         cycle++;
         if (rst_n) begin
+            // The store answers a request in the cycle after it
+            for (int p = 0; p < NP; p++) begin
+                if (alloc_grant[p] !== m_ans_grant[p]) fail($sformatf("port %0d grant %b, model %b", p, alloc_grant[p], m_ans_grant[p]));
+                if (m_ans_grant[p] && int'(alloc_slot[p*SW +: SW]) != m_ans_slot[p])
+                    fail($sformatf("port %0d slot %0d, model %0d", p, alloc_slot[p*SW +: SW], m_ans_slot[p]));
+                grant_seen[p] = alloc_grant[p];
+                grant_slot[p] = alloc_slot[p*SW +: SW];
+            end
+
             // Allocate from the pointer
             for (int p = 0; p < NP; p++) begin
                 m_exp_grant[p] = 0;
-                if (alloc_req[p] && !port_rst[p]) begin
+                if (alloc_req[p] && !m_rst[p]) begin
                     for (int step = 0; step < SLOTS; step++) begin
                         automatic int s = (m_alloc_ptr[p] + step) % SLOTS;
                         if (!m_exp_grant[p] && slot_free(p, s)) begin
@@ -189,19 +204,17 @@ module tb_trace #(
                 end
             end
 
-            // Check allocation answers
+            // Check the decision against the store's state in the request cycle
             for (int p = 0; p < NP; p++) begin
-                if ((alloc_grant[p] !== m_exp_grant[p]) || (m_exp_grant[p] && int'(alloc_slot[p*SW +: SW]) != m_exp_slot[p])) begin
+                if ((dut.alloc_grant_next[p] !== m_exp_grant[p]) ||
+                    (m_exp_grant[p] && int'(dut.alloc_slot_next[p*SW +: SW]) != m_exp_slot[p])) begin
                     $display("dut parse %h desc %h commit %h hold %h", dut.parse_reg, dut.desc_reg, dut.commit_mask, dut.hold_mask);
                     $display("dut commit valid %b port %h slot %h", dut.commit_valid_reg, dut.commit_port_reg, dut.commit_slot_reg);
                     for (int d = 0; d < ND; d++) $display("model dom %0d valid %b port %0d slot %0d", d, m_commit_valid[d], m_commit_port[d], m_commit_slot[d]);
                     for (int s = 0; s < SLOTS; s++) $display("model slot %0d parse %b desc %b commit %b held %b", s, m_parse[p][s], m_desc[p][s], slot_committed(p, s), slot_held(p, s));
                 end
-                if (alloc_grant[p] !== m_exp_grant[p]) fail($sformatf("port %0d grant %b, model %b", p, alloc_grant[p], m_exp_grant[p]));
-                if (m_exp_grant[p] && int'(alloc_slot[p*SW +: SW]) != m_exp_slot[p])
-                    fail($sformatf("port %0d slot %0d, model %0d", p, alloc_slot[p*SW +: SW], m_exp_slot[p]));
-                grant_seen[p] = alloc_grant[p];
-                grant_slot[p] = alloc_slot[p*SW +: SW];
+                m_ans_grant[p] = m_exp_grant[p];
+                m_ans_slot[p] = m_exp_slot[p];
                 if (m_exp_grant[p]) m_parse[p][m_exp_slot[p]] = 1;
             end
 
@@ -215,34 +228,24 @@ module tb_trace #(
                 end
             end
 
-            // Work out which reads the store accepts
+            // Accept the read of the builder offered each store, if it still asks that store
             for (int q = 0; q < NP; q++) begin
+                automatic int b = m_offer_reader[q];
                 accept[q] = 0;
                 take[q] = 0;
                 reader[q] = -1;
-                if (!m_write_pending[q]) begin
-                    if (m_owner_valid[q]) begin
-                        automatic int b = m_owner[q];
-                        if (rd_valid[b] && !port_rst[b] && int'(rd_port[b*PW +: PW]) == q) reader[q] = b;
-                    end else begin
-                        for (int step = 0; step < NP; step++) begin
-                            automatic int b = (m_rr_ptr[q] + step) % NP;
-                            if (reader[q] < 0 && rd_valid[b] && !port_rst[b] && int'(rd_port[b*PW +: PW]) == q) begin
-                                reader[q] = b;
-                                take[q] = 1;
-                            end
-                        end
-                    end
-                end
-                if (reader[q] >= 0) begin
+                if (m_offer_valid[q] && rd_valid[b] && !m_rst[b] && int'(rd_port[b*PW +: PW]) == q) begin
+                    if (m_write_pending[q]) fail($sformatf("store %0d offered a read in a write cycle", q));
+                    reader[q] = b;
                     accept[q] = 1;
-                    accept_data[q] = shadow[q][rd_slot[reader[q]*SW +: SW]][rd_index[reader[q]*6 +: 6]];
+                    take[q] = m_offer_new[q];
+                    accept_data[q] = shadow[q][rd_slot[b*SW +: SW]][rd_index[b*6 +: 6]];
                 end
             end
             for (int b = 0; b < NP; b++) begin
                 exp_ready[b] = 0;
                 for (int q = 0; q < NP; q++) begin
-                    if (accept[q] && reader[q] == b) exp_ready[b] = 1;
+                    if (m_offer_valid[q] && m_offer_reader[q] == b) exp_ready[b] = 1;
                 end
                 if (rd_ready[b] !== exp_ready[b]) fail($sformatf("builder %0d rd_ready %b, model %b", b, rd_ready[b], exp_ready[b]));
                 handshake[b] = rd_valid[b] && rd_ready[b];
@@ -251,7 +254,7 @@ module tb_trace #(
 
             // Advance the read pipeline
             for (int b = 0; b < NP; b++) begin
-                m_pipe2[b] = m_pipe1[b] && !port_rst[b];
+                m_pipe2[b] = m_pipe1[b] && !m_rst[b];
                 m_pipe2_data[b] = m_pipe1_data[b];
                 m_pipe1[b] = 0;
             end
@@ -264,19 +267,42 @@ module tb_trace #(
 
             // Update ownership
             for (int q = 0; q < NP; q++) begin
-                if (m_owner_valid[q] && (hold_valid[m_owner[q]] || port_rst[m_owner[q]])) m_owner_valid[q] = 0;
+                if (m_owner_valid[q] && (hold_valid[m_owner[q]] || m_rst[m_owner[q]])) m_owner_valid[q] = 0;
                 if (take[q]) begin
                     m_owner_valid[q] = 1;
                     m_owner[q] = reader[q];
-                    m_rr_ptr[q] = (reader[q] + 1) % NP;
                 end
             end
 
             // Writes reach the store one cycle later
             for (int p = 0; p < NP; p++) begin
-                m_write_pending[p] = wr_valid[p] && !port_rst[p];
-                if (wr_valid[p] && !port_rst[p]) begin
+                m_write_pending[p] = wr_valid[p] && !m_rst[p];
+                if (wr_valid[p] && !m_rst[p]) begin
                     shadow[p][wr_slot[p*SW +: SW]][wr_index[p*6 +: 6]] = wr_data[p*64 +: 64];
+                end
+            end
+
+            // Offer each store for the next cycle, outside a write, to its owner if it asks now,
+            // else round robin to a builder that asks now, which becomes the owner when it reads
+            for (int q = 0; q < NP; q++) begin
+                m_offer_valid[q] = 0;
+                m_offer_new[q] = 0;
+                if (!m_write_pending[q]) begin
+                    if (m_owner_valid[q]) begin
+                        automatic int b = m_owner[q];
+                        m_offer_reader[q] = b;
+                        m_offer_valid[q] = rd_valid[b] && !m_rst[b] && int'(rd_port[b*PW +: PW]) == q;
+                    end else begin
+                        for (int step = 0; step < NP; step++) begin
+                            automatic int b = (m_rr_ptr[q] + step) % NP;
+                            if (!m_offer_valid[q] && rd_valid[b] && !m_rst[b] && int'(rd_port[b*PW +: PW]) == q) begin
+                                m_offer_valid[q] = 1;
+                                m_offer_new[q] = 1;
+                                m_offer_reader[q] = b;
+                            end
+                        end
+                        if (m_offer_valid[q]) m_rr_ptr[q] = (m_offer_reader[q] + 1) % NP;
+                    end
                 end
             end
 
@@ -320,9 +346,9 @@ module tb_trace #(
                 end
             end
 
-            // Port reset
+            // Port reset, which the store takes through a register
             for (int p = 0; p < NP; p++) begin
-                if (port_rst[p]) begin
+                if (m_rst[p]) begin
                     for (int s = 0; s < SLOTS; s++) begin
                         m_parse[p][s] = 0;
                         m_desc[p][s] = 0;
@@ -335,6 +361,9 @@ module tb_trace #(
                     m_write_pending[p] = 0;
                 end
             end
+        end
+        for (int p = 0; p < NP; p++) begin
+            m_rst[p] = !rst_n || port_rst[p];
         end
     end
 
@@ -370,6 +399,7 @@ module tb_trace #(
     localparam P_ASK = 1;
     localparam P_WRITE = 2;
     localparam P_DONE = 3;
+    localparam P_WAIT = 4;
     localparam B_IDLE = 0;
     localparam B_READ = 1;
     localparam B_DRAIN = 2;
@@ -411,6 +441,9 @@ module tb_trace #(
                             end
                         end
                         P_ASK: begin
+                            parse_state[p] = P_WAIT;
+                        end
+                        P_WAIT: begin
                             if (grant_seen[p]) begin
                                 parse_slot[p] = grant_slot[p];
                                 parse_count[p] = ($urandom_range(9) == 0) ? ENTRIES : $urandom_range(8);
@@ -558,6 +591,11 @@ module tb_trace #(
             m_owner_valid[p] = 0;
             m_rr_ptr[p] = 0;
             m_exp_grant[p] = 0;
+            m_ans_grant[p] = 0;
+            m_rst[p] = 1;
+            m_offer_valid[p] = 0;
+            m_offer_new[p] = 0;
+            m_offer_reader[p] = 0;
             m_write_pending[p] = 0;
             m_pipe1[p] = 0;
             m_pipe2[p] = 0;
