@@ -2566,6 +2566,14 @@ load, so the new and changed tasks add about 54 s. ``make formal-long`` runs 2
 tasks and took 15 minutes of wall time with JOBS=2, bound by the timeout of
 its data task.
 
+With the record landing buffer of the engine front end and the grants chosen
+a cycle ahead, ``make formal`` passed all 25 tasks with JOBS=2 in 342 s of
+wall time on a machine that ran two test builds at once, and the process times
+that SymbiYosys reports add up to 259 s. ``atw_eng_front_p3w3`` took 231 s of
+wall time and 94 s of process time. With the landing buffer's room check
+removed (mutant row 709) or a record kept in the tail slot when it belongs at
+the head (row 710), ``atw_eng_front_p2w1`` fails at step 6 or 7.
+
 ============================== ======= ============ ======== ========
 Task                           Result  Mode         CPU (s)  Wall (s)
 ============================== ======= ============ ======== ========

@@ -316,6 +316,7 @@ package atw_bfm_pkg;
     // rising edge, the cycle a link-down reset first met the frame (-1 for
     // none), a PORT_RESET request met it, and local frames cut
     bit tx_link_rst[NP];
+    bit tx_link_low[NP];
     longint tx_cut_cycle[NP];
     bit tx_cut_requested[NP];
     int local_frames_cut[NP];
@@ -442,6 +443,7 @@ package atw_bfm_pkg;
         tx_frames[p] = 0;
         tx_err_frames[p] = 0;
         tx_link_rst[p] = 0;
+        tx_link_low[p] = 0;
         tx_cut_cycle[p] = -1;
         tx_cut_requested[p] = 0;
         local_frames_cut[p] = 0;
@@ -588,7 +590,12 @@ package atw_bfm_pkg;
         set_reset(1);
       end
       apb.tick(!rst_n);
-      for (int p = 0; p < NP; p++) tx_link_rst[p] = vif.port_link_up[p] !== 1'b1;
+      // The port's reset follows a low link two edges later, through port_rst and the port's
+      // own register of it
+      for (int p = 0; p < NP; p++) begin
+        tx_link_rst[p] = tx_link_low[p];
+        tx_link_low[p] = vif.port_link_up[p] !== 1'b1;
+      end
       vif.port_link_up = '0;
       for (int p = 0; p < NP; p++) begin
         vif.port_link_up[p] = link_up[p];
@@ -823,9 +830,9 @@ package atw_bfm_pkg;
       if (valid === 1'b1 && vif.phy_tx_sof[p] === 1'b1 && !tx_in_frame[p] && lead >= period_ns) ready = 0;
       vif.phy_tx_ready[p] = ready;
 
-      // Note a port reset that meets the open frame. The DUT saw the link
-      // down at the last rising edge, so its reset is in force in this cycle
-      // and only the eof beat with err may follow the beat of this cycle.
+      // Note a port reset that meets the open frame. The port's reset is in
+      // force in this cycle, so only the eof beat with err may follow the
+      // beat of this cycle.
       if (tx_in_frame[p] && tx_link_rst[p] && tx_cut_cycle[p] < 0) tx_cut_cycle[p] = cycle;
       if (tx_in_frame[p] && port_reset[p]) tx_cut_requested[p] = 1;
 

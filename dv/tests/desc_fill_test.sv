@@ -400,12 +400,13 @@ task automatic dfill_reset(bit port_kind, int target, int offset, int hold);
   end
   window.target = target;
   if (port_kind) begin
-    // Drive link down directly, so the low level is sampled with the beat of this cycle
+    // Drive link down directly, so the low level is sampled with the beat of this cycle. The
+    // port takes port_rst through its own register, so its reset is one cycle later still.
     start = inst[0].cycle;
     inst[0].link_up[target] = 0;
     inst[0].vif.port_link_up[target] = 1'b0;
-    window.first = start + 1;
-    window.last = start + hold;
+    window.first = start + 2;
+    window.last = start + hold + 1;
     dfill_port_windows.push_back(window);
     foreach (dfill_recent[target][i]) begin
       if (dfill_no_desc(target, dfill_recent[target][i].sof, dfill_recent[target][i].eof)) dfill_poison(dfill_recent[target][i]);
