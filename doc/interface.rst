@@ -2382,10 +2382,10 @@ The rules are:
   ``desc_grant``. It withdraws the request when ``desc_valid`` falls first,
   which only a port reset can cause.
 - The grant comes from a register. In every cycle the store chooses, round
-  robin, one class that requests now and is not granted now, for the next
-  cycle in which no read is in progress. The grant is raised in that cycle
-  unless the class has emptied or the port is in reset, so a grant comes one
-  cycle after the request at the earliest. It goes to one class at a time.
+  robin, one class that requests now, for the next cycle if no read is in
+  progress in it. The grant is raised in that cycle unless the class has
+  emptied or the port is in reset, so a grant comes one cycle after the
+  request at the earliest. It goes to one class at a time.
 - Words 0 to *N* - 1 follow in the *N* cycles after the grant, one per cycle,
   with *N* = 7 (pdelay), 10 (sync) or 5 (announce). The next grant can come in
   the cycle of the last word for a request that waits, so reads run back to

@@ -2607,7 +2607,7 @@ pdelay           2    pass   ``NRR`` equal to the model and
 relay            3    pass   34 of 34 relayed Follow_Ups within one LSB
 servo_acquire    4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
                              Syncs, 79 relayed Follow_Ups within one LSB
-chain (2 hops)   3    pass   max\|TE\| 0.34 ns at hop 1 and 0.88 ns at hop 2
+chain (2 hops)   3    pass   max\|TE\| 0.23 ns at hop 1 and 1.00 ns at hop 2
                              over 50 Syncs, 80 relayed Follow_Ups per hop
                              within one LSB
 chain_h4         3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
@@ -2682,10 +2682,10 @@ receipt_deadline 243  pass   21 trials before the deadline with no timeout
                              and 4 after it with one. One-step: B ending 8
                              cycles after A's end plus the timeout counted
                              none, 16 counted one. 9 s of CPU
-same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 365 one-step
+same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 347 one-step
                              Pdelay_Resps equal to the models, 30 Syncs per
-                             master port and 72 Pdelay_Resps on port 0 in
-                             the cycle of a PHY RX ``sof``. 8 s of CPU
+                             master port and 55 Pdelay_Resps on port 0 in
+                             the cycle of a PHY RX ``sof``. 9 s of CPU
 same_cycle_sof   244  pass   At 2 ports (``same_cycle_sof_small``), 40
                              one-step Syncs and 199 one-step Pdelay_Resps
                              equal to the models, 30 Syncs and 39

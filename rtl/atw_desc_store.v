@@ -148,9 +148,9 @@ module atw_desc_store (
     assign wr_en         = s_word_valid && wr_busy_reg && !port_rst;
     assign s_open_accept = open;
 
-    // Pick the class for the next free cycle of the read port from the requests of this cycle,
-    // leaving out the class granted now, which still holds its request
-    assign arb_req       = desc_req & desc_valid & ~desc_grant;
+    // Pick the class for the next free cycle of the read port from the requests of this cycle.
+    // The class granted now still requests, but its read keeps the port busy.
+    assign arb_req       = desc_req & desc_valid;
 
     atw_rr_arb #(
         .N(NC)
