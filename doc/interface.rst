@@ -2405,8 +2405,8 @@ engine and 17 for the BMCA. A request that finds the read port idle waits one
 cycle.
 
 When a layer-2 Announce's messageType arrives outside port reset, the parser
-asks the port's pathTrace store for a slot. It takes ``alloc_grant`` in the
-request cycle or the next one. Without a grant the trace is dropped, the
+asks the port's pathTrace store for a slot and takes ``alloc_grant`` in the
+cycle after the request. Without a grant the trace is dropped, the
 Announce counts in RX_TRACE_DROP whatever the later checks find, and its
 descriptor has TR_VALID clear. The pathTrace TLV is recognised by tlvType
 0x0008 at byte 64. Its entries are the 8-byte words from byte 68 on that lie

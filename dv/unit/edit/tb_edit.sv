@@ -1089,7 +1089,7 @@ module tb_edit_bench #(
         $display("%s: configured, TX_LAT %0d, TC_CFG %0d", name, TX_LAT, tc_cfg);
 
         // Edits across a second of a domain clock and of the LocalClock
-        near_second(0, 12);
+        near_second(0, 13);
         local_frame(0, 0);
         near_second(1, 4);
         local_frame(1, 1);
