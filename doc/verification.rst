@@ -2644,8 +2644,8 @@ fifo_full        82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
                              64-deep FIFOs, 65 software timestamps and 65
                              events exact in order, VALID clear after each
                              drain
-desc_fill        211  pass   At 4 ports: 84 events balanced, 9 reads cut by
-                             a port reset counted in RX_DROP_EPOCH, 7 local
+desc_fill        211  pass   At 4 ports: 84 events balanced, 7 reads cut by
+                             a port reset counted in RX_DROP_EPOCH, 5 local
                              frames cut too short to parse, each ended at
                              once with ``err``
 desc_fill        212  pass   At 8 ports (``desc_fill_large``): 84 events
@@ -2698,16 +2698,17 @@ same_cycle_sof   244  pass   At 8 ports (``same_cycle_sof_large``), 280
                              Pdelay_Resps per master port and 64
                              Pdelay_Resps on port 0 in the cycle of a PHY RX
                              ``sof``. 40 s of CPU
-egress_commit    245  fail   195 cuts with 7 positions not reached, no
+egress_commit    245  fail   179 cuts with 3 positions not reached, no
                              Follow_Up or Pdelay_Resp_Follow_Up for a cut
-                             frame and 417 Pdelay_Resp_Follow_Ups exact,
-                             but from 2.0 ms on 123 of 160 relayed
-                             Follow_Ups of port 1 differ from every
-                             candidate of the relay model by 48 to 30,449
-                             LSB. Before the release-form changes the relay
+                             frame and 399 Pdelay_Resp_Follow_Ups exact,
+                             but from 2.9 ms on 76 of 144 relayed
+                             Follow_Ups of port 1 at 100 Mb/s differ from
+                             every candidate of the relay model (the 40
+                             printed by 14 to 3,819 LSB from the nearest),
+                             while all 64 at 1 Gb/s match. Before the release-form changes the relay
                              checks passed and port 1 relayed nothing for
                              80,000 cycles after a Sync cut after 27 beats
-                             at 100 Mb/s. 106 s of CPU
+                             at 100 Mb/s. 109 s of CPU
 ================ ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
