@@ -2114,7 +2114,19 @@ Row  Unit          Test                    Result
 125  pdelay_init   two_responders          killed
 126  sync_seq      sync                    killed
 127  pdelay_init   pdelay                  killed
+709  eng_front     service_flood           killed (assertion)
+710  eng_front     service_flood           killed
+711  trace         trace                   killed (assertion)
+712  desc_store    desc                    killed (assertion)
+713  port_tx       relay                   killed (assertion)
+714  tx_store      relay                   killed (assertion)
 ==== ============= ======================= ===================================
+
+Rows 709 to 714 check the record landing buffer and the grants chosen a cycle
+ahead. They and the rows carried with those changes (5, 6, 23, 35, 36, 40, 43
+to 46, 51 to 53, 57, 68, 69, 80, 123 and 505) were run with ``make mutants
+ROWS=...`` on that RTL, and every one was killed. Rows 709 and 710 survive
+``relay`` and the ``sync`` unit test, whose records never fill the buffer.
 
 Earlier runs
 ~~~~~~~~~~~~
