@@ -2114,18 +2114,18 @@ Row  Unit          Test                    Result
 125  pdelay_init   two_responders          killed
 126  sync_seq      sync                    killed
 127  pdelay_init   pdelay                  killed
-709  eng_front     service_flood           killed (assertion)
-710  eng_front     service_flood           killed
-711  trace         trace                   killed (assertion)
-712  desc_store    desc                    killed (assertion)
-713  port_tx       relay                   killed (assertion)
-714  tx_store      relay                   killed (assertion)
+780  eng_front     service_flood           killed (assertion)
+781  eng_front     service_flood           killed
+782  trace         trace                   killed (assertion)
+783  desc_store    desc                    killed (assertion)
+784  port_tx       relay                   killed (assertion)
+785  tx_store      relay                   killed (assertion)
 ==== ============= ======================= ===================================
 
-Rows 709 to 714 check the record landing buffer and the grants chosen a cycle
+Rows 780 to 785 check the record landing buffer and the grants chosen a cycle
 ahead. They and the rows carried with those changes (5, 6, 23, 35, 36, 40, 43
 to 46, 51 to 53, 57, 68, 69, 80, 123 and 505) were run with ``make mutants
-ROWS=...`` on that RTL, and every one was killed. Rows 709 and 710 survive
+ROWS=...`` on that RTL, and every one was killed. Rows 780 and 781 survive
 ``relay`` and the ``sync`` unit test, whose records never fill the buffer.
 
 Earlier runs
@@ -2583,8 +2583,8 @@ a cycle ahead, ``make formal`` passed all 25 tasks with JOBS=2 in 342 s of
 wall time on a machine that ran two test builds at once, and the process times
 that SymbiYosys reports add up to 259 s. ``atw_eng_front_p3w3`` took 231 s of
 wall time and 94 s of process time. With the landing buffer's room check
-removed (mutant row 709) or a record kept in the tail slot when it belongs at
-the head (row 710), ``atw_eng_front_p2w1`` fails at step 6 or 7.
+removed (mutant row 780) or a record kept in the tail slot when it belongs at
+the head (row 781), ``atw_eng_front_p2w1`` fails at step 6 or 7.
 
 ============================== ======= ============ ======== ========
 Task                           Result  Mode         CPU (s)  Wall (s)
