@@ -2154,7 +2154,19 @@ Row  Unit          Test                    Result
 125  pdelay_init   two_responders          killed
 126  sync_seq      sync                    killed
 127  pdelay_init   pdelay                  killed
+780  eng_front     service_flood           killed (assertion)
+781  eng_front     service_flood           killed
+782  trace         trace                   killed (assertion)
+783  desc_store    desc                    killed (assertion)
+784  port_tx       relay                   killed (assertion)
+785  tx_store      relay                   killed (assertion)
 ==== ============= ======================= ===================================
+
+Rows 780 to 785 check the record landing buffer and the grants chosen a cycle
+ahead. They and the rows carried with those changes (5, 6, 23, 35, 36, 40, 43
+to 46, 51 to 53, 57, 68, 69, 80, 123 and 505) were run with ``make mutants
+ROWS=...`` on that RTL, and every one was killed. Rows 780 and 781 survive
+``relay`` and the ``sync`` unit test, whose records never fill the buffer.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -2461,10 +2473,15 @@ atw_tsu        A two-step record written exactly for a frame whose    record sto
                epoch and the port epoch of the write cycle, and
                reaches the engine its handle names unchanged and in
                order
-atw_eng_front  Every requesting class taken within R cycles and every three sets, see     abc pdr
-               waiting record and descriptor of a port within         below
-               NUM_PORTS x R cycles, R as the engine front end
-               section of the interface specification states it
+atw_eng_front  Every requesting class taken within R cycles, every    three sets, see     abc pdr
+               waiting descriptor of a port within NUM_PORTS x R      below
+               cycles and every waiting record popped within
+               NUM_PORTS x R + 1 cycles, R as the engine front end
+               section of the interface specification states it.
+               The landing buffer never takes a record when full,
+               every popped record reaches the engine once and in
+               order, and a freely chosen pop reaches the engine
+               with its data
 ============== ====================================================== =================== ===========
 
 The arithmetic engine's data path is not in the cone of any of these
@@ -2494,6 +2511,8 @@ not proved. Those results are compared with the reference model in the
   holds no slot (or in its ``build_done`` cycle), takes or drops only a line
   whose body is complete or that has none, never both in one cycle, and reads
   only the slot it holds.
+- An engine holds ``desc_req`` until the grant or until its class empties
+  (descriptor store).
 - The descriptor store of a port grants the front end only while the front
   end requests that port, a descriptor waits and no read of that port is in
   progress. It grants within *W* cycles of the request and then sends *N*
@@ -2624,6 +2643,14 @@ load, so the new and changed tasks add about 54 s. ``make formal-long`` runs 2
 tasks and took 15 minutes of wall time with JOBS=2, bound by the timeout of
 its data task.
 
+With the record landing buffer of the engine front end and the grants chosen
+a cycle ahead, ``make formal`` passed all 25 tasks with JOBS=2 in 342 s of
+wall time on a machine that ran two test builds at once, and the process times
+that SymbiYosys reports add up to 259 s. ``atw_eng_front_p3w3`` took 231 s of
+wall time and 94 s of process time. With the landing buffer's room check
+removed (mutant row 780) or a record kept in the tail slot when it belongs at
+the head (row 781), ``atw_eng_front_p2w1`` fails at step 6 or 7.
+
 ============================== ======= ============ ======== ========
 Task                           Result  Mode         CPU (s)  Wall (s)
 ============================== ======= ============ ======== ========
@@ -2657,7 +2684,7 @@ pdelay           2    pass   ``NRR`` equal to the model and
 relay            3    pass   34 of 34 relayed Follow_Ups within one LSB
 servo_acquire    4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
                              Syncs, 79 relayed Follow_Ups within one LSB
-chain (2 hops)   3    pass   max\|TE\| 0.34 ns at hop 1 and 0.88 ns at hop 2
+chain (2 hops)   3    pass   max\|TE\| 0.23 ns at hop 1 and 1.00 ns at hop 2
                              over 50 Syncs, 80 relayed Follow_Ups per hop
                              within one LSB
 chain_h4         3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
@@ -2698,8 +2725,8 @@ fifo_full        82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
                              64-deep FIFOs, 65 software timestamps and 65
                              events exact in order, VALID clear after each
                              drain
-desc_fill        211  pass   At 4 ports: 84 events balanced, 9 reads cut by
-                             a port reset counted in RX_DROP_EPOCH, 7 local
+desc_fill        211  pass   At 4 ports: 84 events balanced, 7 reads cut by
+                             a port reset counted in RX_DROP_EPOCH, 5 local
                              frames cut too short to parse, each ended at
                              once with ``err``
 desc_fill        212  pass   At 8 ports (``desc_fill_large``): 84 events
@@ -2737,10 +2764,10 @@ receipt_deadline 243  pass   21 trials before the deadline with no timeout
                              and 4 after it with one. One-step: B ending 8
                              cycles after A's end plus the timeout counted
                              none, 16 counted one. 9 s of CPU
-same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 365 one-step
+same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 347 one-step
                              Pdelay_Resps equal to the models, 30 Syncs per
-                             master port and 72 Pdelay_Resps on port 0 in
-                             the cycle of a PHY RX ``sof``. 8 s of CPU
+                             master port and 55 Pdelay_Resps on port 0 in
+                             the cycle of a PHY RX ``sof``. 9 s of CPU
 same_cycle_sof   244  pass   At 2 ports (``same_cycle_sof_small``), 40
                              one-step Syncs and 199 one-step Pdelay_Resps
                              equal to the models, 30 Syncs and 39
