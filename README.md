@@ -66,8 +66,8 @@ Each feature below is exercised by a test that passes in `make test`.
   (`one_step_sync`, `pdelay_one_step`, `tc_transit`, `onestep_rollover`,
   `tx_backpressure`).
 - Full FIFOs: floods of every descriptor class on every port with the drop
-  counts checked against the service bound (`fifo_brim_small`; the 8-port
-  line `fifo_brim_large` is a known issue), and the software timestamp and event FIFOs filled past
+  counts checked against the service bound (`fifo_brim_small`,
+  `fifo_brim_large`), and the software timestamp and event FIFOs filled past
   full at depths 8 and 64 with the overflow counted exactly
   (`fifo_full_small`, `fifo_full_large`).
 - Storage in SRAM macros through the RAM wrappers at every size: per port a
@@ -90,6 +90,14 @@ Each feature below is exercised by a test that passes in `make test`.
   clearing write (`regs`, `counter_flush`).
 - One shared edge-time datapath for the timing generators and one shared step
   and slew unit for the domain clocks (`io_out`, `gate`, `gate_large`, `clk`).
+- One BMCA receipt, comparison and interval datapath that visits the ports
+  and domains in turn (`bmca`, `bmca_line`, `bmca_rogue`, `bmca_external`).
+- Every handshake and reset that crosses a unit boundary, other than the
+  multiplier and divider grants, is cut by a register: the engine front end
+  pops records into a two-entry landing buffer, the descriptor, body, trace
+  and TX request grants are chosen a cycle ahead, and each unit takes port
+  resets and epochs through its own input register (DR-22, `service_flood`,
+  `trace`, `desc`, `relay`, `resets`).
 - One timestamp adder per TSU, egress first, so a port can start a frame in
   each direction in the same cycle (`tsu`, `same_cycle_sof`,
   `same_cycle_sof_small`, `same_cycle_sof_large`). A two-step egress record is
@@ -374,36 +382,16 @@ not measured with threads.
 
 `make test` reports a test of `dv/known_issues.list` as KNOWN instead of failing.
 
-- `records_reset` (DR-24) fails on a core reset. A core reset that lands 6
-  cycles after a Pdelay_Resp_Follow_Up, or 30 cycles after a Follow_Up, with
-  the neighbour's Pdelay_Resp to the request of before the reset arriving in
-  the second cycle after it, makes the first exchange of port 0 publish a
-  meanLinkDelay of about 7.8e12 ns with `NRR` 119223758 and `STATUS`
-  0x071b35ce, where the model gives 400.204 ns with the ratio invalid. A
-  published result of the peer delay engine is then wrong until the next
-  exchanges replace it, which is data corruption, so the release cannot
-  carry it. The port reset cases of the same test pass on the present RTL
-  (they failed before the records moved into memory). The cause is not
-  found.
-- `fifo_brim_large` fails since the peer delay, sync and BMCA counters moved
-  into memory. After the pdelay flood at 8 ports, the peer delay counters of
-  ports 2 to 7 read one Pdelay message fewer than the frames on the wire less
-  `RX_DROP_PDELAY` (for example 61 taken, 69 frames and 9 drops). The same
-  test passes on the RTL of just before that change, and the bound checker of
-  the counter store, which compares every read with a shadow count, stays
-  silent, so the increment is lost or late between the engine and the store,
-  or the read comes before a pending count. The cause is not found. This is a
-  test that passed before and fails now.
-- `egress_commit` fails on the relay. The commit rule holds: in 195 cuts by
-  a port reset of two-step Syncs and Pdelay_Resps on port 1, at both speeds,
-  no Follow_Up or Pdelay_Resp_Follow_Up carries the time of a cut frame, and
-  417 Pdelay_Resp_Follow_Ups are exact. But from 2.0 ms on, after the first
-  Pdelay_Resp cuts, 123 of 160 relayed Follow_Ups of port 1 differ from every
-  candidate of the relay model by 48 to 30,449 LSB (up to 0.46 ns), which is
-  outside the one-LSB rule. The same test on the RTL before the release-form
-  changes checked 137 relayed Follow_Ups without an error (it failed there
-  on one cut after which port 1 relayed nothing for 20 Sync intervals). The
-  cause is not found, and every other relay test of the suite passes.
+- The peer delay model of the testbench closes an exchange only at the
+  port's next Pdelay_Req and has no `PD_TIMEOUT`. An exchange that the design
+  abandons at its timeout, as specified, is still completed by the model, and
+  the two neighborRateRatio windows then differ by one exchange. `egress_commit`
+  failed this way with the timeout at half an interval, and now sets it to
+  seven eighths and checks that port 0 counts no `LOST` exchange. The default
+  configuration of tb_top and `pdelay_select`, `two_responders`,
+  `pdelay_outlier` and `two_domains` also set half an interval and do not
+  check `LOST`, so an exchange answered that late there would show as a model
+  mismatch, not as a design fault.
 
 - `make coverage` figures come from 65 of the 71 runs of dv/tests.list.
   The target was started with JOBS=2 on a machine shared with other
@@ -529,12 +517,11 @@ not measured with threads.
   Sync interval of the test timescale (9,766 cycles) that the downstream
   Follow_Up expiry uses. No test sends such a frame there, and the
   specification does not yet restate that figure.
-- The editor rate unit no longer takes a 12.5 ns step back when the
-  multiplier request is issued in the same cycle as its frame's `sof`, and no
-  test reaches that case at a supported size (`edit_rate_sof`, listed; the
-  reason is under edit in doc/verification.rst). On a copy of rtl/ with a
-  line one beat deeper the case was reached 121 times and every frame
-  equalled the model.
+- The editor rate unit adds the step of a cycle in which the residence run
+  grew one cycle later, so it never takes a step back. Its multiplier request
+  still never falls in the cycle of its frame's `sof` at a supported size, so
+  the two cover points of that case are not hit (`edit_rate_sof`, listed; the
+  reason is under edit in doc/verification.rst).
 - `one_step_sync` and the `sync` unit test check the TX requests and bodies
   the sync engine posts, not the frames on the wire. A grandmaster one-step
   Sync posted without its body went out with a zeroed Follow_Up information
@@ -552,13 +539,13 @@ not measured with threads.
   request, held gain operand, registered response) and has not been laid
   out again. The other units have not been laid out, and which of them need
   the 2/1/8 size has not been settled.
-- Same-cycle paths across unit boundaries (DR-22). scripts/pnr_paths.py finds
-  input-to-output paths of one cycle through `atw_pdelay`, `atw_sync`,
-  `atw_bmca`, `atw_trace` and `atw_port` (front-end pops, body and trace
-  reads, port reset fan-out), listed in doc/layout.rst. They miss the port
-  budgets by construction and need a skid buffer or credits. The multiplier
-  handshake of `atw_arith` and its clients fits the request and grant
-  budgets.
+- Same-cycle paths across unit boundaries (DR-22) are cut, and
+  scripts/pnr_paths.py finds none at the default size except the multiplier
+  and divider request-to-grant paths of `atw_arith`, which are in the
+  handshake budget classes. Each cut adds one cycle, stated in the interface
+  specification. Only the units laid out below have been timed with their
+  port budgets, and the tests at the 2/1/8 and 8/4/64 sizes that ran after
+  the cuts are those of the CI run.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
 - No mutant row shifts a Sync or Announce receipt timeout by one cycle. The
