@@ -914,6 +914,10 @@ module tb_top;
   `include "tests/receipt_deadline_test.sv"
   `include "tests/same_cycle_sof_test.sv"
   `include "tests/egress_commit_test.sv"
+  // Probes design internals, which a netlist does not have
+`ifndef ATW_TB_GATE
+  `include "tests/reset_sweep_test.sv"
+`endif
 
   // ------------------------------------------------------------------
   // Test selection
@@ -989,6 +993,9 @@ module tb_top;
   `ATW_RUN_TEST("counter_flush", test_counter_flush)
   `ATW_RUN_TEST("receipt_deadline", test_receipt_deadline)
   `ATW_RUN_TEST("egress_commit", test_egress_commit)
+`ifndef ATW_TB_GATE
+  `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
+`endif
 `endif
 
 
