@@ -927,6 +927,72 @@ next relayed Follow_Up passes the relay model, or the partner completes
 another exchange with the design's responder. At most 6 of the 132 positions
 may stay unreached.
 
+reset_sweep
+~~~~~~~~~~~
+
+The test lands a reset in every state that the reset cover points of
+dv/checkers/atw_cover.sv name, and checks the recovery after each one. It
+runs in four lines, one per group of engines (``+RSW_GROUP``):
+
+================== ============== ==========================================
+Line               Reset          Placed after
+================== ============== ==========================================
+reset_sweep_pdelay core           Pdelay_Resp_Follow_Up on port 0 or port 1
+reset_sweep_sync   core           Sync and Follow_Up on port 0
+reset_sweep_io     core           the outputs of the timing I/O are enabled
+reset_sweep_domain port, domain   Sync on port 0; lock, acquire, holdover
+================== ============== ==========================================
+
+Instance 0 relays domain 0 from port 0 to port 1 with the peer delay settings
+of ``records_reset`` and a Sync interval of 2,441 cycles (2^-15 s). ``KP``
+and ``KI`` are four times their defaults and ``P_HOLD`` a quarter of it, so
+the loop gains per interval are those of the default interval. The test reads
+the state registers of the engines of instance 0, so it is left out of the
+netlist build. A monitor takes the same signals as each cover module, in the
+cycle before each rising edge, and prints every state that a reset lands in
+for the first time.
+
+Each round waits for its trigger frame and then scans up to 600 cycles after
+its ``eof``. It resets the core (``rst_n`` low for two cycles) in the first
+cycle in which any engine is in a state that no reset has landed in yet, and
+a scan that finds none ends the round without a reset. A group ends when its
+engines have landed in every state, after 40 resets, or after three scans
+in a row without a new state. Both cables are switched between 40 ns and
+400 ns at each core reset, as in ``records_reset``, so a result kept from
+before the reset is far from the model. After each core reset the test
+writes the configuration again and checks:
+
+- the first two exchanges of both ports, as in ``records_reset``;
+- the first relayed Follow_Up, which must pass the relay model;
+- the servo of domain 0, which must be locked within 100 Sync intervals
+  (polled every two);
+- 26 counters (the 11 RX counters, ``TX_REQ``, ``RX_REQ`` and ``TX_RESP`` of
+  ports 0 and 1, and ``RX_SYNC``, ``RX_FU``, ``TX_SYNC`` and ``TX_FU`` of
+  domain 0), read after the first relayed Follow_Up and again after the
+  relock. Between the two readings each counter must move by at least the
+  frames that the testbench recorded well inside the span (received frames by
+  ``eof``, sent frames by ``sof``, 300 cycles of lag allowed) and at most
+  those that touch it.
+
+In the I/O line the grandmaster is quiet and domain 0 is loaded to 100 s.
+Each round enables a 1PPS output, two periodic outputs (2,000 ns and
+3,125 ns) and a gate (4,000 ns) of domain 0, which the engine aligns, and
+scans from the last write. After the reset the outputs are set up again and
+every output with a period below 100 us must give four starts that the start
+model of ``io_out`` accepts. The outputs must also give four starts before the
+first reset.
+
+The domain line first finds the cycle after a Sync on port 0 in which the
+builder of port 1 starts to prepare the relayed Sync, and resets port 1
+(``port_link_up`` low for 3 cycles) at each cycle from 8 before that to 2
+after it, until one reset lands in the prepare state. After each the first
+two exchanges of port 1 and the first relayed Follow_Up are checked as above.
+Then ``DOM_RESET`` of domain 0 is set for 8 cycles while the servo is locked,
+while it acquires, and in holdover after the grandmaster stopped sending.
+The servo must read free-run or acquire right after each domain reset and
+lock again within 100 Sync intervals, and the counters above must balance
+over the three domain resets.
+
 one_step_sync
 ~~~~~~~~~~~~~
 
