@@ -976,8 +976,9 @@ writes the configuration again and checks:
 
 In the I/O line the grandmaster is quiet and domain 0 is loaded to 100 s.
 Each round enables a 1PPS output, two periodic outputs (2,000 ns and
-3,125 ns) and a gate (4,000 ns) of domain 0, which the engine aligns, and
-scans from the last write. After the reset the outputs are set up again and
+3,125 ns) and a gate (4,000 ns) of domain 0, then steps domain 0 by 1 us, so
+the engine aligns the four generators again one after the other, and scans
+from the step. After the reset the outputs are set up again and
 every output with a period below 100 us must give four starts that the start
 model of ``io_out`` accepts. The outputs must also give four starts before the
 first reset.

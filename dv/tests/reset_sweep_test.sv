@@ -570,8 +570,8 @@ task automatic rsw_io_wait_starts(string what, int starts[IO_NUM_GEN], int neede
   if (!done) inst[0].error($sformatf("%s: fewer than %0d starts on a generator", what, needed));
 endtask
 
-// Enable the outputs, reset the core in the first cycle after that whose
-// engine state is new, then set the outputs up again and check their starts
+// Enable the outputs and step their domain, reset the core in the first
+// cycle after that whose engine state is new, then set the outputs up again and check their starts
 // against the model
 task automatic rsw_io_round(output bit fired);
   int starts[IO_NUM_GEN];
@@ -579,6 +579,10 @@ task automatic rsw_io_round(output bit fired);
   string what;
   fired = 0;
   rsw_io_setup();
+
+  // Step domain 0 by 1 us, so the engine aligns every generator again, one
+  // after the other, and the scan starts inside that work
+  domain_command(0, CMD_STEP, 0, 1_000, 32'h0);
   from = inst[0].cycle;
   while (inst[0].cycle <= from + RSW_SCAN) begin
     if (rsw_new_state()) begin
