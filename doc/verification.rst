@@ -2760,6 +2760,29 @@ egress_commit    245  fail   195 cuts with 7 positions not reached, no
                              checks passed and port 1 relayed nothing for
                              80,000 cycles after a Sync cut after 27 beats
                              at 100 Mb/s. 106 s of CPU
+reset_sweep      251  fail   Line ``reset_sweep_pdelay``: 26 core resets
+                             land in all 20 states of the peer delay
+                             calculator, the 4 of the divide and of the
+                             engine front ends. After 17 of the first 18 the
+                             first or second exchange of a port publishes
+                             about 1.38e13 ns (the ``records_reset``
+                             fault); relays, relocks (8 to 28 intervals) and
+                             counters pass. 116 s of CPU with coverage
+reset_sweep      252  fail   Line ``reset_sweep_sync``: 33 core resets land
+                             in all states of the sync sequencer (15), servo
+                             engine (12), relay (4) and TX builder (3). The
+                             first 12 publish about -8.2e12 ns as above.
+                             147 s of CPU with coverage
+reset_sweep      253  pass   Line ``reset_sweep_io``: 12 core resets land in
+                             all 11 states of the timing I/O engine and the
+                             4 of the divide, 234 output starts equal to the
+                             model. 7 s of CPU with coverage
+reset_sweep      254  pass   Line ``reset_sweep_domain``: the port 1 builder
+                             prepares 20 cycles after the Sync's ``eof``, 7
+                             port resets until one lands there, domain
+                             resets in locked, acquire and holdover, every
+                             relock within 34 intervals, counters balanced.
+                             28 s of CPU with coverage
 ================ ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
