@@ -23,7 +23,7 @@ UNITS = [
     ("monitor", ["atw_mon"]),
     ("timing I/O", ["atw_io*"]),
     ("arith", ["atw_arith"]),
-    ("regs", ["atw_regs"]),
+    ("regs", ["atw_regs", "atw_count_store"]),
     ("trace", ["atw_trace"]),
     ("top", ["atw_ptp", "atw_port", "atw_eng_front"]),
     ("wrappers", ["atw_fifo", "atw_ram_*", "atw_cdc_sync", "atw_crc32_16", "atw_rr_arb"]),
