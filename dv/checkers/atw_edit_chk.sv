@@ -221,8 +221,12 @@ module atw_edit_rate_chk #(
     input logic [PLANS-1:0] hit,
     input logic [PLANS-1:0] phase_add,
     input logic [PLANS-1:0] sent_reg,
-    input logic [PLANS-1:0] issued_reg
+    input logic [PLANS-1:0] issued_reg,
+    input logic             sent_valid,
+    input logic             head_plan
 );
+
+    localparam OFFSETS = 9;
 
     int cycle;
     int issue_before_sof_count;
@@ -230,6 +234,9 @@ module atw_edit_rate_chk #(
     int issue_after_sof_count;
     int nearest_before;
     int nearest_after;
+    int product_owes_phase_count;
+    int product_before_sof_count;
+    int product_offset_count[OFFSETS];
 
     logic [PLANS-1:0] sent_last;
     logic [PLANS-1:0] issued_last;
@@ -239,6 +246,8 @@ module atw_edit_rate_chk #(
     logic [PLANS-1:0] issue_seen;
     int               sent_cycle[PLANS];
     int               issue_cycle[PLANS];
+    logic [PLANS-1:0] sof_seen;
+    int               sof_cycle[PLANS];
 
     // Both flags rise one cycle after their event, so the rises line up as the events do
     wire  [PLANS-1:0] sent_rose = sent_reg & ~sent_last;
@@ -246,6 +255,8 @@ module atw_edit_rate_chk #(
     wire  [PLANS-1:0] issue_before_sof = issue_rose_last & sent_rose;
     wire  [PLANS-1:0] issue_at_sof = issue_rose & sent_rose;
     wire  [PLANS-1:0] issue_after_sof = sent_rose_last & issue_rose;
+    wire  [PLANS-1:0] sof;
+    wire  [PLANS-1:0] product_owes_phase = hit & phase_add;
 
     // The running sum takes one term per plan and cycle, so two that met would lose one
     for (genvar p = 0; p < PLANS; p++) begin : g_plan
@@ -269,6 +280,12 @@ module atw_edit_rate_chk #(
             issue_at_sof[p]);
         c_issue_after_sof: cover property (@(posedge clk) disable iff (!rst_n || port_rst)
             issue_after_sof[p]);
+
+        // Product in the cycle the phase is added, which owes the phase for a cycle
+        c_product_owes_phase: cover property (@(posedge clk) disable iff (!rst_n || port_rst)
+            product_owes_phase[p]);
+
+        assign sof[p] = sent_valid && head_plan == p[0];
     end
 
     // Track the rises of both flags
@@ -294,12 +311,45 @@ module atw_edit_rate_chk #(
             issue_before_sof_count <= 0;
             issue_at_sof_count     <= 0;
             issue_after_sof_count  <= 0;
+            product_owes_phase_count <= 0;
         end else begin
             cycle <= cycle + 1;
             if (!port_rst) begin
                 issue_before_sof_count <= issue_before_sof_count + $countones(issue_before_sof);
                 issue_at_sof_count     <= issue_at_sof_count + $countones(issue_at_sof);
                 issue_after_sof_count  <= issue_after_sof_count + $countones(issue_after_sof);
+                product_owes_phase_count <= product_owes_phase_count + $countones(product_owes_phase);
+            end
+        end
+    end
+
+    // Count the products by their cycle after the sof of their plan left
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            product_before_sof_count <= 0;
+            product_offset_count     <= '{default: 0};
+        end
+        if (!rst_n || port_rst) begin
+            sof_seen  <= '0;
+            sof_cycle <= '{default: 0};
+        end else begin
+            for (int p = 0; p < PLANS; p++) begin
+                int offset;
+
+                // Forget the sof once a new frame opens the plan
+                if (sof[p]) begin
+                    sof_seen[p]  <= 1'b1;
+                    sof_cycle[p] <= cycle;
+                end else if (!sent_reg[p]) begin
+                    sof_seen[p] <= 1'b0;
+                end
+
+                offset = sof[p] ? 0 : cycle - sof_cycle[p];
+                if (hit[p] && !sof[p] && !sof_seen[p]) begin
+                    product_before_sof_count <= product_before_sof_count + 1;
+                end else if (hit[p] && offset < OFFSETS) begin
+                    product_offset_count[offset] <= product_offset_count[offset] + 1;
+                end
             end
         end
     end
@@ -363,5 +413,7 @@ bind atw_edit_rate atw_edit_rate_chk #(
     .hit       (hit),
     .phase_add (phase_add),
     .sent_reg  (sent_reg),
-    .issued_reg(issued_reg)
+    .issued_reg(issued_reg),
+    .sent_valid(sent_valid),
+    .head_plan (head_plan)
 );

@@ -16,6 +16,9 @@ module tb_edit_bench #(
     localparam TW = `ATW_TIME_W;
     localparam FRAMES = 1200;
     localparam CORNER_ROUNDS = 12;
+    localparam PHASE_ROUNDS = 6;
+    localparam RSP_DELAY_MAX = 8;
+    localparam OFFSETS = 9;
     localparam WATCHDOG = 2000000;
     localparam logic [31:0] TX_LAT = 32'd9876543;
     localparam logic [15:0] TSU_BASE = `ATW_WIN_PORT0 + `ATW_PWIN_TSU;
@@ -153,6 +156,9 @@ module tb_edit_bench #(
     logic [NUM_MUL-1:0]        hog_valid = '0;
     logic [NUM_MUL*48-1:0]     hog_a = '0;
     logic [NUM_MUL*32-1:0]     hog_b = '0;
+    logic                      edit_rsp_valid;
+    logic [79:0]               edit_rsp_product;
+    logic [TAGW-1:0]           edit_rsp_tag;
 
     assign e_valid = sel_local ? bld_valid : mac_valid;
     assign e_data = sel_local ? bld_data : mac_data;
@@ -296,10 +302,35 @@ module tb_edit_bench #(
         .mul_req_a           (mul_req_a[CLIENT*48 +: 48]),
         .mul_req_b           (mul_req_b[CLIENT*32 +: 32]),
         .mul_req_tag         (mul_req_tag[CLIENT*TAGW +: TAGW]),
-        .mul_rsp_valid       (mul_rsp_valid[CLIENT]),
-        .mul_rsp_product     (mul_rsp_product),
-        .mul_rsp_tag         (mul_rsp_tag)
+        .mul_rsp_valid       (edit_rsp_valid),
+        .mul_rsp_product     (edit_rsp_product),
+        .mul_rsp_tag         (edit_rsp_tag)
     );
+
+    // Delay the answers to the editor by rsp_delay cycles, as a longer arbitration wait would.
+    // The sweep stays below the wait bound of NUM_MUL - 1 cycles at 8 ports.
+    int                    rsp_delay = 0;
+    logic [RSP_DELAY_MAX-1:0] rsp_valid_line;
+    logic [79:0]           rsp_product_line[RSP_DELAY_MAX];
+    logic [TAGW-1:0]       rsp_tag_line[RSP_DELAY_MAX];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rsp_valid_line <= '0;
+        end else begin
+            rsp_valid_line <= {rsp_valid_line[RSP_DELAY_MAX-2:0], mul_rsp_valid[CLIENT]};
+        end
+        rsp_product_line[0] <= mul_rsp_product;
+        rsp_tag_line[0] <= mul_rsp_tag;
+        for (int k = 1; k < RSP_DELAY_MAX; k++) begin
+            rsp_product_line[k] <= rsp_product_line[k-1];
+            rsp_tag_line[k] <= rsp_tag_line[k-1];
+        end
+    end
+
+    assign edit_rsp_valid = (rsp_delay == 0) ? mul_rsp_valid[CLIENT] : rsp_valid_line[rsp_delay-1];
+    assign edit_rsp_product = (rsp_delay == 0) ? mul_rsp_product : rsp_product_line[rsp_delay-1];
+    assign edit_rsp_tag = (rsp_delay == 0) ? mul_rsp_tag : rsp_tag_line[rsp_delay-1];
 
     // Ingress frames on the TSU, timed from each accepted egress sof so that
     // the ingress sums meet the egress sums in the shared adder: the two sof
@@ -553,6 +584,8 @@ module tb_edit_bench #(
 
     // PHY ready, departure phase and multiplier load, set between edges
     int   strobe_delay = -1;
+    int   strobe_delay_max = 5;
+    bit   strobe_nonzero = 1'b0;
     logic [3:0] strobe_phase;
     int   sof_stall = 0;
     int   used_phase_queue[$];
@@ -583,8 +616,9 @@ module tb_edit_bench #(
         if (take_sof) begin
             int delay;
             int used;
-            delay = $urandom % 6;
+            delay = $urandom % (strobe_delay_max + 1);
             strobe_phase = 4'($urandom);
+            if (strobe_nonzero && strobe_phase == 4'd0) strobe_phase = 4'd9;
             used = (delay <= 3) ? int'(strobe_phase) : 0;
             if (delay > 3) n_late_phase++;
             used_phase_queue.push_back(used);
@@ -1045,6 +1079,35 @@ module tb_edit_bench #(
         drain();
     endtask
 
+    // Sweep the answer to layer-2 transit Syncs across the cycles after their sof, so that it
+    // also lands in the cycle the rate unit adds the departure phase
+    task automatic phase_owed_corner();
+        reg_wr(EDIT_BASE + 16'h00, {30'd0, 2'b11});
+        strobe_delay_max = 3;
+        strobe_nonzero = 1'b1;
+        for (int delay = 0; delay <= RSP_DELAY_MAX; delay++) begin
+            drain();
+            repeat (RSP_DELAY_MAX + 1) @(negedge clk);
+            rsp_delay = delay;
+            $display("%s: phase corner, multiplier answer %0d cycles late, %0d errors", name, delay, errors);
+
+            // Untagged, one tag and two tags, under each multiplier load
+            for (int round = 0; round < PHASE_ROUNDS; round++) begin
+                hog_mode = round % 3;
+                stall_mode = round / 3;
+                for (int layout = 0; layout < 3; layout++) begin
+                    mac_frame(0, layout, (round + layout) % 3);
+                end
+            end
+        end
+        drain();
+        repeat (RSP_DELAY_MAX + 1) @(negedge clk);
+        rsp_delay = 0;
+        strobe_delay_max = 5;
+        strobe_nonzero = 1'b0;
+        reg_wr(EDIT_BASE + 16'h00, {30'd0, tc_cfg});
+    endtask
+
     // Wait until every frame has left
     task automatic drain();
         int guard;
@@ -1116,6 +1179,7 @@ module tb_edit_bench #(
             else mac_frame();
             repeat ($urandom % 3) @(negedge clk);
         end
+        if (!corner) phase_owed_corner();
         if (corner) rate_sof_corner();
         drain();
 
@@ -1148,6 +1212,16 @@ module tb_edit_bench #(
                  dut.u_rate.u_atw_edit_rate_chk.nearest_after);
         if (corner && dut.u_rate.u_atw_edit_rate_chk.issue_at_sof_count == 0) begin
             fail("no multiplier request in the cycle of its sof");
+        end
+        for (int k = 0; k < OFFSETS; k++) begin
+            $display("%s: %0d products %0d cycles after their sof", name,
+                     dut.u_rate.u_atw_edit_rate_chk.product_offset_count[k], k);
+        end
+        $display("%s: %0d products before their sof, %0d products in the cycle of their phase",
+                 name, dut.u_rate.u_atw_edit_rate_chk.product_before_sof_count,
+                 dut.u_rate.u_atw_edit_rate_chk.product_owes_phase_count);
+        if (!corner && dut.u_rate.u_atw_edit_rate_chk.product_owes_phase_count == 0) begin
+            fail("no multiplier product in the cycle of its departure phase");
         end
         $display("%s: %0d ingress timestamps checked, %0d ingress sof in the cycle of an egress sof",
                  name, rx_checked, rx_same_cycle);
