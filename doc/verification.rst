@@ -1450,11 +1450,34 @@ and that request was issued at least 30 cycles earlier, far beyond the
 untagged IPv4 Syncs.
 
 The running sum of the rate unit owes a step or the phase for one cycle when
-the multiplier answer arrives in the same cycle. The owed step is reached by
-``edit`` (mutant row 710 is killed), but the owed phase is not: it needs the
-answer of a tagged layer-2 transit Sync exactly four cycles after its ``sof``
-beat was accepted, and mutant row 711, which drops the owed phase, survives
-``edit``.
+the multiplier answer arrives in the same cycle. The rate unit adds the
+departure phase four cycles after the ``sof`` beat was accepted, so the owed
+phase needs an answer in exactly that cycle. After its random frames,
+``make test TEST=edit`` runs a phase corner that delays the arithmetic
+engine's answers to the editor by 0 to 8 cycles, as a longer arbitration wait
+would (the wait bound at 8 ports is 10 cycles). At each delay it sends 18
+transit layer-2 Syncs (untagged, one VLAN tag and two tags, in domains 0 to 2,
+under the three multiplier loads and with PHY TX stalls in half of them). The
+departure phase comes 0 to 3 cycles after the ``sof`` and is never zero, so
+every phase is added. The corrections are checked against the model as for
+every other frame. ``atw_edit_rate_chk`` counts the answers by the cycle after
+their ``sof`` (0 to 8) and the hits of its cover point
+``c_product_owes_phase`` (an answer in the cycle the phase is added), and the
+test fails when that cover point is never hit. Seed 1 gives these figures at
+4 ports:
+
+================================ =====================================
+Answer after its ``sof``         Answers
+================================ =====================================
+0 / 1 / 2 / 3 / 4 cycles         25 / 21 / 16 / 14 / 16
+5 / 6 / 7 / 8 cycles             12 / 12 / 9 / 8
+Before the ``sof`` left          217
+In the cycle of its phase        16
+================================ =====================================
+
+Mutant rows 710 (owed step dropped) and 711 (owed phase dropped) are killed
+by ``edit``. The test takes 0.57 s of simulator CPU, against 0.53 s without
+the phase corner.
 
 Responder timestamp test
 ------------------------
