@@ -206,7 +206,7 @@ Correction (relay)       Every relayed Follow_Up correctionField equals
                          sync ``atw_class_inflight_window`` after it, while
                          its descriptor can still wait for the pair job;
                          cumulativeScaledRateOffset equal to
-                         ``atw_rate_ratio``
+                         ``atw_rate_ratio`` of the same result
 Domain time              Every cycle, each domain's ``tod_*`` grows unless
                          ``tod_epoch`` changes; an epoch change beyond the
                          steps a test allows fails

@@ -1378,14 +1378,13 @@ package atw_bfm_pkg;
         model = atw_relay_corr_spec(entry.corr, rr, entry.pd[i].nrr_eps, entry.pd[i].mld, egress,
                                     entry.t_in);
         diff = got - model;
-        if (diff >= -TOLERANCE_LSB && diff <= TOLERANCE_LSB) begin
+
+        // Take a state only when both the correction and the rate offset are its own
+        if (diff >= -TOLERANCE_LSB && diff <= TOLERANCE_LSB && msg.csro == rr) begin
           matched = 1;
-          if (msg.csro != rr) begin
-            error($sformatf("port %0d relayed cumulativeScaledRateOffset %0d, model %0d", p,
-                            int'(msg.csro), rr));
-          end
         end else begin
-          detail = {detail, $sformatf(" model %0.5f ns (diff %0d LSB)", real'(model) / 65536.0, diff)};
+          detail = {detail, $sformatf(" model %0.5f ns (diff %0d LSB, csro %0d)", real'(model) / 65536.0,
+                                      diff, rr)};
         end
       end
       relay_checked++;
@@ -1393,8 +1392,8 @@ package atw_bfm_pkg;
       if (!matched) begin
         relay_failed++;
         relay_failed_dom[msg.domain_num]++;
-        error($sformatf("port %0d relayed correction %0.5f ns:%s%s", p, real'(got) / 65536.0,
-                        detail, (entry.pd.size() == 0) ? " no peer delay exchange completed" : ""));
+        error($sformatf("port %0d relayed correction %0.5f ns with csro %0d:%s%s", p, real'(got) / 65536.0,
+                        int'(msg.csro), detail, (entry.pd.size() == 0) ? " no peer delay exchange completed" : ""));
         $display("%s: relay inputs (2^-16 ns) ingress %0d egress %0d received corr %0d csro %0d, sent csro %0d, newest D %0d n %0d",
                  name, entry.t_in >>> 16, egress >>> 16, entry.corr, entry.csro, int'(msg.csro),
                  (entry.pd.size() > 0) ? entry.pd[$].mld : 0, (entry.pd.size() > 0) ? entry.pd[$].nrr_eps : 0);
