@@ -261,7 +261,7 @@ Each figure is from one seed.
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: no unit has finished detailed routing. After global route `atw_mon` (15,671 instances, 44 % utilization) has +0.427 / +0.219 ns of setup / hold slack at the slow corner and +2.786 / +0.209 ns at the fast one, and `atw_arith` (24,310 instances) +0.693 / +0.225 and +2.122 / +0.200 ns. The detailed routing of both was restarted from global route and had not finished when this was written | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
 | mutants killed or proved equivalent | all | 152 of 154 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived. Rows 8, 12, 22 and 28, which had left the table, came back as rows 123 to 126, row 127 covers the meanLinkDelay threshold of asCapable, rows 323 to 330, 401 to 407, 501 to 505, 601 to 611 and 701 to 708 cover the record valid bits and bypass, the TSU adder and commit, the counter store and the shared datapaths, and ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
-| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met: +2.285 ns (0 of 83,387 endpoints failing, total negative slack 0 ns) / 754,078 standard cells, 104,078 over the budget, with 72,676 flip-flops and 61 SRAM macros / 9.60 mm2 standard cells and 4.49 mm2 macros (see known issues). Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
+| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +1.981 ns (0 of 83,199 endpoints failing, total negative slack 0 ns) / 691,743 standard cells, 41,743 (6.4 %) over the budget, with 72,854 flip-flops and 61 SRAM macros / 9.03 mm2 standard cells and 4.49 mm2 macros (see known issues). First release-form attempt: +2.285 ns / 754,078 cells with 72,676 flip-flops. Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
@@ -295,33 +295,34 @@ the suite, see known issues).
 
 The size of each unit after synthesis is given below, with the four ports
 summed. Both pairs of columns come from syn/units.py on the mapped netlist of
-`make synth`. Before is the RTL with the descriptor, record and TX body stores
-in SRAM (889,301 cells). After is the present RTL, with the peer delay and
-sync records and the peer delay, sync and BMCA counters in SRAM, one edge-time
-datapath in the timing I/O, one step and slew unit in the clocks, one adder
-per TSU, descriptor words written as parsed and the registered register bus.
+`make synth`. Before is the RTL with the peer delay and sync records and the
+peer delay, sync and BMCA counters in SRAM, one edge-time datapath in the
+timing I/O, one step and slew unit in the clocks, one adder per TSU and the
+registered register bus (754,078 cells). After is the present RTL, which adds
+the smaller editor rate unit, the shared BMCA receipt, comparison and interval
+datapath, and the registers that cut the same-cycle paths between units.
 
 | Unit | Cells, before | Flip-flops, before | Cells, after | Flip-flops, after | SRAM macros, after |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| editor, 4 ports (`atw_edit`) | 112,686 | 7,912 | 111,794 | 7,912 | 0 |
-| BMCA (`atw_bmca`) | 103,359 | 7,639 | 96,628 | 7,079 | 5 |
-| peer delay (`atw_pdelay`) | 112,697 | 11,904 | 77,094 | 6,200 | 5 |
-| port RX, 4 ports (`atw_port_rx`) | 83,369 | 10,740 | 67,447 | 8,220 | 8 |
-| port TX, 4 ports (`atw_port_tx`) | 65,180 | 6,864 | 65,495 | 6,864 | 8 |
-| sync engine (`atw_sync`) | 87,759 | 11,337 | 64,801 | 7,053 | 3 |
-| TSU, 4 ports (`atw_tsu`) | 80,562 | 10,700 | 58,624 | 7,916 | 24 |
-| servo (`atw_servo`) | 56,556 | 6,688 | 56,797 | 6,821 | 0 |
-| timing I/O (`atw_io`) | 75,824 | 6,376 | 55,996 | 6,211 | 0 |
-| clocks (`atw_clk`) | 50,854 | 4,686 | 36,568 | 3,928 | 0 |
-| arithmetic engine (`atw_arith`) | 22,181 | 946 | 22,229 | 945 | 0 |
-| pathTrace store (`atw_trace`) | 21,418 | 1,392 | 21,533 | 1,392 | 8 |
-| monitor (`atw_mon`) | 13,325 | 1,271 | 13,614 | 1,271 | 0 |
-| register bus (`atw_regs`) and top level | 3,531 | 453 | 5,458 | 864 | 0 |
-| total | 889,301 | 88,908 | 754,078 | 72,676 | 61 |
+| editor, 4 ports (`atw_edit`) | 111,794 | 7,912 | 90,381 | 7,584 | 0 |
+| peer delay (`atw_pdelay`) | 77,094 | 6,200 | 78,864 | 6,664 | 5 |
+| port RX, 4 ports (`atw_port_rx`) | 67,447 | 8,220 | 66,718 | 8,244 | 8 |
+| sync engine (`atw_sync`) | 64,801 | 7,053 | 65,962 | 7,533 | 3 |
+| port TX, 4 ports (`atw_port_tx`) | 65,495 | 6,864 | 65,153 | 6,948 | 8 |
+| TSU, 4 ports (`atw_tsu`) | 58,624 | 7,916 | 58,710 | 7,916 | 24 |
+| servo (`atw_servo`) | 56,797 | 6,821 | 56,654 | 6,821 | 0 |
+| timing I/O (`atw_io`) | 55,996 | 6,211 | 55,981 | 6,211 | 0 |
+| BMCA (`atw_bmca`) | 96,628 | 7,079 | 53,263 | 6,457 | 5 |
+| clocks (`atw_clk`) | 36,568 | 3,928 | 36,640 | 3,928 | 0 |
+| arithmetic engine (`atw_arith`) | 22,229 | 945 | 22,629 | 945 | 0 |
+| pathTrace store (`atw_trace`) | 21,533 | 1,392 | 21,847 | 1,448 | 8 |
+| monitor (`atw_mon`) | 13,614 | 1,271 | 13,420 | 1,271 | 0 |
+| register bus (`atw_regs`) and top level | 5,458 | 864 | 5,521 | 884 | 0 |
+| total | 754,078 | 72,676 | 691,743 | 72,854 | 61 |
 
-The worst path after synthesis now runs from `m_phy_tx_ready` of port 0
-into the accumulator of the editor rate unit, with +2.29 ns of slack. The path
-from the register bus address into the unit decodes is gone.
+The worst path after synthesis runs from the unit address register of the
+register bus (`atw_regs`) into a counter of port 0's TX unit, with +1.98 ns
+of slack.
 
 The largest stores still built of flip-flops in the present RTL, from the
 list that syn/units.py prints, are these.
@@ -465,18 +466,18 @@ not measured with threads.
   record. At the default depth of 16 they are a quarter full, and the macros
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
-- The synthesis cell budget is missed. `make synth` gives 754,078 standard
-  cells against 650,000, which is 104,078 (16 %) over, with 72,676
-  flip-flops against 90,000 and +2.285 ns of setup slack. The release-form
-  changes saved 135,223 cells and 16,232 flip-flops, less than the estimates
-  for the counters (about 15,000 cells measured against 25,000) and the TSU
-  adder (the request multiplexer and hold registers take part of it back).
-  Two candidates of the architecture are not built: one editor rate unit
-  shared by the ports (the editor is still 111,794 cells for four ports) and
-  one BMCA comparison and qualification datapath visited in turn (96,628
-  cells). The sync record working register and its multiplexers take back
-  much of what the sync arrays cost. This is the first attempt at the
-  budget with the release-form storage.
+- The synthesis cell budget is missed after two attempts. `make synth` gives
+  691,743 standard cells against 650,000, which is 41,743 (6.4 %) over, with
+  72,854 flip-flops against 90,000 and +1.981 ns of setup slack. The second
+  attempt cut the editor rate unit (22,348 cells for four ports: one phase
+  multiple, the run counted in 2^11 units, no product registers) and shared
+  the BMCA receipt, comparison and interval logic (43,365 cells), and the
+  registers that cut the same-cycle unit paths took about 4,000 back. The
+  editor rate unit stays in each port: on an untagged layer-2 Sync the
+  correctionField reaches the edit stage 10 cycles after the `sof` leaves,
+  and a multiply shared across ports would answer too late. The largest
+  remaining flip-flop stores (servo sample windows, port RX counters, the
+  event FIFO) are smaller than the SRAM macros that could hold them.
 - The long tests other than `storm` have been run with one seed each. The
   eight-hop chain (`chain_h8`) ran over 200 Sync intervals after lock
   (2,601 s of CPU) and measures domain 0 only.
@@ -529,8 +530,8 @@ not measured with threads.
   asserts that only Pdelay_Req and a two-step Sync come without a body.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load, using the ABC area script with one ABC run
-  per unit. Its worst path now runs from `m_phy_tx_ready` into the editor
-  rate unit.
+  per unit. Its worst path runs from the register bus unit address into a
+  port TX counter.
 - Layout. `make pnr` exists with the port budgets of doc/layout.rst, but no
   unit has finished detailed routing in a session on a loaded machine, so the
   layout table has no row yet. `atw_mon` and `atw_arith` met setup and hold
