@@ -2877,19 +2877,18 @@ egress_commit    245  pass   184 cuts with 5 positions not reached, no
                              model. Port 0 lost no exchange and its peer
                              delay registers matched the model after each
                              speed. 88 s of CPU
-reset_sweep      251  fail   Line ``reset_sweep_pdelay``: 26 core resets
+reset_sweep      251  pass   Line ``reset_sweep_pdelay``: 30 core resets
                              land in all 20 states of the peer delay
-                             calculator, the 4 of the divide and of the
-                             engine front ends. After 17 of the first 18 the
-                             first or second exchange of a port publishes
-                             about 1.38e13 ns (the ``records_reset``
-                             fault); relays, relocks (8 to 28 intervals) and
-                             counters pass. 116 s of CPU with coverage
-reset_sweep      252  fail   Line ``reset_sweep_sync``: 33 core resets land
+                             calculator, the 4 of the divider and of the
+                             engine front end. 120 published exchanges and
+                             30 first relayed Follow_Ups equal to the
+                             models, 31 relocks (slowest 28 intervals),
+                             counters balanced. 82 s of CPU
+reset_sweep      252  pass   Line ``reset_sweep_sync``: 33 core resets land
                              in all states of the sync sequencer (15), servo
-                             engine (12), relay (4) and TX builder (3). The
-                             first 12 publish about -8.2e12 ns as above.
-                             147 s of CPU with coverage
+                             engine (12), relay (4) and TX builder (3), 132
+                             published exchanges and 33 first relayed
+                             Follow_Ups equal to the models. 88 s of CPU
 reset_sweep      253  pass   Line ``reset_sweep_io``: 12 core resets land in
                              all 11 states of the timing I/O engine and the
                              4 of the divide, 234 output starts equal to the
