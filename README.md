@@ -256,7 +256,8 @@ Each figure is from one seed.
 | counters read in the first cycle after a core reset in mid-traffic and after a clearing write, increments landing in the cycle of the read and of the clear (DR-25) | 0 off the testbench's count | 0 of 282 reads after 3 core resets, reads swept 0 to 63 cycles after the frame's end, 96 bad frames each counted by reason, seed 242 | `make test TEST=counter_flush` |
 | false receipt timeouts for a Sync ending within a few cycles of its deadline (DR-26) | 0 | 0: a Sync ending 8 cycles after the deadline counted none and one ending 16 cycles after counted one, seed 243 | `make test TEST=receipt_deadline` |
 | one-step Syncs and Pdelay_Resps off the model with a PTP frame arriving in the cycle of their sof, at 4, 2 and 8 ports (DR-28) | 0 | 0, at least 30 Syncs per master port in the same cycle as an incoming frame, seed 244 | `make test TEST="same_cycle_sof same_cycle_sof_small same_cycle_sof_large"` |
-| published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | missed: the port reset cases (4 to 40 cycles after a Pdelay_Resp_Follow_Up, and 16 and 17 resets in a row) pass, and a core reset 6 cycles after a Pdelay_Resp_Follow_Up or 30 cycles after a Follow_Up publishes about 7.8e12 ns on port 0 (see known issues), seed 241 | `make test TEST=records_reset` |
+| published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | met: port resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up and 16 and 17 resets in a row, and core resets 6 cycles after a Pdelay_Resp_Follow_Up and 30 cycles after a Follow_Up, 36 published exchanges and 16 first relayed Follow_Ups equal to the model, seed 241. The earlier failure was the testbench's APB master, which let one read return with another process's completion | `make test TEST=records_reset` |
+| resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 129 of 132 beat positions at both speeds | 0 | 0 of 417 Pdelay_Resp_Follow_Ups and no Follow_Up for a cut frame in 195 cuts (7 beat positions not reached), but 123 of 160 relayed Follow_Ups of port 1 differ from the relay model by 48 to 30,449 LSB (see known issues), seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: no unit has finished detailed routing. After global route `atw_mon` (15,671 instances, 44 % utilization) has +0.427 / +0.219 ns of setup / hold slack at the slow corner and +2.786 / +0.209 ns at the fast one, and `atw_arith` (24,310 instances) +0.693 / +0.225 and +2.122 / +0.200 ns. The detailed routing of both was restarted from global route and had not finished when this was written | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
@@ -265,7 +266,7 @@ Each figure is from one seed.
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
-| functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | 45 of 114: every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings, 1 of 3 editor request points (see known issues) | `make coverage` |
+| functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not measured on the present tree. One `.ci/run` of the present RTL with JOBS=6 on a machine that also ran two layouts, a synthesis and `make gate` took 43 min 20 s and 9,348 s of CPU (lint 34 s, elab 20 s, formal 168 s, builds 2,459 s, tests 5,843 s for 78 runs, mutants 746 s), against 6,813 s of CPU for the earlier tree, whose two-core run took 58 min 11 s. At 9,348 s of CPU a two-core run would take about 80 min, inside the 90-minute aim only if the CPU figure holds on an idle machine (see known issues) | `.ci/run` |
@@ -407,21 +408,20 @@ not measured with threads.
   lines. The four lines missed are the clamps of `time_parts` for two
   timestamps more than 2,047 s apart, which no test produces. Every other
   unit meets 90 % of lines and branches.
-- `make coverage`: 69 of the 114 cover points are never hit.
-  - 62 reset landings: the suite resets the core only in the three `resets`
-    runs and a domain or port only in a few more, and every such reset found
-    the engines idle, so no reset lands inside the peer delay calculator, sync
-    sequencer, sync relay, servo engine, timing I/O engine, divider or engine
-    front end, in a servo domain in holdover, or in a TX builder in its
-    prepare state. A test that resets the core from each state, triggered from
-    the state register, does not exist.
-  - `c_rx_drop_announce` and `c_rx_drop_trace`: no test fills the announce
-    class or runs out of pathTrace slots.
-  - `c_full_fifo_trace_wbuf` and `c_full_tx_store`: the pathTrace write
-    buffer never holds two writes and the TX body memory never has all eight
-    slots in use.
-  - `c_servo_holdover_to_free`: no test disables a domain or resets it in
-    holdover.
+- `make coverage` has not been run since the release-form changes, so its
+  figures (lines, branches and 45 of 114 cover points) are of the earlier
+  RTL. Since then:
+  - the four `reset_sweep` lines land a reset in every one of the 77 states
+    that the `c_reset_*` points name, by their own state monitor, and reach
+    `c_servo_holdover_to_free` (counted by the cover modules in a coverage
+    build of those four lines only);
+  - `c_full_tx_store` and `c_rx_drop_trace` are excluded in
+    dv/coverage_exclude.list, because the interface specification rules them
+    out (at most 7 of the 8 TX body slots are in use, and the pathTrace store
+    has a slot for every holder);
+  - `c_rx_drop_announce` and `c_full_fifo_trace_wbuf` are still never hit: no
+    test fills the announce class at 8 ports with Signaling frames at one
+    beat per cycle, and the pathTrace write buffer never holds two writes;
   - `c_issue_at_sof` and `c_issue_before_sof`: the editor rate unit never
     issues its multiplier request at or before the `sof` of its frame, the
     case of `edit_rate_sof` above.
