@@ -265,14 +265,15 @@ Each figure is from one seed.
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +1.981 ns (0 of 83,199 endpoints failing, total negative slack 0 ns) / 691,743 standard cells, 41,743 (6.4 %) over the budget, with 72,854 flip-flops and 61 SRAM macros / 9.03 mm2 standard cells and 4.49 mm2 macros (see known issues). First release-form attempt: +2.285 ns / 754,078 cells with 72,676 flip-flops. Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
-| rtl/ lines and branches hit in every unit | 90 % / 90 % | met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
+| rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
 | CI wall time, 8 cores / 2 cores | 20 / 90 min | not measured on the present tree. One `.ci/run` of the present RTL with JOBS=6 on a machine that also ran two layouts, a synthesis and `make gate` took 43 min 20 s and 9,348 s of CPU (lint 34 s, elab 20 s, formal 168 s, builds 2,459 s, tests 5,843 s for 78 runs, mutants 746 s), against 6,813 s of CPU for the earlier tree, whose two-core run took 58 min 11 s. At 9,348 s of CPU a two-core run would take about 80 min, inside the 90-minute aim only if the CPU figure holds on an idle machine (see known issues) | `.ci/run` |
 
-Lines and branches hit per unit, from `make coverage` (65 of the 71 runs of
-the suite, see known issues).
+Lines and branches hit per unit, from `make coverage` on the RTL before the
+release-form changes (65 of the 71 runs of the suite, see known issues). The
+files added since (records, counter store, shared datapaths) are not in it.
 
 | Unit | Lines | Branches |
 | --- | ---: | ---: |
