@@ -43,7 +43,7 @@ Floorplan                40 % core utilization, placement density 0.60, core
 Power grid               Platform grid and ring (syn/pnr_pdn.tcl). The macro
                          pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` on Metal4
                          join the grid through Metal5 stripes over each macro.
-Hold                     Repaired with 0.2 ns of margin
+Hold                     Repaired with 0.35 ns of margin
 Fill                     ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
                          the decap cells break rule M1.b
 Reset                    ``rst_n`` is not timed in the floorplan step, because
@@ -169,33 +169,31 @@ Unit                     Crossing                           Cut
 Results
 -------
 
-The runs below used two cores each, two at a time, on a shared machine. They
-were cut off before the detailed router had finished, so ``scripts/pnr_report.py``
-has no row for them yet. The figures are from the last finished step, global
-route, with parasitics estimated from the global routes.
+The rows below are the output of ``scripts/pnr_report.py`` at the end of
+``make pnr``. Each run used three cores on a machine shared with two other
+layouts and test builds. Slack is in ns, and the wall time is the sum of the
+flow's steps in h:mm.
 
-============= ====== ========== ======== ======== ======== ======== ===========
-Unit          Cells  Area       Setup    Hold     Setup    Hold     Worst path
-              (GRT)  (um2)      slow     slow     fast     fast
-============= ====== ========== ======== ======== ======== ======== ===========
-``atw_mon``   15,671 186,364    0.427    0.219    2.786    0.209    ``smp_offset`` to
-                                                                    ``MAX_TE`` register
-``atw_arith`` 24,310 257,694    0.693    0.225    2.122    0.200    ``rst_n`` to
-                                                                    ``mul_req_ready``
-============= ====== ========== ======== ======== ======== ======== ===========
+============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
+Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     Cells  Util.   Wall
+                                            slow     slow     fast     fast
+============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
+``atw_mon``   default 16,179 0        0     0.944    0.375    3.010    0.189    15,673 43.8 %  1:05
+``atw_arith`` default 25,741 0        0     0.977    0.642    2.254    0.153    24,910 45.2 %  1:16
+============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 
-Slack is in ns, and the total negative slack is zero in every column. Both units
-are at about 44 % utilization. Global route took 18 minutes for ``atw_mon``,
-and its detailed route had 5,799 violations left after the second of its
-iterations.
+The total negative slack is zero in every column. ``atw_mon`` ran with the
+earlier hold margin of 0.2 ns. ``atw_arith`` first ran with that margin and
+ended with -0.011 ns of hold slack at the fast corner on its ``mul_rsp_tag``
+outputs, where a flop drives the port through one buffer. It was run again
+from clock tree synthesis with the margin of 0.35 ns that syn/pnr.mk now
+sets, and passed. In both units the detailed router started from about
+11,000 to 13,000 violations, mostly Metal2 spacing and shorts at cell pins,
+and cleared them in five or six iterations.
 
-The first run of ``atw_servo`` (65,659 instances after placement) missed
-setup. After placement the worst slack was -1.63 ns, on the saturation of
-``mul_rsp_product`` within the input's share of the cycle. The setup repair
-after clock tree synthesis started at -1.12 ns (the state change interrupt,
-formed from the next state of every domain), stood at -0.77 ns on
-``mul_req_valid`` (decoded from the engine state) and reported that it could
-not repair every violation. ``atw_servo`` now drives ``mul_req_valid`` and the
-gain operand from flops, registers the multiplier response, and forms the state
-change from the registered states. After synthesis its worst path at the slow
-corner with ideal wires has 1.55 ns of slack. It has not been laid out again.
+The other units have not been laid out on the present RTL. The first run of
+``atw_servo``, on earlier RTL, missed setup by 1.63 ns after placement (the
+saturation of ``mul_rsp_product`` within the input's share of the cycle, and
+``mul_req_valid`` decoded from the engine state). ``atw_servo`` now drives
+``mul_req_valid`` and the gain operand from flops, registers the multiplier
+response, and forms the state change from the registered states.

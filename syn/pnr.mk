@@ -86,8 +86,11 @@ export PDN_TCL = $(SYN_DIR)/pnr_pdn.tcl
 # Skip decap cells in the fill, because they break rule M1.b
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
-# Repair hold with margin for the fast corner
-export HOLD_SLACK_MARGIN = 0.2
+# Repair hold with margin for the fast corner. At 0.2 ns the outputs of
+# atw_arith ended 11 ps short at the fast corner after extraction, because the
+# repair before detailed routing sees a longer clock insertion than the routed
+# tree gives.
+export HOLD_SLACK_MARGIN = 0.35
 export TNS_END_PERCENT = 100
 
 # Time the reset net once placement has buffered it
