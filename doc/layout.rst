@@ -191,7 +191,10 @@ sets, and passed. In both units the detailed router started from about
 11,000 to 13,000 violations, mostly Metal2 spacing and shorts at cell pins,
 and cleared them in five or six iterations.
 
-The other units have not been laid out on the present RTL. The first run of
+Runs of ``atw_servo`` and ``atw_clk`` on the present RTL were stopped in the
+first iteration of the detailed router, about an hour into it, with some
+38,000 and 54,000 violations open, to make room for test runs on the same
+machine. The other units have not been laid out on the present RTL. The first run of
 ``atw_servo``, on earlier RTL, missed setup by 1.63 ns after placement (the
 saturation of ``mul_rsp_product`` within the input's share of the cycle, and
 ``mul_req_valid`` decoded from the engine state). ``atw_servo`` now drives
