@@ -2870,13 +2870,13 @@ same_cycle_sof   244  pass   At 8 ports (``same_cycle_sof_large``), 280
                              Pdelay_Resps per master port and 64
                              Pdelay_Resps on port 0 in the cycle of a PHY RX
                              ``sof``. 40 s of CPU
-egress_commit    245  pass   184 cuts with 5 positions not reached, no
+egress_commit    245  pass   160 cuts with 1 position not reached, no
                              Follow_Up or Pdelay_Resp_Follow_Up for a cut
-                             frame, 370 Pdelay_Resp_Follow_Ups exact and 142
+                             frame, 326 Pdelay_Resp_Follow_Ups exact and 123
                              relayed Follow_Ups of port 1 equal to the relay
                              model. Port 0 lost no exchange and its peer
                              delay registers matched the model after each
-                             speed. 88 s of CPU
+                             speed. 83 s of CPU
 reset_sweep      251  pass   Line ``reset_sweep_pdelay``: 30 core resets
                              land in all 20 states of the peer delay
                              calculator, the 4 of the divider and of the

@@ -258,7 +258,7 @@ Each figure is from one seed.
 | one-step Syncs and Pdelay_Resps off the model with a PTP frame arriving in the cycle of their sof, at 4, 2 and 8 ports (DR-28) | 0 | 0, at least 30 Syncs per master port in the same cycle as an incoming frame, seed 244 | `make test TEST="same_cycle_sof same_cycle_sof_small same_cycle_sof_large"` |
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | met: port resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up and 16 and 17 resets in a row, and core resets 6 cycles after a Pdelay_Resp_Follow_Up and 30 cycles after a Follow_Up, 36 published exchanges and 16 first relayed Follow_Ups equal to the model, seed 241. The earlier failure was the testbench's APB master, which let one read return with another process's completion | `make test TEST=records_reset` |
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
-| Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 129 of 132 beat positions at both speeds | 0 | 0 of 417 Pdelay_Resp_Follow_Ups and no Follow_Up for a cut frame in 195 cuts (7 beat positions not reached), but 123 of 160 relayed Follow_Ups of port 1 differ from the relay model by 48 to 30,449 LSB (see known issues), seed 245 | `make test TEST=egress_commit` |
+| Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon` and `atw_arith` pass at the default size (every net routed, 0 violations, worst setup / hold slack +0.944 / +0.189 ns and +0.977 / +0.153 ns, table in doc/layout.rst); the other eleven units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
 | mutants killed or proved equivalent | all | 152 of 154 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived. Rows 8, 12, 22 and 28, which had left the table, came back as rows 123 to 126, row 127 covers the meanLinkDelay threshold of asCapable, rows 323 to 330, 401 to 407, 501 to 505, 601 to 611 and 701 to 708 cover the record valid bits and bypass, the TSU adder and commit, the counter store and the shared datapaths, and ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
