@@ -266,8 +266,12 @@ without a test says so.
      - One datapath visited in turn for the edge-time arithmetic of the timing
        I/O, the step and slew logic of the clocks, the editor rate unit and
        the BMCA comparison and qualification.
-     - ``make synth``, figures in the README (the editor rate unit and the
-       BMCA are not yet shared, see the known issues)
+     - ``make synth``, figures in the README. The BMCA receipt, comparison
+       and interval logic is one datapath visited in turn (``bmca``,
+       ``bmca_line``). The editor rate unit stays in each port, because a
+       multiply shared across ports answers too late for an untagged
+       layer-2 Sync, and was made smaller instead (``edit``). The budget is
+       still missed by 41,743 cells (see the known issues)
    * - DR-28
      - A TSU adder shared between receive and transmit assumed frames of one
        port 31 cycles apart, but both directions can start a frame in the
