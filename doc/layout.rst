@@ -191,6 +191,15 @@ sets, and passed. In both units the detailed router started from about
 11,000 to 13,000 violations, mostly Metal2 spacing and shorts at cell pins,
 and cleared them in five or six iterations.
 
+The first run of ``atw_regs`` stopped in clock tree synthesis: the hold
+repair inserted 1,332 buffers, reached the resizer's limit on inserted buffers
+(RSZ-0060) and could not repair every hold check within the margin. Most of
+the unit's outputs (``unit_wdata``, ``unit_write``, ``cfg_*``,
+``s_apb_prdata``) come straight from flops, and the minimum output delay of
+-0.5 ns plus the margin asks for about 0.85 ns after the clock edge on each
+of them at the fast corner. Either the hold budget of a flop-driven output or
+the buffer limit must change before that unit can pass.
+
 Runs of ``atw_servo`` and ``atw_clk`` on the present RTL were stopped in the
 first iteration of the detailed router, about an hour into it, with some
 38,000 and 54,000 violations open, to make room for test runs on the same

@@ -540,7 +540,11 @@ not measured with threads.
   port) only reached their final RTL late in the work. Which of the larger
   units need the 2/1/8 size has not been settled; at the default size the
   per-port `atw_port` is about 70,000 cells and `atw_pdelay`, `atw_sync` and
-  `atw_bmca` are 53,000 to 79,000.
+  `atw_bmca` are 53,000 to 79,000. The first run of `atw_regs` stopped in
+  clock tree synthesis on the resizer's limit of inserted hold buffers
+  (1,332), because most of its outputs come straight from flops and the
+  minimum output delay of -0.5 ns with the 0.35 ns repair margin needs
+  about 0.85 ns after the clock edge on each of them (doc/layout.rst).
 - Same-cycle paths across unit boundaries (DR-22) are cut, and
   scripts/pnr_paths.py finds none at the default size except the multiplier
   and divider request-to-grant paths of `atw_arith`, which are in the
