@@ -43,7 +43,11 @@ Floorplan                40 % core utilization, placement density 0.60, core
 Power grid               Platform grid and ring (syn/pnr_pdn.tcl). The macro
                          pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` on Metal4
                          join the grid through Metal5 stripes over each macro.
-Hold                     Repaired with 0.35 ns of margin
+Hold                     Repaired with 0.35 ns of margin. For ``atw_regs``
+                         the repair after clock tree synthesis runs from
+                         syn/pnr_regs_hold.tcl without the resizer's limit
+                         on inserted buffers, because most of its outputs
+                         come straight from flops
 Fill                     ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
                          the decap cells break rule M1.b
 Reset                    ``rst_n`` is not timed in the floorplan step, because
@@ -180,6 +184,7 @@ Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 ``atw_mon``   default 16,179 0        0     0.944    0.375    3.010    0.189    15,673 43.8 %  1:05
 ``atw_arith`` default 25,741 0        0     0.977    0.642    2.254    0.153    24,910 45.2 %  1:16
+``atw_regs``  default 8,644  0        0     0.402    0.408    2.359    0.239    8,258  65.1 %  0:12
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 
 The total negative slack is zero in every column. ``atw_mon`` ran with the
@@ -192,13 +197,15 @@ sets, and passed. In both units the detailed router started from about
 and cleared them in five or six iterations.
 
 The first run of ``atw_regs`` stopped in clock tree synthesis: the hold
-repair inserted 1,332 buffers, reached the resizer's limit on inserted buffers
-(RSZ-0060) and could not repair every hold check within the margin. Most of
-the unit's outputs (``unit_wdata``, ``unit_write``, ``cfg_*``,
-``s_apb_prdata``) come straight from flops, and the minimum output delay of
--0.5 ns plus the margin asks for about 0.85 ns after the clock edge on each
-of them at the fast corner. Either the hold budget of a flop-driven output or
-the buffer limit must change before that unit can pass.
+repair reached the resizer's limit on inserted buffers (RSZ-0060) after 1,332
+of them. Most of the unit's outputs (``unit_wdata``, ``unit_write``,
+``cfg_*``, ``s_apb_prdata``) come straight from flops, and the minimum output
+delay of -0.5 ns plus the margin asks for about 0.85 ns after the clock edge
+on each of them at the fast corner. The second run, from clock tree synthesis
+with the repair of syn/pnr_regs_hold.tcl, inserted 1,587 hold buffers and
+passed. They raise its utilization to 65 %, and its wall time counts only
+the steps of that run from clock tree synthesis on and the earlier steps of
+the first.
 
 Runs of ``atw_servo`` and ``atw_clk`` on the present RTL were stopped in the
 first iteration of the detailed router, about an hour into it, with some

@@ -93,6 +93,14 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export HOLD_SLACK_MARGIN = 0.35
 export TNS_END_PERCENT = 100
 
+# Most outputs of the register bus come straight from flops, so its hold
+# repair needs more buffers than the resizer allows by default (20 % of the
+# instances). Repair its hold after clock tree synthesis without that limit.
+ifeq ($(UNIT),atw_regs)
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export POST_CTS_TCL = $(SYN_DIR)/pnr_regs_hold.tcl
+endif
+
 # Time the reset net once placement has buffered it
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/pnr_post_floorplan.tcl
 

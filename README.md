@@ -260,7 +260,7 @@ Each figure is from one seed.
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
-| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon` and `atw_arith` pass at the default size (every net routed, 0 violations, worst setup / hold slack +0.944 / +0.189 ns and +0.977 / +0.153 ns, table in doc/layout.rst); the other eleven units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
+| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size (every net routed, 0 violations, worst setup / hold slack +0.944 / +0.189 ns, +0.977 / +0.153 ns and +0.402 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of the present tree. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +1.981 ns (0 of 83,199 endpoints failing, total negative slack 0 ns) / 691,743 standard cells, 41,743 (6.4 %) over the budget, with 72,854 flip-flops and 61 SRAM macros / 9.03 mm2 standard cells and 4.49 mm2 macros (see known issues). First release-form attempt: +2.285 ns / 754,078 cells with 72,676 flip-flops. Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
@@ -533,18 +533,18 @@ not measured with threads.
   ideal clocks and no wire load, using the ABC area script with one ABC run
   per unit. Its worst path runs from the register bus unit address into a
   port TX counter.
-- Layout. `atw_mon` and `atw_arith` are laid out and pass at the default
-  size. The other units have not been laid out on the present RTL: each run
-  took 65 to 80 minutes for these two small units on a shared machine, and
-  the units changed by the release-form work (peer delay, sync, BMCA, trace,
-  port) only reached their final RTL late in the work. Which of the larger
-  units need the 2/1/8 size has not been settled; at the default size the
-  per-port `atw_port` is about 70,000 cells and `atw_pdelay`, `atw_sync` and
-  `atw_bmca` are 53,000 to 79,000. The first run of `atw_regs` stopped in
-  clock tree synthesis on the resizer's limit of inserted hold buffers
-  (1,332), because most of its outputs come straight from flops and the
-  minimum output delay of -0.5 ns with the 0.35 ns repair margin needs
-  about 0.85 ns after the clock edge on each of them (doc/layout.rst).
+- Layout. `atw_mon`, `atw_arith` and `atw_regs` are laid out and pass at
+  the default size. The other units have not been laid out on the present
+  RTL: each run took over an hour for these small units on a shared machine,
+  and the units changed by the release-form work (peer delay, sync, BMCA,
+  trace, port) only reached their final RTL late in the work. Runs of
+  `atw_servo`, `atw_clk` and `atw_trace` were stopped in detailed routing.
+  Which of the larger units need the 2/1/8 size has not been settled; at the
+  default size the per-port `atw_port` is about 70,000 cells and
+  `atw_pdelay`, `atw_sync` and `atw_bmca` are 53,000 to 79,000. `atw_regs`
+  needs 1,587 hold buffers, because most of its outputs come straight from
+  flops and the minimum output delay of -0.5 ns with the 0.35 ns repair
+  margin holds each of them to about 0.85 ns after the clock edge.
 - Same-cycle paths across unit boundaries (DR-22) are cut, and
   scripts/pnr_paths.py finds none at the default size except the multiplier
   and divider request-to-grant paths of `atw_arith`, which are in the
