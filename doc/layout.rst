@@ -210,7 +210,10 @@ the first.
 Runs of ``atw_servo`` and ``atw_clk`` on the present RTL were stopped in the
 first iteration of the detailed router, about an hour into it, with some
 38,000 and 54,000 violations open, to make room for test runs on the same
-machine. The other units have not been laid out on the present RTL. The first run of
+machine. A run of ``atw_trace`` (eight SRAM macros) ended its first iteration
+with 45,438 violations, most of them Metal2 spacing and shorts, and was
+stopped in the second with 36,366 open, about an hour into the detailed
+router. The other units have not been laid out on the present RTL. The first run of
 ``atw_servo``, on earlier RTL, missed setup by 1.63 ns after placement (the
 saturation of ``mul_rsp_product`` within the input's share of the cycle, and
 ``mul_req_valid`` decoded from the engine state). ``atw_servo`` now drives
