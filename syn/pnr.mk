@@ -78,8 +78,17 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 
 # Leave the power ring 20 um inside the die
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# atw_mon, atw_arith and atw_regs were laid out at 40 % and 0.60. At those
+# settings the detailed router left 38,000 to 54,000 violations after its
+# first iteration on atw_servo, atw_clk and atw_trace, mostly Metal2 spacing
+# and shorts at cell pins, so every other unit is spread out further.
+ifneq ($(filter $(UNIT),atw_mon atw_arith atw_regs),)
+  export CORE_UTILIZATION ?= 40
+  export PLACE_DENSITY ?= 0.60
+else
+  export CORE_UTILIZATION ?= 32
+  export PLACE_DENSITY ?= 0.42
+endif
 export CORE_MARGIN = 20
 export PDN_TCL = $(SYN_DIR)/pnr_pdn.tcl
 
