@@ -213,7 +213,20 @@ first iteration of the detailed router, about an hour into it, with some
 machine. A run of ``atw_trace`` (eight SRAM macros) ended its first iteration
 with 45,438 violations, most of them Metal2 spacing and shorts, and was
 stopped in the second with 36,366 open, about an hour into the detailed
-router. The other units have not been laid out on the present RTL. The first run of
+router. A second run of ``atw_trace`` at 32 % utilization and placement density 0.42
+(syn/pnr.mk) routed every net with no router violation, and met hold at both
+corners (+0.343 ns slow, +0.128 ns fast) and setup at the fast corner
+(+2.535 ns), but missed setup at the slow corner by 0.556 ns (total -3.206 ns,
+32,227 cells, 8 macros, 34.5 % utilization, 2:42 of wall time). The failing
+paths run from the ``rd_port`` input into the address of a store's SRAM macro,
+so the builder port choice must be registered before the macro address. In
+the same batch ``atw_pdelay`` and ``atw_port`` at ``SIZE=small`` stopped in
+global routing (congestion, and a maze-routing heap underflow on a TX body
+memory output net of ``atw_port``), and ``atw_servo``, ``atw_clk``,
+``atw_io``, ``atw_bmca`` and ``atw_sync`` (small) were still in detailed
+routing, with 13,800 to 50,800 violations open, when the runs had to end.
+
+The other units have not been laid out on the present RTL. The first run of
 ``atw_servo``, on earlier RTL, missed setup by 1.63 ns after placement (the
 saturation of ``mul_rsp_product`` within the input's share of the cycle, and
 ``mul_req_valid`` decoded from the engine state). ``atw_servo`` now drives

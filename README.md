@@ -534,7 +534,10 @@ not measured with threads.
   per unit. Its worst path runs from the register bus unit address into a
   port TX counter.
 - Layout. `atw_mon`, `atw_arith` and `atw_regs` are laid out and pass at
-  the default size. The other units have not been laid out on the present
+  the default size. A second `atw_trace` run (`make pnr UNIT=atw_trace`, spread
+  placement) routed cleanly with hold met but missed slow-corner setup by
+  0.556 ns on `rd_port` into the SRAM address, and `atw_pdelay` and
+  `atw_port` at the 2/1/8 size stopped in global routing (doc/layout.rst). The other units have not been laid out on the present
   RTL: each run took over an hour for these small units on a shared machine,
   and the units changed by the release-form work (peer delay, sync, BMCA,
   trace, port) only reached their final RTL late in the work. Runs of
