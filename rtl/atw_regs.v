@@ -82,7 +82,7 @@ module atw_regs #(
     reg                        bus_write_reg;
     reg     [          AW-1:0] bus_addr_reg;
     reg     [          DW-1:0] bus_wdata_reg;
-    reg                        strobe_error_reg;
+    reg                        refused_reg;
     reg     [          DW-1:0] prdata_reg;
     reg                        pready_reg;
     reg                        pslverr_reg;
@@ -127,6 +127,11 @@ module atw_regs #(
     wire                       setup = s_apb_psel && !s_apb_penable && (step_reg == STEP_IDLE);
     wire                       strobe_error = s_apb_pwrite && (s_apb_pstrb != 4'hF);
 
+    // An access phase with no counted setup lost its setup to a core reset.
+    // It is answered with an error and reaches no unit, so the master is
+    // never left waiting for PREADY.
+    wire                       lost = s_apb_psel && s_apb_penable && (step_reg == STEP_IDLE);
+
     integer                    p;
     integer                    d;
     integer                    u;
@@ -134,7 +139,7 @@ module atw_regs #(
     // Count the access cycles
     always @(*) begin
         step_next = step_reg;
-        if (setup) begin
+        if (setup || lost) begin
             step_next = step_reg + 1'b1;
         end else if (step_reg == STEP_READY) begin
             step_next = STEP_IDLE;
@@ -155,38 +160,41 @@ module atw_regs #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            step_reg         <= STEP_IDLE;
-            bus_valid_reg    <= 1'b0;
-            bus_write_reg    <= 1'b0;
-            bus_addr_reg     <= {AW{1'b0}};
-            bus_wdata_reg    <= {DW{1'b0}};
-            strobe_error_reg <= 1'b0;
-            prdata_reg       <= {DW{1'b0}};
-            hit_seen_reg     <= 1'b0;
-            pready_reg       <= 1'b0;
-            pslverr_reg      <= 1'b0;
+            step_reg      <= STEP_IDLE;
+            bus_valid_reg <= 1'b0;
+            bus_write_reg <= 1'b0;
+            bus_addr_reg  <= {AW{1'b0}};
+            bus_wdata_reg <= {DW{1'b0}};
+            refused_reg   <= 1'b0;
+            prdata_reg    <= {DW{1'b0}};
+            hit_seen_reg  <= 1'b0;
+            pready_reg    <= 1'b0;
+            pslverr_reg   <= 1'b0;
         end else begin
             step_reg      <= step_next;
 
             // Issue the bus access, a write with partial strobes stays here
             bus_valid_reg <= setup && !strobe_error;
             if (setup) begin
-                bus_write_reg    <= s_apb_pwrite;
-                bus_addr_reg     <= s_apb_paddr;
-                bus_wdata_reg    <= s_apb_pwdata;
-                strobe_error_reg <= strobe_error;
+                bus_write_reg <= s_apb_pwrite;
+                bus_addr_reg  <= s_apb_paddr;
+                bus_wdata_reg <= s_apb_pwdata;
+                refused_reg   <= strobe_error;
+            end else if (lost) begin
+                bus_write_reg <= s_apb_pwrite;
+                refused_reg   <= 1'b1;
             end
 
             // Collect the answers into the read data register
             if ((step_reg >= STEP_FIRST_ANSWER) && (step_reg <= STEP_LAST_ANSWER)) begin
-                prdata_reg   <= prdata_reg | (bus_write_reg ? {DW{1'b0}} : answer_data);
+                prdata_reg   <= prdata_reg | ((bus_write_reg || refused_reg) ? {DW{1'b0}} : answer_data);
                 hit_seen_reg <= hit_seen_reg | answer_hit;
             end else begin
                 prdata_reg   <= {DW{1'b0}};
                 hit_seen_reg <= 1'b0;
             end
             pready_reg  <= (step_reg == STEP_LAST_ANSWER);
-            pslverr_reg <= (step_reg == STEP_LAST_ANSWER) && (strobe_error_reg || !answer_seen);
+            pslverr_reg <= (step_reg == STEP_LAST_ANSWER) && (refused_reg || !answer_seen);
         end
     end
 

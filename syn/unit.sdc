@@ -6,6 +6,9 @@ set unit $::env(DESIGN_NAME)
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Leave 0.1 ns for clock jitter and 0.2 ns of margin on every setup check
+set_clock_uncertainty -setup 0.3 [get_clocks clk]
+
 # Port budgets as fractions of the period. In every class the driver's
 # share, the receiver's share and a tenth for the wire make up one period.
 set data_input_max [expr {0.40 * $clk_period}]
@@ -14,8 +17,11 @@ set request_input_max [expr {0.25 * $clk_period}]
 set request_output_max [expr {0.85 * $clk_period}]
 set grant_input_max [expr {0.75 * $clk_period}]
 set grant_output_max [expr {0.35 * $clk_period}]
-set input_min 0.5
-set output_min -0.5
+# Hold contract between units. An output changes no earlier than 0.6 ns after
+# the clock edge at the unit's pin and an input may change 0.4 ns after it,
+# which leaves 0.2 ns for clock skew between two units laid out apart.
+set input_min 0.4
+set output_min -0.6
 
 # Ports of the same-cycle handshakes. A server turns a request into its
 # grant within the cycle, and a client drives the request from a flop.
@@ -78,9 +84,14 @@ foreach port [unit_ports $client_requests $unit] {
 # is written, so every later step times rst_n as a data input.
 set_false_path -from [get_ports rst_n]
 
-# Asynchronous inputs are sampled only by the first flop of atw_cdc_sync, so
-# no path from them has a budget to meet
+# Bound the asynchronous inputs from the pin to the first flop of
+# atw_cdc_sync, because the interface specification states the lag of the
+# 1PPS and event timestamps from the pin. The bound counts the data path only,
+# without clock latency, and these pins have no hold check.
+set async_max_delay 1.0
 set async_inputs [get_ports -quiet {pps_in event_in*}]
 if {[llength $async_inputs] > 0} {
-  set_false_path -from $async_inputs
+  set_input_delay 0 -clock clk $async_inputs
+  set_max_delay $async_max_delay -ignore_clock_latency -from $async_inputs
+  set_false_path -hold -from $async_inputs
 }

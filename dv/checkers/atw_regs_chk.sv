@@ -43,6 +43,10 @@ module atw_regs_chk (
     assert property (s_apb_psel && !s_apb_penable |=> !s_apb_pready [*5] ##1 s_apb_pready)
         else $error("atw_regs: access did not take exactly six cycles");
 
+    // Every access phase ends, also one whose setup met a core reset
+    assert property (access |-> ##[0:6] s_apb_pready)
+        else $error("atw_regs: access phase not answered within six cycles");
+
     // One bus pulse per accepted access, none for a partial write
     assert property (reg_valid |=> !reg_valid)
         else $error("atw_regs: reg_valid longer than one cycle");
