@@ -448,7 +448,10 @@ setup cycle and six access cycles, so ``s_apb_pready`` is low in the first five
 (five wait states) and ``s_apb_prdata`` and ``s_apb_pslverr`` are valid in the
 sixth. A read or write of an address that no register decodes, and a write with
 ``s_apb_pstrb`` other than 4'hF, completes with ``s_apb_pslverr`` high and has
-no effect.
+no effect. An access whose setup cycle or access phase meets a core reset is
+not lost: the first cycle after the reset in which ``s_apb_psel`` and
+``s_apb_penable`` are high counts as its setup cycle, and the access completes
+six cycles later with ``s_apb_pslverr`` high and read data 0, and has no effect.
 
 The access passes through three registers on its way to the decode of a unit,
 so no path runs from the APB port into a unit:
@@ -1987,7 +1990,8 @@ actually reached.
 two-stage synchronizer) takes the nanoseconds *n* of domain ``PPS_DOMAIN``. The
 value taken is the domain time shown in the cycle that starts one ``clk`` edge
 after the first edge that samples ``pps_in`` high, so it lags the pin by 12.5 ns
-to 25 ns and nothing compensates for that. The offset is *n* when *n* is below
+to 25 ns plus the delay from the pin to the first synchronizer flop, and nothing
+compensates for that. The constraints hold that delay to at most 1 ns. The offset is *n* when *n* is below
 5 x 10^8 and *n* - 10^9 otherwise, positive when the domain clock is ahead of
 the pulse. With *k* the value of ``PPS_AVG``, the offsets of 2^k edges are
 summed and the floor of the sum divided by 2^k is written to ``PPS_OFFSET``.
@@ -2145,6 +2149,8 @@ input is an event. Its timestamp is the time of the chosen domain (or
 LocalClock with LOCAL set), shown in the first cycle in which the synchronized
 input was high, with the top 16 fraction bits and the domain's step epoch. That
 cycle starts one ``clk`` edge after the first edge that samples the pin high.
+The constraints hold the delay from the pin to the first synchronizer flop to
+at most 1 ns.
 
 Events enter the ``FIFO_DEPTH`` deep event FIFO one per cycle, lowest input
 first, and each push sets IRQ bit 6. An event that finds the FIFO full, or that

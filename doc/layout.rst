@@ -62,9 +62,7 @@ Port budgets
 Every unit port has a maximum input or output delay at 80 MHz (12.5 ns). The
 budget of a connection is split between the driving unit, the wire and the
 receiving unit, and the wire always keeps 10 % of the period. A unit meets its
-constraints in isolation exactly when its share of every connection is met, so
-two units that each meet them also meet 80 MHz together, provided the wire
-between them fits in 1.25 ns.
+constraints in isolation exactly when its share of every connection is met.
 
 Most ports carry data, which is launched from a flop near the port and may pass
 through logic on the receiving side. The two ports of a same-cycle handshake,
@@ -84,10 +82,17 @@ Grant     65 % (8.125 ns) 10 %  25 % (3.125 ns)  9.375 ns   4.375 ns
 ========= =============== ===== ================ ========== ==========
 
 The input delay is the period less the receiver's share, and the output delay
-is the period less the driver's share. For hold, every input has a minimum
-input delay of 0.5 ns and every output a minimum output delay of -0.5 ns, so
-every unit output changes no earlier than 0.5 ns after the clock edge, and no
-unit relies on an input holding for longer.
+is the period less the driver's share. Every setup check also carries 0.3 ns of
+clock uncertainty, 0.1 ns for jitter and 0.2 ns of margin.
+
+For hold, every output has a minimum output delay of -0.6 ns and every input a
+minimum input delay of 0.4 ns, so a unit output changes no earlier than 0.6 ns
+after the clock edge at the unit's clock pin, and no unit relies on an input
+holding for more than 0.4 ns after the edge at its own pin. The difference of
+0.2 ns is the hold budget for clock skew between two units laid out apart.
+Two units that each meet their constraints therefore meet 80 MHz together when
+the clock arrives at their pins within 0.2 ns of each other and the wire
+between them fits in its 1.25 ns share less that skew.
 
 These ports are in the handshake classes:
 
@@ -105,8 +110,13 @@ Unit           Request                                 Grant
 ``atw_io``     ``div_req_valid`` (output, client)      ``div_req_ready`` (input)
 ============== ======================================= =========================
 
-``pps_in`` and ``event_in`` are asynchronous, enter through ``atw_cdc_sync`` and
-carry no budget.
+``pps_in`` and ``event_in`` are asynchronous and enter through ``atw_cdc_sync``.
+They have no input delay and no hold check, and the path from each pin to the
+first synchronizer flop is bounded to 1.0 ns of data path delay, without clock
+latency (``set_max_delay -ignore_clock_latency``), because the interface
+specification states the lag of the 1PPS and event timestamps from the pin.
+syn/constraint.sdc, which ``make synth`` times, carries the same bound and the
+same setup uncertainty.
 
 Paths through a unit
 --------------------
