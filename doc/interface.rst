@@ -77,6 +77,8 @@ clock value         seconds[47:0], nanoseconds[29:0] (wraps at 10^9),
                     fraction[31:0] of a nanosecond; 110 bits
 clock increment     nanoseconds[4:0] and fraction[31:0]; nominal 12.5 ns
 timestamp           seconds[47:0], nanoseconds[29:0], fraction[15:0]; 94 bits
+                    with seconds in bits 93:46, nanoseconds in 45:16,
+                    fraction in 15:0
 time interval       signed, units of 2^-16 ns (the correctionField scale),
                     64 bits; 48 bits when it is a multiplier operand
 offset sample       clock-value format with signed seconds: the value is
@@ -192,7 +194,8 @@ a fixed 6 cycles later, unchanged whether or not the frame is a good PTP
 message. ``m_mac_rx_ts`` is the LocalClock ingress timestamp of the frame
 (without asymmetry) and is valid with ``sof``.
 
-MAC TX must present a beat in every cycle from ``sof`` to ``eof``. Within a
+A MAC TX frame is at least 14 bytes (7 beats) long. MAC TX must present a beat
+in every cycle from ``sof`` to ``eof``. Within a
 frame, ``s_mac_tx_valid`` stays high and only ``s_mac_tx_ready`` paces the
 transfer, because the egress path is a short delay line and not a frame store.
 The sideband is sampled with the ``sof`` beat. ``s_mac_tx_transit`` marks a frame
@@ -286,7 +289,7 @@ Resources                       Outcome
 =============================== =============================================
 Servo and APB step a domain     The APB step is applied; the servo step of
 clock in the same cycle         the same cycle is dropped and counted in
-                                ``STEP_DROPPED``. Both advance the step epoch.
+                                ``STEP_DROPPED``. The step epoch advances once.
 Step and slew together          A step cancels a slew in progress.
 Servo frequency adjust and APB  Independent: the domain increment is
 increment write                 ``INC`` + servo adjust + slew.
@@ -663,15 +666,16 @@ Offset      Name           Access Reset    Fields
 +0x1C       STEP_DROPPED   RC     0        Counter of servo steps and loads
                                            that were dropped
 +0x20       SET_FRAC       RW     0        Operand of CMD, fraction
-+0x24       SET_NS         RW     0        nanoseconds
++0x24       SET_NS         RW     0        [29:0] nanoseconds
 +0x28       SET_SEC_LO     RW     0        seconds [31:0]
 +0x2C       SET_SEC_HI     RW     0        seconds [47:32]
 +0x30       CMD            WO     -        1: load SET as the time, 2: step by
                                            SET as a signed offset, 3: slew by
                                            SLEW_AMOUNT
 +0x34       SLEW_RATE      RW     2^26     Largest slew per cycle, 2^-32 ns
-+0x38       SLEW_AMOUNT    RW     0        Signed ns to slew; reads the whole
-                                           ns not yet scheduled (rounded down)
++0x38       SLEW_AMOUNT    RW     0        Signed ns to slew; reads 0 until
+                                           CMD 3 takes it, then the whole ns
+                                           not yet scheduled (rounded down)
 +0x3C       STEP_STATUS    RO     0        [3:0] step epoch, [31:16] steps
                                            (saturating)
 =========== ============== ====== ======== ====================================
@@ -822,7 +826,8 @@ uncounted. Every sample is counted in ``SAMPLES`` of its domain. A sample
 whose step epoch differs from the domain's step epoch, or whose domain epoch is
 stale, is dropped and counted in ``STALE_DROP``. The epochs are checked again
 before the window is written and before any command is sent, so a step or a
-domain reset while the sample is being processed also drops it. Samples are
+domain reset while the sample is being processed also drops it. Such a sample
+may already have updated ``LAST_OFFSET`` and ``MAX_TE``. Samples are
 also dropped, without a further count, in free-run and in holdover while
 PTSF-lossSync is set.
 
@@ -1471,8 +1476,8 @@ exceptions:
   in reset are disabled,
 - with ``SIG_REQUIRED`` set, a port whose neighbour is not gPTP-capable in the
   domain (``NBR_STATUS``) is disabled,
-- only the lowest-numbered port configured as slave is slave, and any further
-  slave port of the domain is passive.
+- only the lowest-numbered port configured as slave that the exceptions above
+  leave enabled is slave, and any further slave port of the domain is passive.
 
 The sync engine therefore sends nothing on a disabled port. The PTSF flags do
 not change a configured role, so with external configuration you choose
@@ -1526,7 +1531,8 @@ A new slave port records its grandmaster information, and relays,
 from its next Announce. The comparison does not treat priority1 255
 (not grandmaster-capable) or clockClass 255 specially, takes no part in
 external port configuration of single ports and does not use the received
-announce interval.
+announce interval, and a port that ``PORT_ROLE`` disables keeps its stored
+vector until the receipt timeout removes it.
 
 Announce receipt
 ^^^^^^^^^^^^^^^^
@@ -1728,8 +1734,10 @@ pdelay class is still dropped by the ingress checks and counted in
 
 Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
 one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
-after a write to ``PD_CFG`` or ``PD_INTERVAL``. The port timers see a port reset
-one cycle late, so the first request after it falls due in the second cycle
+after a write to ``PD_CFG`` or ``PD_INTERVAL``. A request sent early after such
+a write abandons an exchange that is still open, without counting it in
+``LOST``, even one whose last message has arrived but has not been taken.
+The port timers see a port reset one cycle late, so the first request after it falls due in the second cycle
 after the reset ends. A request that falls due while the
 port's last exchange still waits for the calculator is sent when the
 calculator has taken it. The sequenceId grows by one per request. The exchange
@@ -1822,8 +1830,9 @@ with its egress timestamp split the same way. With ``ONE_STEP`` set, which is
 taken when the request is answered, the Pdelay_Resp request has ``Q_ONE_STEP``
 set, twoStepFlag clear, requestReceiptTimestamp = t2 in whole nanoseconds,
 ``Q_CORR`` = 0, ``Q_REF`` = t2 with its fraction cleared and ``Q_RATE`` = 0, so
-the editor writes correctionField = departure - t2 in whole nanoseconds
-(DR-9). No Pdelay_Resp_Follow_Up is sent, and a record of a one-step
+the editor writes correctionField = departure - t2, with t2 in whole
+nanoseconds and the departure's fraction kept (DR-9). No Pdelay_Resp_Follow_Up
+is sent, and a record of a one-step
 Pdelay_Resp, if the port pushes one, is popped without a count. A request whose sequenceId and
 sourcePortIdentity equal those of the request the port last answered is
 ignored and counted in ``REQ_REPEAT``, because two answers to one request give
@@ -1955,7 +1964,8 @@ Monitor behaviour
 ^^^^^^^^^^^^^^^^^
 
 Max \|TE\|. Every offset that the servo accepts for domain *d* (the value of
-``LAST_OFFSET``) updates ``MAX_TE(d)`` with its magnitude. A write of any value
+``LAST_OFFSET``) updates ``MAX_TE(d)`` with its magnitude, saturated to
+2^63 - 1. A write of any value
 to either word clears it. Clear it once the servo has locked, because it also
 records the offsets seen during acquisition.
 
@@ -1992,7 +2002,8 @@ to 25 ns and nothing compensates for that. The offset is *n* when *n* is below
 the pulse. With *k* the value of ``PPS_AVG``, the offsets of 2^k edges are
 summed and the floor of the sum divided by 2^k is written to ``PPS_OFFSET``.
 A step of the measured domain, a reset of it, clearing ``PPS_ENABLE`` or a
-write to ``PPS_AVG`` or ``PPS_DOMAIN`` discards a partial set.
+write to ``PPS_AVG`` or ``PPS_DOMAIN`` discards a partial set. No edge is
+measured or counted while that domain is in reset.
 
 Timing I/O registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -2085,8 +2096,9 @@ A generator is aligned again when it is enabled, when any of its settings is
 written, when its domain clock is stepped (the step epoch changes), and when a
 start is found to be already past. Disabling the generator, writing a setting or
 a step of its domain also ends a pulse in progress. No start between the event
-and the new alignment is produced, and the first start after it is at least
-8192 ns after the time taken.
+and the new alignment is produced, except a start that the start rule gives,
+from the time before a step, in the first two cycles after it. The first start
+after the new alignment is at least 8192 ns after the time taken.
 
 Edge times
 ^^^^^^^^^^
@@ -2486,7 +2498,7 @@ Ingress message, message domain  *M* + 2        2        *M* + 4 to *M* + 6
 *T* is the cycle in which the egress ``sof`` beat is accepted, *S* the cycle of
 the ingress ``sof`` and *M* the cycle of ``meta_valid``, which comes after
 domainNumber, at least 10 cycles after *S*. The egress sums of one frame take
-two consecutive cycles and the next egress frame starts at least 32 cycles
+two consecutive cycles and the next egress frame starts at least 8 cycles
 later, so an ingress sum waits at most two cycles. The two ingress sums of a
 message cannot meet the MAC RX sum of the same frame or of the next one.
 
@@ -2779,7 +2791,9 @@ registers.
 Offset      Name            Access Reset Fields
 =========== =============== ====== ===== =====================================
 0x300       TC_CFG          RW     0     [0] end-to-end transparent clock,
-                                         [1] peer-to-peer transparent clock
+                                         [1] peer-to-peer transparent clock;
+                                         applies to frames whose PTP header
+                                         enters the editor after the write
 0x310       EDITED          RC     0     Counter of frames whose
                                          correctionField was updated (transit
                                          and one-step)
@@ -2911,9 +2925,9 @@ incremental rule of RFC 1624, and a result of 0 is sent as 0xFFFF. A checksum
 of 0 is left as 0.
 
 Every edited frame and every locally built frame leaves with a newly computed
-FCS. When an edited frame came in with a wrong FCS, bit 0 of its new FCS is
-inverted, so it still leaves with a wrong FCS. Other MAC frames leave
-unchanged, FCS included.
+FCS. When an edited frame came in with a wrong FCS, the least significant bit
+of its first FCS byte is inverted, so it still leaves with a wrong FCS. Other
+MAC frames leave unchanged, FCS included.
 
 A port reset empties the line. If a PHY TX frame has begun, the beat that is
 offered next on PHY TX becomes the last one, with ``eof`` and ``err`` set and

@@ -84,6 +84,8 @@
 #define ATW_CLK_STEP_DROPPED(d)                  (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x01Cu) /* RC */
 #define ATW_CLK_SET_FRAC(d)                      (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x020u) /* RW */
 #define ATW_CLK_SET_NS(d)                        (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x024u) /* RW */
+#define ATW_CLK_SET_NS_SHIFT                     0
+#define ATW_CLK_SET_NS_MASK                      0x3FFFFFFFu
 #define ATW_CLK_SET_SEC_LO(d)                    (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x028u) /* RW */
 #define ATW_CLK_SET_SEC_HI(d)                    (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x02Cu) /* RW */
 #define ATW_CLK_CMD(d)                           (ATW_CLK_BASE + 0x100u + 0x40u * (d) + 0x030u) /* WO */
