@@ -195,8 +195,7 @@ message. ``m_mac_rx_ts`` is the LocalClock ingress timestamp of the frame
 (without asymmetry) and is valid with ``sof``.
 
 A MAC TX frame is at least 14 bytes (7 beats) long. MAC TX must present a beat
-in every cycle from ``sof`` to ``eof``. Within a
-frame, ``s_mac_tx_valid`` stays high and only ``s_mac_tx_ready`` paces the
+in every cycle from ``sof`` to ``eof``. Within a frame, ``s_mac_tx_valid`` stays high and only ``s_mac_tx_ready`` paces the
 transfer, because the egress path is a short delay line and not a frame store.
 The sideband is sampled with the ``sof`` beat. ``s_mac_tx_transit`` marks a frame
 forwarded from another port, with its LocalClock ingress timestamp in
@@ -1739,9 +1738,9 @@ Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
 one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
 after a write to ``PD_CFG`` or ``PD_INTERVAL``. A request sent early after such
 a write abandons an exchange that is still open, without counting it in
-``LOST``, even one whose last message has arrived but has not been taken.
-The port timers see a port reset one cycle late, so the first request after it falls due in the second cycle
-after the reset ends. A request that falls due while the
+``LOST``, even one whose last message has arrived but has not been taken. The
+port timers see a port reset one cycle late, so the first request after it
+falls due in the second cycle after the reset ends. A request that falls due while the
 port's last exchange still waits for the calculator is sent when the
 calculator has taken it. The sequenceId grows by one per request. The exchange
 of a request stays open for ``PD_TIMEOUT`` cycles, which must be shorter than
