@@ -184,38 +184,29 @@ Results
 -------
 
 The rows below are the output of ``scripts/pnr_report.py`` at the end of
-``make pnr``. Each run used three cores on a machine shared with two other
-layouts and test builds. Slack is in ns, and the wall time is the sum of the
-flow's steps in h:mm.
+``make pnr`` on the constraints above (setup uncertainty, the hold skew budget
+and the bound on the asynchronous inputs). Each run used two cores on a
+machine shared with two other layouts and test builds. Slack is in ns, and
+the wall time is the sum of the flow's steps in h:mm.
 
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     Cells  Util.   Wall
                                             slow     slow     fast     fast
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
-``atw_mon``   default 16,179 0        0     0.944    0.375    3.010    0.189    15,673 43.8 %  1:05
-``atw_arith`` default 25,741 0        0     0.977    0.642    2.254    0.153    24,910 45.2 %  1:16
-``atw_regs``  default 8,644  0        0     0.402    0.408    2.359    0.239    8,258  65.1 %  0:12
+``atw_mon``   default 18,157 0        0     0.287    0.673    0.806    0.294    17,655 51.3 %  0:51
+``atw_arith`` default 26,166 0        0     0.312    0.767    1.787    0.123    25,331 46.3 %  1:01
+``atw_regs``  default 8,619  0        0     0.472    0.526    2.182    0.239    8,229  65.5 %  0:35
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 
-The total negative slack is zero in every column. ``atw_mon`` ran with the
-earlier hold margin of 0.2 ns. ``atw_arith`` first ran with that margin and
-ended with -0.011 ns of hold slack at the fast corner on its ``mul_rsp_tag``
-outputs, where a flop drives the port through one buffer. It was run again
-from clock tree synthesis with the margin of 0.35 ns that syn/pnr.mk now
-sets, and passed. In both units the detailed router started from about
-11,000 to 13,000 violations, mostly Metal2 spacing and shorts at cell pins,
-and cleared them in five or six iterations.
-
-The first run of ``atw_regs`` stopped in clock tree synthesis: the hold
-repair reached the resizer's limit on inserted buffers (RSZ-0060) after 1,332
-of them. Most of the unit's outputs (``unit_wdata``, ``unit_write``,
-``cfg_*``, ``s_apb_prdata``) come straight from flops, and the minimum output
-delay of -0.5 ns plus the margin asks for about 0.85 ns after the clock edge
-on each of them at the fast corner. The second run, from clock tree synthesis
-with the repair of syn/pnr_regs_hold.tcl, inserted 1,587 hold buffers and
-passed. They raise its utilization to 65 %, and its wall time counts only
-the steps of that run from clock tree synthesis on and the earlier steps of
-the first.
+The total negative slack is zero in every column. In ``atw_mon`` the path
+from ``pps_in`` to its first synchronizer flop takes 0.30 ns at the slow
+corner against its bound of 1.0 ns. The hold repair of ``atw_regs`` after
+clock tree synthesis (syn/pnr_regs_hold.tcl) inserted 1,721 hold buffers,
+because most of its outputs (``unit_wdata``, ``unit_write``, ``cfg_*``,
+``s_apb_prdata``) come straight from flops, and the minimum output delay of
+-0.6 ns plus the margin asks for about 0.95 ns after the clock edge on each of
+them at the fast corner. The resizer's own repair in clock tree synthesis
+stops at its limit on inserted buffers (RSZ-0060), so the unit skips it.
 
 Runs of ``atw_servo`` and ``atw_clk`` on the present RTL were stopped in the
 first iteration of the detailed router, about an hour into it, with some
