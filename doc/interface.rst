@@ -2424,7 +2424,9 @@ inside both its lengthField and messageLength. The first 64 entries are
 written to the slot and their number is TR_LEN. A further entry sets
 TR_OVERFLOW. TR_OWN_ID is set when any entry, stored or not, equals
 ``CLOCK_ID``. At the end of the frame the parser reports the slot with keep set
-if the descriptor was queued and clear otherwise.
+if the descriptor was queued and clear otherwise. A port reset during the frame,
+the cycle of the grant or of the frame's end included, frees the slot in the
+store, and the parser then reports nothing for it and writes no further entry.
 
 ``m_mac_rx_ts`` carries the LocalClock ingress timestamp of every frame, PTP or
 not, without ASYMMETRY.

@@ -527,6 +527,14 @@ module atw_rx_parse #(
                 default: ;
             endcase
         end
+
+        // Drop the slot at a port reset. The store frees every parser slot
+        // itself, and a later grant may already hold it, so no release or done
+        // may name it afterwards.
+        if (port_rst) begin
+            trace_valid_next = 1'b0;
+            release_next     = 1'b0;
+        end
     end
 
     always @(posedge clk) begin
@@ -655,7 +663,7 @@ module atw_rx_parse #(
     assign tr_wr_slot         = trace_slot_reg;
     assign tr_wr_index        = wr_index_reg;
     assign tr_wr_data         = wr_data_reg;
-    assign trace_valid        = trace_valid_reg;
+    assign trace_valid        = trace_valid_reg && !port_rst;
     assign trace_slot         = trace_slot_reg;
     assign trace_length       = trace_length_reg;
     assign trace_overflow     = trace_overflow_reg;

@@ -266,34 +266,25 @@ module atw_port_rx_chk #(
                                      !$past(tr_wr_valid, 3))
         else $error("atw_port_rx: pathTrace writes closer than four cycles");
 
+    // Follow the slots the parser holds. A port reset frees them in the store,
+    // a grant in its cycle included, so no write or done may name them after.
     bit [(1 << `ATW_TRACE_SLOT_W)-1:0] granted;
-    bit [(1 << `ATW_TRACE_SLOT_W)-1:0] forgiven;
     always @(posedge clk) begin
         if (!rst_n) begin
             granted <= 0;
-            forgiven <= 0;
         end else begin
             bit [(1 << `ATW_TRACE_SLOT_W)-1:0] next_granted;
-            bit [(1 << `ATW_TRACE_SLOT_W)-1:0] next_forgiven;
             next_granted = granted;
-            next_forgiven = forgiven;
-            if (tr_done_valid) begin
-                next_granted[tr_done_slot] = 0;
-                next_forgiven[tr_done_slot] = 0;
-            end
-            if (port_rst) begin
-                next_forgiven = next_forgiven | next_granted;
-                next_granted = 0;
-            end
+            if (tr_done_valid) next_granted[tr_done_slot] = 0;
             if (tr_alloc_grant) next_granted[tr_alloc_slot] = 1;
+            if (port_rst) next_granted = 0;
             granted <= next_granted;
-            forgiven <= next_forgiven;
         end
     end
 
-    assert property (tr_wr_valid |-> granted[tr_wr_slot] || forgiven[tr_wr_slot] || port_rst)
+    assert property (tr_wr_valid |-> granted[tr_wr_slot] || port_rst)
         else $error("atw_port_rx: pathTrace write to slot %0d that was not granted", tr_wr_slot);
-    assert property (tr_done_valid |-> granted[tr_done_slot] || forgiven[tr_done_slot])
+    assert property (tr_done_valid |-> granted[tr_done_slot] || port_rst)
         else $error("atw_port_rx: pathTrace done for slot %0d that was not granted", tr_done_slot);
     assert property (tr_alloc_req |=> !tr_alloc_req)
         else $error("atw_port_rx: slot request longer than one cycle");
