@@ -88,12 +88,11 @@ module atw_tsu_chk #(
     assert property (sw_pop |-> $past(reg_valid && !reg_write))
         else $error("atw_tsu: software store popped without a read");
 
-    // Fixed latencies, a port reset on the way cancels the egress capture
+    // Fixed latencies, a port or core reset on the way cancels the egress
+    // capture. Record the core reset in the history instead of clearing it,
+    // because the six-cycle look back reaches across a short core reset.
     logic [TX_LATENCY-1:0] reset_history;
-    always @(posedge clk) begin
-        if (!rst_n) reset_history <= '0;
-        else reset_history <= {reset_history[TX_LATENCY-2:0], port_rst};
-    end
+    always @(posedge clk) reset_history <= {reset_history[TX_LATENCY-2:0], port_rst || !rst_n};
 
     assert property (tx_ts_valid |-> $past(tx_sof, TX_LATENCY))
         else $error("atw_tsu: tx_ts_valid without a tx_sof six cycles earlier");
