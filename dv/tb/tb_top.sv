@@ -914,6 +914,9 @@ module tb_top;
   `include "tests/receipt_deadline_test.sv"
   `include "tests/same_cycle_sof_test.sv"
   `include "tests/egress_commit_test.sv"
+  `include "tests/apb_reset_test.sv"
+  `include "tests/latch_reset_test.sv"
+  `include "tests/step_wrap_test.sv"
   // Probes design internals, which a netlist does not have
 `ifndef ATW_TB_GATE
   `include "tests/reset_sweep_test.sv"
@@ -993,6 +996,9 @@ module tb_top;
   `ATW_RUN_TEST("counter_flush", test_counter_flush)
   `ATW_RUN_TEST("receipt_deadline", test_receipt_deadline)
   `ATW_RUN_TEST("egress_commit", test_egress_commit)
+  `ATW_RUN_TEST("apb_reset", test_apb_reset)
+  `ATW_RUN_TEST("latch_reset", test_latch_reset)
+  `ATW_RUN_TEST("step_wrap", test_step_wrap)
 `ifndef ATW_TB_GATE
   `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
 `endif
