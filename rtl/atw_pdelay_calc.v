@@ -172,6 +172,7 @@ module atw_pdelay_calc #(
     reg         [              PW-1:0] port_wide;
     wire                               job_live;
     wire signed [              IW-1:0] gate_limit;
+    wire signed [              IW-1:0] rate_term;
     wire                               push_valid;
     wire                               sel_valid;
     wire signed [              IW-1:0] sel_value;
@@ -338,6 +339,12 @@ module atw_pdelay_calc #(
         .sel_value     (sel_value)
     );
 
+    // Scale the round trip by epsilon / 2^41, floored
+    assign rate_term = {
+        {(IW + `ATW_RATE_SHIFT - `ATW_MUL_P_W) {product_reg[`ATW_MUL_P_W-1]}},
+        product_reg[`ATW_MUL_P_W-1:`ATW_RATE_SHIFT]
+    };
+
     // Sequence one exchange
     always @(*) begin : job_next
         state_next      = state_reg;
@@ -476,8 +483,7 @@ module atw_pdelay_calc #(
             end
 
             C_MEAN: begin
-                mean_next = (diff_reg + {{(IW + `ATW_RATE_SHIFT - `ATW_MUL_P_W) {product_reg[`ATW_MUL_P_W-1]}},
-                                         product_reg[`ATW_MUL_P_W-1:`ATW_RATE_SHIFT]}) >>> 1;
+                mean_next  = (diff_reg + rate_term) >>> 1;
                 state_next = C_SEL_PUSH;
             end
 
