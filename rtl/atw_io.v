@@ -582,6 +582,8 @@ module atw_io #(
     reg  [          3:0] event_commit;
     reg  [          3:0] event_lost;
     reg  [`ATW_TS_W-1:0] event_latch_reg;
+    reg                  event_latch_valid_reg;
+    wire [`ATW_TS_W-1:0] event_latch;
     reg                  irq_event_in_reg;
     wire [     4*32-1:0] event_cfg_bus;
 
@@ -711,12 +713,24 @@ module atw_io #(
         end
     end
 
+    // Mark the latch filled at the first pop
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            event_latch_valid_reg <= 1'b0;
+        end else if (event_pop) begin
+            event_latch_valid_reg <= 1'b1;
+        end
+    end
+
     // Reading EVENT_INFO pops the head and latches the other words
     always @(posedge clk) begin
         if (event_pop) begin
             event_latch_reg <= fifo_out[`ATW_TS_W-1:0];
         end
     end
+
+    // Read the latched words as zero until the first pop
+    assign event_latch = event_latch_valid_reg ? event_latch_reg : {`ATW_TS_W{1'b0}};
 
     // Saturating counters with clear on write
     function [31:0] count_step;
@@ -758,19 +772,19 @@ module atw_io #(
             end else begin
                 case (reg_offset)
                     R_EVENT_INFO:
-                    rdata_next = {
+                    rdata_next = fifo_out_valid ? {
                         19'd0,
                         fifo_out[EVW-1-:2],
                         fifo_out[EVW-3],
                         fifo_out[EVW-4-:2],
                         fifo_out[EVW-6-:EW],
                         3'd0,
-                        fifo_out_valid
-                    };
-                    R_EVENT_FRAC: rdata_next = {16'd0, event_latch_reg[15:0]};
-                    R_EVENT_NS: rdata_next = {2'd0, event_latch_reg[16+:NSW]};
-                    R_EVENT_SEC_LO: rdata_next = event_latch_reg[16+NSW+:32];
-                    R_EVENT_SEC_HI: rdata_next = {16'd0, event_latch_reg[48+NSW+:16]};
+                        1'b1
+                    } : {DW{1'b0}};
+                    R_EVENT_FRAC: rdata_next = {16'd0, event_latch[15:0]};
+                    R_EVENT_NS: rdata_next = {2'd0, event_latch[16+:NSW]};
+                    R_EVENT_SEC_LO: rdata_next = event_latch[16+NSW+:32];
+                    R_EVENT_SEC_HI: rdata_next = {16'd0, event_latch[48+NSW+:16]};
                     R_EVENT_LEVEL: rdata_next = {{(DW - LVLW) {1'b0}}, fifo_level};
                     R_EVENT_DROPS: rdata_next = event_drops_reg;
                     default: rdata_next = realigns_reg;
