@@ -573,7 +573,7 @@ module atw_pdelay_calc #(
 
     // Reject a ratio that does not fit or a reference interval out of range
     assign rate_fit = !ivl_b_reg[IW-1] && (ivl_b_reg[IW-1:8] != 56'd0) && (ivl_b_reg[IW-1:56] == 8'd0)
-        && ((diff_reg[IW-1:46] == 18'd0) || (&diff_reg[IW-1:46]));
+        && ((diff_reg[IW-1:46] == 18'd0) || ((&diff_reg[IW-1:46]) && (diff_reg[45:0] != 46'd0)));
 
     // Queue epsilon = (dt3 - dt4) x 2^41 / dt4 with dt4 taken in 2^-8 ns
     assign divide_load = (state_reg == C_DIV_REQ) && job_live && rate_fit;
