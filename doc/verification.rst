@@ -107,7 +107,12 @@ PHY adapter                  RX: starts a frame in the first cycle at or after
                              frame, its preamble and its gap have left, draws
                              the departure inside the accepted ``sof`` cycle
                              and after that time, and returns its phase two
-                             cycles later
+                             cycles later. Pacing goes on through a core
+                             reset. With ``tx_ready_held`` the test drives
+                             ``ready`` instead: high but for random stalls
+                             (``tx_stall_pct``) and one hold of
+                             ``tx_hold_cycles`` from the first cycle in which
+                             beat ``tx_hold_beat`` of a frame is offered
 MAC model                    Sends contiguous MAC TX frames paced only by
                              ``ready``; checks MAC RX against PHY RX and the
                              ingress timestamp sideband
@@ -174,17 +179,28 @@ at zero.
 Check                    Rule
 ======================== =====================================================
 MAC RX                   Every MAC RX beat equals the PHY RX beat of 6 cycles
-                         earlier, idle cycles included
+                         earlier, idle cycles included, except that the
+                         rest of a PHY RX frame cut by a core reset is not
+                         passed. No beat outside a frame and no ``sof``
+                         inside one, in reset too. A frame that a core reset
+                         meets must end with its next beat, the ``eof`` beat
+                         with ``err``, at the latest 8 cycles after the reset
+                         ends
 Ingress timestamp        ``m_mac_rx_ts`` = LocalClock of the ``sof`` cycle -
                          ``RX_LAT`` - phase x 0.78125 ns, exactly. The
                          LocalClock model is (cycle - *z*) x 12.5 ns, where
                          *z* is taken from the first frame and must lie
                          within 8 cycles of the reset release
 PHY TX                   No idle cycle inside a frame, no beat outside one,
-                         MAC frames unchanged and in order (or cut with
-                         ``err`` by a port reset). A link-down reset that
-                         meets an open frame must end it with the next beat
-                         taken, the ``eof`` beat with ``err``. A cut too short
+                         an offered ``sof`` held until it is taken, and
+                         ``valid`` low in the cycle after an ``eof`` is
+                         taken, whatever ``ready`` does. MAC frames
+                         unchanged and in order (or cut with ``err`` by a
+                         reset). A link-down reset that meets an open frame
+                         must end it with the next beat taken, the ``eof``
+                         beat with ``err``, and a core reset with the first
+                         beat taken in reset. A ``sof`` offered when a core
+                         reset begins is taken first. A cut too short
                          to parse counts as a local frame when no MAC frame
                          starts with its bytes and they begin the PTP
                          destination address
@@ -940,6 +956,48 @@ next relayed Follow_Up passes the relay model, or the partner completes
 another exchange with the design's responder. At most 6 of the 132 positions
 may stay unreached. After each speed the peer delay registers of port 0 must
 match the model and its ``LOST`` counter must read 0.
+
+tx_gap
+~~~~~~
+
+The test runs at 4 ports (``tx_gap``) and at 2 ports (``tx_gap_small``).
+MAC TX of port 0 first sends twelve 64-byte frames back to back while the
+test holds PHY TX ``ready`` high, except in the first cycle in which beat 14
+of the fifth frame or a later one is offered. The eof of that frame has then
+just entered the 18-beat editor line. Afterwards instance 0 is grandmaster of
+domain 0 on every port with Sync every 1,600 cycles and Pdelay_Req every
+2,400 cycles, and in eight rounds every port gets 12 frames, each a MAC frame
+of 64 to 200 bytes or a transit Sync (layer 2 or UDP, with up to two tags)
+with ``TC_CFG`` 0. ``ready`` stalls at random, 5 to 60 percent of cycles per
+port and round. At least one cycle with ``valid`` low must follow each
+``eof`` taken, on every port. Every MAC frame must arrive intact, every
+transit frame unchanged, and each port must send transit frames and at least
+4 local frames.
+
+port_reset_sof
+~~~~~~~~~~~~~~
+
+Port NUM_PORTS - 1 sends one 200-byte MAC frame per trial. The test holds PHY
+TX ``ready`` low for 12 cycles from the first cycle in which the ``sof`` is
+offered, and writes ``PORT_RESET`` of the port 0 to 13 cycles after that
+cycle. The port reset takes effect 4 cycles after the setup cycle of the
+write, so it lands from 5 cycles after the first offer, inside the hold, to 6
+cycles after the ``sof`` was taken. In every trial the offered ``sof`` must
+stay until it is taken, and its frame must end with an ``eof`` beat carrying
+``err``. Four MAC frames after the sweep must arrive intact.
+
+core_reset_streams
+~~~~~~~~~~~~~~~~~~
+
+Every port has a MAC TX frame and a PHY RX frame of 400 to 600 bytes in
+flight, with PHY TX ``ready`` low in 30 percent of cycles at random. Once
+every port has a PHY TX frame and a MAC RX frame open, the test waits 0, 23,
+71 or 140 cycles (plus 0 to 3) and holds ``rst_n`` low for 1 to 4 cycles, 16
+trials in all. Every PHY TX frame open at the reset must end with an ``eof``
+beat carrying ``err`` with ``valid`` held until it is taken, and every MAC RX
+frame open at the reset must end with an ``eof`` beat carrying ``err``. No
+beat of the cut PHY RX frame may follow on MAC RX. Two MAC TX frames and two
+PHY RX frames of every port after each reset must pass intact.
 
 reset_sweep
 ~~~~~~~~~~~

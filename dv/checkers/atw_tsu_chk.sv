@@ -88,10 +88,10 @@ module atw_tsu_chk #(
     assert property (sw_pop |-> $past(reg_valid && !reg_write))
         else $error("atw_tsu: software store popped without a read");
 
-    // Fixed latencies, a port reset on the way cancels the egress capture
+    // Fixed latencies, a port or core reset on the way cancels the egress capture
     logic [TX_LATENCY-1:0] reset_history;
     always @(posedge clk) begin
-        if (!rst_n) reset_history <= '0;
+        if (!rst_n) reset_history <= '1;
         else reset_history <= {reset_history[TX_LATENCY-2:0], port_rst};
     end
 

@@ -188,6 +188,7 @@ package atw_bfm_pkg;
     bit err;
     int phase;
     longint cycle;
+    bit cut;
   } atw_beat_t;
 
   // Peer delay state seen by the relay check
@@ -250,6 +251,7 @@ package atw_bfm_pkg;
     real period_ns;
     bit rst_n;
     longint release_cycle;
+    bit core_reset_edge;
     bit clock_running;
     bit clock_id_written;
     bit release_request;
@@ -296,6 +298,9 @@ package atw_bfm_pkg;
     atw_beat_t rx_history[NP][$];
     int rx_frames[NP];
 
+    // A core reset met the PHY RX frame, so its remaining beats must not reach MAC RX
+    bit rx_cut[NP];
+
     // PHY TX adapter
     atw_wire tx_wire[NP];
     atw_wire_frame tx_frame[NP];
@@ -311,6 +316,23 @@ package atw_bfm_pkg;
     int tx_frames[NP];
     int tx_err_frames[NP];
     atw_pcap pcap[NP];
+
+    // PHY TX stream rules: the cycle of the last eof taken, a sof offered
+    // and not yet taken, and whether a core reset met that sof
+    longint tx_eof_cycle[NP];
+    bit tx_sof_waiting[NP];
+    longint tx_sof_offered[NP];
+    bit tx_core_cut[NP];
+
+    // Ready driven by the test in place of the line-rate pacing: high but for
+    // the random stalls of tx_stall_pct and a hold of tx_hold_cycles from the
+    // first cycle in which beat tx_hold_beat of a frame is offered (-1 for
+    // none). The hold fires once and leaves its cycle in tx_hold_cycle.
+    bit tx_ready_held[NP];
+    int tx_hold_beat[NP];
+    int tx_hold_cycles[NP];
+    int tx_hold_left[NP];
+    longint tx_hold_cycle[NP];
 
     // Port reset against the open PHY TX frame: the link was down at the last
     // rising edge, the cycle a link-down reset first met the frame (-1 for
@@ -337,6 +359,13 @@ package atw_bfm_pkg;
     atw_fine_t mac_rx_ts_fine[NP];
     bit mac_rx_in_frame[NP];
     int mac_rx_frames[NP];
+
+    // MAC RX stream rules: a frame is open, the cycle a core reset met it
+    // (-1 for none), and a run of beats outside a frame is being reported
+    bit mac_rx_open[NP];
+    longint mac_rx_cut_cycle[NP];
+    bit mac_rx_stray[NP];
+    int mac_rx_cut_closed[NP];
     int ts_checked[NP];
     int ready_changes;
 
@@ -411,6 +440,7 @@ package atw_bfm_pkg;
       period_ns = 12.5;
       rst_n = 0;
       release_cycle = 0;
+      core_reset_edge = 1;
       clock_running = 0;
       clock_id_written = 0;
       release_request = 0;
@@ -442,6 +472,20 @@ package atw_bfm_pkg;
         tx_in_frame[p] = 0;
         tx_frames[p] = 0;
         tx_err_frames[p] = 0;
+        tx_eof_cycle[p] = -2;
+        tx_sof_waiting[p] = 0;
+        tx_sof_offered[p] = -1;
+        tx_core_cut[p] = 0;
+        tx_ready_held[p] = 0;
+        tx_hold_beat[p] = -1;
+        tx_hold_cycles[p] = 0;
+        tx_hold_left[p] = 0;
+        tx_hold_cycle[p] = -1;
+        rx_cut[p] = 0;
+        mac_rx_open[p] = 0;
+        mac_rx_cut_cycle[p] = -1;
+        mac_rx_stray[p] = 0;
+        mac_rx_cut_closed[p] = 0;
         tx_link_rst[p] = 0;
         tx_link_low[p] = 0;
         tx_cut_cycle[p] = -1;
@@ -566,6 +610,9 @@ package atw_bfm_pkg;
       edge_ns = t_ns;
       clock_running = 1;
       cycle++;
+
+      // Note whether the design takes a core reset at this edge
+      core_reset_edge = vif.rst_n !== 1'b1;
     endfunction
 
     function void set_reset(bit value);
@@ -619,6 +666,9 @@ package atw_bfm_pkg;
       atw_beat_t beat;
       beat = '{default: 0};
       beat.cycle = cycle;
+
+      // Cut the frame in progress when the design takes a core reset
+      if (core_reset_edge && rx_frame[p] != null) rx_cut[p] = 1;
 
       // Start a frame in the first cycle at or after its arrival
       if (rx_frame[p] == null && rx_wire[p] != null) begin
@@ -678,6 +728,8 @@ package atw_bfm_pkg;
           beat.odd = beat.eof && (first + 1 == f.data.size());
           beat.err = beat.eof && f.err;
           beat.phase = beat.sof ? rx_phase[p] : 0;
+          if (beat.sof) rx_cut[p] = 0;
+          beat.cut = rx_cut[p];
           rx_beat[p]++;
           if (beat.eof) begin
             rx_frame[p] = null;
@@ -708,7 +760,8 @@ package atw_bfm_pkg;
     endfunction
 
     // ------------------------------------------------------------------
-    // MAC RX check: the PHY RX stream 6 cycles later, with the timestamp
+    // MAC RX check: the PHY RX stream 6 cycles later, with the timestamp.
+    // The beats of a PHY RX frame that a core reset cut are not passed.
 
     function void mac_rx_tick(int p);
       atw_beat_t expected;
@@ -724,17 +777,20 @@ package atw_bfm_pkg;
       odd = vif.mac_rx_odd[p];
       err = vif.mac_rx_err[p];
       data = vif.mac_rx_data[16*p+:16];
+      mac_rx_rules(p, valid === 1'b1, sof === 1'b1, eof === 1'b1, err === 1'b1);
+      if (core_reset_edge) mac_rx_in_frame[p] = 0;
       if (!rst_n || cycle - release_cycle < MAC_DELAY + 2) return;
       if (rx_history[p].size() < MAC_DELAY + 1) return;
       expected = rx_history[p][0];
+      if (expected.cut) expected.valid = 0;
 
       if (valid !== expected.valid ||
           (expected.valid && (sof !== expected.sof || eof !== expected.eof ||
                               data !== expected.data ||
                               (eof && (odd !== expected.odd || err !== expected.err))))) begin
-        error($sformatf("port %0d MAC RX beat v%0b s%0b e%0b %h, PHY RX 6 cycles earlier v%0b s%0b e%0b %h",
+        error($sformatf("port %0d MAC RX beat v%0b s%0b e%0b %h, PHY RX 6 cycles earlier v%0b s%0b e%0b %h%s",
                         p, valid, sof, eof, data, expected.valid, expected.sof, expected.eof,
-                        expected.data));
+                        expected.data, expected.cut ? " (the rest of a frame cut by a core reset, not passed)" : ""));
       end
       if (valid !== 1'b1) return;
 
@@ -757,6 +813,44 @@ package atw_bfm_pkg;
         mac_rx_in_frame[p] = 0;
         mac_rx_frames[p]++;
         if (!err) ingress_frame(p, mac_rx_bytes[p], mac_rx_ts_fine[p], expected.cycle);
+      end
+    endfunction
+
+    // Check the frame rules of MAC RX in every cycle, in reset too: no beat
+    // outside a frame, and a frame that a core reset meets ends with an eof
+    // beat carrying err as its next beat, by the cycle in which the delay
+    // check above resumes
+    function void mac_rx_rules(int p, bit valid, bit sof, bit eof, bit err);
+      if (core_reset_edge && mac_rx_open[p] && mac_rx_cut_cycle[p] < 0) mac_rx_cut_cycle[p] = cycle;
+      if (valid) begin
+        if (sof) begin
+          if (mac_rx_open[p]) begin
+            error($sformatf("port %0d MAC RX sof in cycle %0d inside a frame%s", p, cycle,
+                            (mac_rx_cut_cycle[p] >= 0) ? $sformatf(" that a core reset met in cycle %0d", mac_rx_cut_cycle[p]) : ""));
+          end
+          mac_rx_open[p] = !eof;
+          mac_rx_cut_cycle[p] = -1;
+          mac_rx_stray[p] = 0;
+        end else if (!mac_rx_open[p]) begin
+          if (!mac_rx_stray[p]) error($sformatf("port %0d MAC RX beat without sof in cycle %0d, outside a frame", p, cycle));
+          mac_rx_stray[p] = !eof;
+        end else begin
+          if (mac_rx_cut_cycle[p] >= 0 && !(eof && err)) begin
+            error($sformatf("port %0d MAC RX frame goes on in cycle %0d after a core reset met it in cycle %0d, without the eof beat with err (eof %0b err %0b)",
+                            p, cycle, mac_rx_cut_cycle[p], eof, err));
+          end
+          if (eof) begin
+            if (mac_rx_cut_cycle[p] >= 0 && err) mac_rx_cut_closed[p]++;
+            mac_rx_open[p] = 0;
+            mac_rx_cut_cycle[p] = -1;
+          end
+        end
+      end
+      if (mac_rx_cut_cycle[p] >= 0 && rst_n && cycle - release_cycle >= MAC_DELAY + 2) begin
+        error($sformatf("port %0d MAC RX frame met by a core reset in cycle %0d still has no eof in cycle %0d, %0d cycles after the reset ended",
+                        p, mac_rx_cut_cycle[p], cycle, cycle - release_cycle));
+        mac_rx_open[p] = 0;
+        mac_rx_cut_cycle[p] = -1;
       end
     endfunction
 
@@ -800,34 +894,66 @@ package atw_bfm_pkg;
       real lead;
       vif.phy_tx_phase_valid[p] = (tx_phase_due[p] == cycle);
       vif.phy_tx_phase[4*p+:4] = (tx_phase_due[p] == cycle) ? 4'(tx_phase[p]) : 4'd0;
+      valid = vif.phy_tx_valid[p] === 1'b1;
 
-      // A core reset ends a frame without eof
-      if (!rst_n) begin
-        if (tx_in_frame[p]) begin
-          tx_in_frame[p] = 0;
-          tx_err_frames[p]++;
-          if (tx_wire[p] != null && link_up[p]) begin
-            tx_frame[p].err = 1;
-            tx_wire[p].finish(tx_frame[p]);
-          end
-          tx_free_ns[p] = tx_frame[p].depart_ns + real'(tx_frame[p].data.size() + 20) * (speed_1g[p] ? 8.0 : 80.0);
-        end
-        vif.phy_tx_ready[p] = 0;
-        return;
+      // Hold a frame that a core reset meets to the rule of a port reset: a
+      // beat taken from this cycle on must be the eof beat with err. A sof
+      // still waiting is taken first and the eof beat with err follows.
+      if (core_reset_edge) begin
+        if (tx_in_frame[p] && tx_cut_cycle[p] < 0) tx_cut_cycle[p] = cycle - 1;
+        if (tx_sof_waiting[p]) tx_core_cut[p] = 1;
+      end
+
+      // Check that an offered sof stays until it is taken, that a frame has
+      // no idle cycle, and that one idle cycle at least separates two frames
+      if (tx_sof_waiting[p] && !valid) begin
+        error($sformatf("port %0d PHY TX sof offered from cycle %0d is withdrawn in cycle %0d before it was taken (sof %0b eof %0b err %0b with valid low)",
+                        p, tx_sof_offered[p], cycle, vif.phy_tx_sof[p], vif.phy_tx_eof[p], vif.phy_tx_err[p]));
+        tx_sof_waiting[p] = 0;
+        tx_core_cut[p] = 0;
+      end
+      if (tx_in_frame[p] && !valid) begin
+        error($sformatf("port %0d idle cycle %0d inside a PHY TX frame that began in cycle %0d (%0d bytes taken, sof %0b eof %0b err %0b with valid low)",
+                        p, cycle, tx_sof_cycle[p], tx_frame[p].data.size(), vif.phy_tx_sof[p], vif.phy_tx_eof[p],
+                        vif.phy_tx_err[p]));
+        phy_tx_abandon(p);
+      end
+      if (valid && tx_eof_cycle[p] == cycle - 1) begin
+        error($sformatf("port %0d PHY TX valid in cycle %0d (sof %0b), right after the eof taken in cycle %0d, with no idle cycle between two frames",
+                        p, cycle, vif.phy_tx_sof[p], tx_eof_cycle[p]));
       end
 
       byte_time = speed_1g[p] ? 8.0 : 80.0;
-      tx_credit[p] += period_ns / (2.0 * byte_time);
-      if (tx_credit[p] > 2.0) tx_credit[p] = 2.0;
-      ready = tx_credit[p] >= 1.0 && ($urandom_range(99) >= tx_stall_pct[p]);
-      valid = vif.phy_tx_valid[p];
-
-      // Hold a sof until it can depart after the last frame, its preamble and
-      // gap. The byte credit alone lets a frame after a full credit leave up to
-      // two beats and one phase early, and the wire would then delay its
-      // arrival behind the departure that the phase reports.
       lead = tx_free_ns[p] - (edge_ns + fine_to_ns(atw_ivl_to_fine(tx_lat[p])));
-      if (valid === 1'b1 && vif.phy_tx_sof[p] === 1'b1 && !tx_in_frame[p] && lead >= period_ns) ready = 0;
+      if (tx_ready_held[p]) begin
+        int offered;
+
+        // Drive the ready of the test, with the hold at its beat
+        tx_credit[p] = 2.0;
+        lead = 0.0;
+        ready = $urandom_range(99) >= tx_stall_pct[p];
+        offered = tx_in_frame[p] ? tx_frame[p].data.size() / 2 : 0;
+        if (valid && tx_hold_beat[p] >= 0 && offered == tx_hold_beat[p] &&
+            (tx_in_frame[p] || vif.phy_tx_sof[p] === 1'b1)) begin
+          tx_hold_left[p] = tx_hold_cycles[p];
+          tx_hold_cycle[p] = cycle;
+          tx_hold_beat[p] = -1;
+        end
+        if (tx_hold_left[p] > 0) begin
+          ready = 0;
+          tx_hold_left[p]--;
+        end
+      end else begin
+        tx_credit[p] += period_ns / (2.0 * byte_time);
+        if (tx_credit[p] > 2.0) tx_credit[p] = 2.0;
+        ready = tx_credit[p] >= 1.0 && ($urandom_range(99) >= tx_stall_pct[p]);
+
+        // Hold a sof until it can depart after the last frame, its preamble and
+        // gap. The byte credit alone lets a frame after a full credit leave up to
+        // two beats and one phase early, and the wire would then delay its
+        // arrival behind the departure that the phase reports.
+        if (valid && vif.phy_tx_sof[p] === 1'b1 && !tx_in_frame[p] && lead >= period_ns) ready = 0;
+      end
       vif.phy_tx_ready[p] = ready;
 
       // Note a port reset that meets the open frame. The port's reset is in
@@ -836,8 +962,14 @@ package atw_bfm_pkg;
       if (tx_in_frame[p] && tx_link_rst[p] && tx_cut_cycle[p] < 0) tx_cut_cycle[p] = cycle;
       if (tx_in_frame[p] && port_reset[p]) tx_cut_requested[p] = 1;
 
-      if (tx_in_frame[p] && valid !== 1'b1) error($sformatf("port %0d idle cycle inside a PHY TX frame", p));
-      if (valid !== 1'b1 || !ready) return;
+      if (!valid) return;
+      if (!ready) begin
+        if (vif.phy_tx_sof[p] === 1'b1 && !tx_in_frame[p] && !tx_sof_waiting[p]) begin
+          tx_sof_waiting[p] = 1;
+          tx_sof_offered[p] = cycle;
+        end
+        return;
+      end
       tx_credit[p] -= 1.0;
 
       if (vif.phy_tx_sof[p]) begin
@@ -855,8 +987,10 @@ package atw_bfm_pkg;
         end
         tx_phase_due[p] = cycle + 2;
         tx_in_frame[p] = 1;
-        tx_cut_cycle[p] = tx_link_rst[p] ? cycle : -1;
+        tx_cut_cycle[p] = (tx_link_rst[p] || tx_core_cut[p] || core_reset_edge) ? cycle : -1;
         tx_cut_requested[p] = port_reset[p];
+        tx_sof_waiting[p] = 0;
+        tx_core_cut[p] = 0;
         tx_bytes[p].delete();
         tx_frame[p] = new();
         tx_frame[p].depart_ns = edge_ns + fine_to_ns(atw_ivl_to_fine(tx_lat[p])) + u;
@@ -875,7 +1009,7 @@ package atw_bfm_pkg;
         error($sformatf("port %0d PHY TX beat without sof", p));
         return;
       end else if (tx_cut_cycle[p] >= 0 && cycle > tx_cut_cycle[p] && !(vif.phy_tx_eof[p] && vif.phy_tx_err[p])) begin
-        error($sformatf("port %0d PHY TX frame goes on %0d cycles after a port reset met it, without the eof beat with err",
+        error($sformatf("port %0d PHY TX frame goes on %0d cycles after a reset met it, without the eof beat with err",
                         p, cycle - tx_cut_cycle[p]));
       end
 
@@ -891,6 +1025,7 @@ package atw_bfm_pkg;
       // so the departure time of the next frame is the time it enters the wire
       tx_credit[p] -= 10.0;
       tx_in_frame[p] = 0;
+      tx_eof_cycle[p] = cycle;
       tx_free_ns[p] = tx_frame[p].depart_ns + real'(tx_frame[p].data.size() + 20) * (speed_1g[p] ? 8.0 : 80.0);
       tx_frame[p].err = vif.phy_tx_err[p];
       if (tx_wire[p] != null && link_up[p]) tx_wire[p].finish(tx_frame[p]);
@@ -910,6 +1045,17 @@ package atw_bfm_pkg;
         void'(pcap[p].write_ptp(tx_frame[p].data, tx_frame[p].err, longint'(tx_frame[p].depart_ns)));
       end
       egress_frame(p, tx_frame[p].data, tx_frame[p].err, tx_sof_cycle[p], tx_phase[p]);
+    endfunction
+
+    // Give up a frame that lost its valid before the eof
+    function void phy_tx_abandon(int p);
+      tx_in_frame[p] = 0;
+      if (tx_wire[p] != null && link_up[p]) begin
+        tx_frame[p].err = 1;
+        tx_wire[p].finish(tx_frame[p]);
+      end
+      tx_free_ns[p] = tx_frame[p].depart_ns + real'(tx_frame[p].data.size() + 20) * (speed_1g[p] ? 8.0 : 80.0);
+      tx_open[p] = null;
     endfunction
 
     function atw_fine_t ingress_ts(int p, longint sof_cycle, int phase);

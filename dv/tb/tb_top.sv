@@ -914,6 +914,9 @@ module tb_top;
   `include "tests/receipt_deadline_test.sv"
   `include "tests/same_cycle_sof_test.sv"
   `include "tests/egress_commit_test.sv"
+  `include "tests/tx_gap_test.sv"
+  `include "tests/port_reset_sof_test.sv"
+  `include "tests/core_reset_streams_test.sv"
   // Probes design internals, which a netlist does not have
 `ifndef ATW_TB_GATE
   `include "tests/reset_sweep_test.sv"
@@ -946,6 +949,7 @@ module tb_top;
   `ATW_RUN_TEST("desc_fill", test_desc_fill)
   `ATW_RUN_TEST("gate", test_gate)
   `ATW_RUN_TEST("same_cycle_sof", test_same_cycle_sof)
+  `ATW_RUN_TEST("tx_gap", test_tx_gap)
 
   // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
   // so that their code is not compiled
@@ -993,6 +997,8 @@ module tb_top;
   `ATW_RUN_TEST("counter_flush", test_counter_flush)
   `ATW_RUN_TEST("receipt_deadline", test_receipt_deadline)
   `ATW_RUN_TEST("egress_commit", test_egress_commit)
+  `ATW_RUN_TEST("port_reset_sof", test_port_reset_sof)
+  `ATW_RUN_TEST("core_reset_streams", test_core_reset_streams)
 `ifndef ATW_TB_GATE
   `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
 `endif
