@@ -2819,143 +2819,161 @@ The table gives the last run of each top-level test of this document, with
 its seed, on the design as it stands. A failing test stays in the suite and
 is listed here with its first cause.
 
-================ ==== ====== ==================================================
-Test             Seed Result First cause
-================ ==== ====== ==================================================
-passthrough      1    pass   48 of 48 MAC frames per port, every ingress
-                             timestamp exact at 1 Gb/s and 100 Mb/s
-pdelay           2    pass   ``NRR`` equal to the model and
-                             ``MEAN_LINK_DELAY`` within one LSB on both ports,
-                             at both reads
-relay            3    pass   34 of 34 relayed Follow_Ups within one LSB
-servo_acquire    4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
-                             Syncs, 79 relayed Follow_Ups within one LSB
-chain (2 hops)   3    pass   max\|TE\| 0.23 ns at hop 1 and 1.00 ns at hop 2
-                             over 50 Syncs, 80 relayed Follow_Ups per hop
-                             within one LSB
-chain_h4         3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
-                             to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
-                             within one LSB
-resets           5    pass   28 relayed Follow_Ups within one LSB
-speed_change     6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
-                             responder exchanges checked by the link partner
-pdelay_select    61   pass   Each 1 us response counted once in OUTLIER and
-                             hidden by the median; with the minimum,
-                             meanLinkDelay within 0.6 ns of the link
-trace_large      71   pass   58 Announces on each of ports 1 to 7, every
-                             pathTrace equal to the model, 7 of 7 ports with
-                             the trace of each of 6 rounds, TRACE_UNDERRUN 0,
-                             168 relayed Follow_Ups within one LSB
-fifo_brim        72   pass   At 2 ports (``fifo_brim_small``) the floods
-                             brought 106 pdelay, 245 sync and 115 announce
-                             frames. Every counter balanced with no drop,
-                             where the model allows 0 pdelay and up to 110
-                             sync drops on a port. 63 relayed Follow_Ups
-                             within one LSB, recovery checks pass
-fifo_brim        72   pass   At 8 ports (``fifo_brim_large``) every counter
-                             balanced from the settled snapshot on. The pdelay
-                             flood dropped 9 or 10 requests per port (model
-                             at most 33), the sync floods 307 of 851 sync
-                             frames, the announce floods none of 517. 292
-                             relayed Follow_Ups within one LSB, recovery
-                             checks pass. With ``ENABLE`` clear,
-                             RX_DROP_PDELAY rose by 5 or 6 on every port
-                             within the 32 the service bound allows, with
-                             nothing taken
-fifo_full        81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
-                             EVENT_DROPS 5 after 11 and 13 entries into the
-                             8-deep FIFOs, 9 software timestamps and 9 events
-                             exact in order, VALID clear after each drain
-fifo_full        82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
-                             EVENT_DROPS 4 after 69 and 68 entries into the
-                             64-deep FIFOs, 65 software timestamps and 65
-                             events exact in order, VALID clear after each
-                             drain
-desc_fill        211  pass   At 4 ports: 84 events balanced, 7 reads cut by
-                             a port reset counted in RX_DROP_EPOCH, 5 local
-                             frames cut too short to parse, each ended at
-                             once with ``err``
-desc_fill        212  pass   At 8 ports (``desc_fill_large``): 84 events
-                             balanced, 8 reads cut by a port reset counted
-                             in RX_DROP_EPOCH, 4 local frames cut too short
-                             to parse, at least 164 checked answers per port
-                             and 2,114 relayed Follow_Ups equal to the relay
-                             model (467 s of CPU)
-tx_body_hold     213  pass   Each of the 8 placements reached (2 to 5 times),
-                             three bursts of 19 upstream Announces that four
-                             waiting Announces sat through (3 on port 1, 1 on
-                             port 2), 33 posts answered on every master port,
-                             99 Announces equal the model, RX_ANNOUNCE 254 of
-                             254 sent, 86 s of CPU
-records_reset    241  pass   16 rounds, 36 published exchanges equal to
-                             the model right after a reset (both core
-                             resets give 400.204 and 400.371 ns, then 40.048
-                             and 40.606 ns, the ratio invalid after the
-                             first exchange), 16 first relayed Follow_Ups
-                             checked, 76 frames in the first cycle after a
-                             reset, 20 s of CPU. The earlier failure after a
-                             core reset (HI, ``NRR`` and ``STATUS`` reading
-                             0x071b35ce) was in the APB master, which let a
-                             read return with the end of another process's
-                             access
-counter_flush    242  pass   282 counters read from the first cycle after
-                             each of 3 core resets, all within the count.
-                             Reads gave the count after the probe from 25
-                             (``RX_SYNC``), 19 (``RX_REQ``) and 15
-                             (``RX_ANNOUNCE``) cycles after its ``eof``, and
-                             a clear up to 1 cycle before those kept the
-                             increment. 48 bad frames on each of ports 1 and
-                             2 balanced per reason. 32 s of CPU
-receipt_deadline 243  pass   21 trials before the deadline with no timeout
-                             and 4 after it with one. One-step: B ending 8
-                             cycles after A's end plus the timeout counted
-                             none, 16 counted one. 9 s of CPU
-same_cycle_sof   244  pass   At 4 ports, 120 one-step Syncs and 347 one-step
-                             Pdelay_Resps equal to the models, 30 Syncs per
-                             master port and 55 Pdelay_Resps on port 0 in
-                             the cycle of a PHY RX ``sof``. 9 s of CPU
-same_cycle_sof   244  pass   At 2 ports (``same_cycle_sof_small``), 40
-                             one-step Syncs and 199 one-step Pdelay_Resps
-                             equal to the models, 30 Syncs and 39
-                             Pdelay_Resps on port 1 and 68 Pdelay_Resps on
-                             port 0 in the cycle of a PHY RX ``sof``. 14 s
-                             of CPU
-same_cycle_sof   244  pass   At 8 ports (``same_cycle_sof_large``), 280
-                             one-step Syncs and 726 one-step Pdelay_Resps
-                             equal to the models, 30 Syncs and 38 to 65
-                             Pdelay_Resps per master port and 64
-                             Pdelay_Resps on port 0 in the cycle of a PHY RX
-                             ``sof``. 40 s of CPU
-egress_commit    245  pass   160 cuts with 1 position not reached, no
-                             Follow_Up or Pdelay_Resp_Follow_Up for a cut
-                             frame, 326 Pdelay_Resp_Follow_Ups exact and 123
-                             relayed Follow_Ups of port 1 equal to the relay
-                             model. Port 0 lost no exchange and its peer
-                             delay registers matched the model after each
-                             speed. 83 s of CPU
-reset_sweep      251  pass   Line ``reset_sweep_pdelay``: 30 core resets
-                             land in all 20 states of the peer delay
-                             calculator, the 4 of the divider and of the
-                             engine front end. 120 published exchanges and
-                             30 first relayed Follow_Ups equal to the
-                             models, 31 relocks (slowest 28 intervals),
-                             counters balanced. 82 s of CPU
-reset_sweep      252  pass   Line ``reset_sweep_sync``: 33 core resets land
-                             in all states of the sync sequencer (15), servo
-                             engine (12), relay (4) and TX builder (3), 132
-                             published exchanges and 33 first relayed
-                             Follow_Ups equal to the models. 88 s of CPU
-reset_sweep      253  pass   Line ``reset_sweep_io``: 12 core resets land in
-                             all 11 states of the timing I/O engine and the
-                             4 of the divide, 234 output starts equal to the
-                             model. 7 s of CPU with coverage
-reset_sweep      254  pass   Line ``reset_sweep_domain``: the port 1 builder
-                             prepares 20 cycles after the Sync's ``eof``, 7
-                             port resets until one lands there, domain
-                             resets in locked, acquire and holdover, every
-                             relock within 34 intervals, counters balanced.
-                             28 s of CPU with coverage
-================ ==== ====== ==================================================
+================== ==== ====== ==================================================
+Test               Seed Result First cause
+================== ==== ====== ==================================================
+passthrough        1    fail   No idle cycle between two PHY TX frames: on port 0
+                               the eof is taken in cycle 576 and the next sof
+                               offered in cycle 577, 18 times per port in the run
+                               (tx_gap)
+pdelay             2    pass   ``NRR`` equal to the model and
+                               ``MEAN_LINK_DELAY`` within one LSB on both ports,
+                               at both reads
+relay              3    pass   34 of 34 relayed Follow_Ups within one LSB
+servo_acquire      4    pass   Locked after 18 Syncs, max\|TE\| 0.49 ns over 50
+                               Syncs, 79 relayed Follow_Ups within one LSB
+chain (2 hops)     3    pass   max\|TE\| 0.23 ns at hop 1 and 1.00 ns at hop 2
+                               over 50 Syncs, 80 relayed Follow_Ups per hop
+                               within one LSB
+chain_h4           3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
+                               to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
+                               within one LSB
+resets             5    fail   The core reset cuts the PHY TX frame of port 1
+                               without eof: valid falls in cycle 99457 after 486
+                               bytes (core_reset_streams). Later one sof is
+                               offered in the cycle after an eof (tx_gap)
+speed_change       6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
+                               responder exchanges checked by the link partner
+pdelay_select      61   pass   Each 1 us response counted once in OUTLIER and
+                               hidden by the median; with the minimum,
+                               meanLinkDelay within 0.6 ns of the link
+trace_large        71   pass   58 Announces on each of ports 1 to 7, every
+                               pathTrace equal to the model, 7 of 7 ports with
+                               the trace of each of 6 rounds, TRACE_UNDERRUN 0,
+                               168 relayed Follow_Ups within one LSB
+fifo_brim          72   pass   At 2 ports (``fifo_brim_small``) the floods
+                               brought 106 pdelay, 245 sync and 115 announce
+                               frames. Every counter balanced with no drop,
+                               where the model allows 0 pdelay and up to 110
+                               sync drops on a port. 63 relayed Follow_Ups
+                               within one LSB, recovery checks pass
+fifo_brim          72   pass   At 8 ports (``fifo_brim_large``) every counter
+                               balanced from the settled snapshot on. The pdelay
+                               flood dropped 9 or 10 requests per port (model
+                               at most 33), the sync floods 307 of 851 sync
+                               frames, the announce floods none of 517. 292
+                               relayed Follow_Ups within one LSB, recovery
+                               checks pass. With ``ENABLE`` clear,
+                               RX_DROP_PDELAY rose by 5 or 6 on every port
+                               within the 32 the service bound allows, with
+                               nothing taken
+fifo_full          81   pass   At 2 ports (``fifo_full_small``) SW_DROP 3 and
+                               EVENT_DROPS 5 after 11 and 13 entries into the
+                               8-deep FIFOs, 9 software timestamps and 9 events
+                               exact in order, VALID clear after each drain
+fifo_full          82   pass   At 8 ports (``fifo_full_large``) SW_DROP 5 and
+                               EVENT_DROPS 4 after 69 and 68 entries into the
+                               64-deep FIFOs, 65 software timestamps and 65
+                               events exact in order, VALID clear after each
+                               drain
+desc_fill          211  pass   At 4 ports: 84 events balanced, 7 reads cut by
+                               a port reset counted in RX_DROP_EPOCH, 5 local
+                               frames cut too short to parse, each ended at
+                               once with ``err``
+desc_fill          212  pass   At 8 ports (``desc_fill_large``): 84 events
+                               balanced, 8 reads cut by a port reset counted
+                               in RX_DROP_EPOCH, 4 local frames cut too short
+                               to parse, at least 164 checked answers per port
+                               and 2,114 relayed Follow_Ups equal to the relay
+                               model (467 s of CPU)
+tx_body_hold       213  pass   Each of the 8 placements reached (2 to 5 times),
+                               three bursts of 19 upstream Announces that four
+                               waiting Announces sat through (3 on port 1, 1 on
+                               port 2), 33 posts answered on every master port,
+                               99 Announces equal the model, RX_ANNOUNCE 254 of
+                               254 sent, 86 s of CPU
+records_reset      241  pass   16 rounds, 36 published exchanges equal to
+                               the model right after a reset (both core
+                               resets give 400.204 and 400.371 ns, then 40.048
+                               and 40.606 ns, the ratio invalid after the
+                               first exchange), 16 first relayed Follow_Ups
+                               checked, 76 frames in the first cycle after a
+                               reset, 20 s of CPU. The earlier failure after a
+                               core reset (HI, ``NRR`` and ``STATUS`` reading
+                               0x071b35ce) was in the APB master, which let a
+                               read return with the end of another process's
+                               access
+counter_flush      242  fail   No idle cycle between two PHY TX frames, first on
+                               port 1 with the eof taken in cycle 311 and the
+                               next sof offered in cycle 312, 12 times (tx_gap)
+receipt_deadline   243  pass   21 trials before the deadline with no timeout
+                               and 4 after it with one. One-step: B ending 8
+                               cycles after A's end plus the timeout counted
+                               none, 16 counted one. 9 s of CPU
+same_cycle_sof     244  pass   At 4 ports, 120 one-step Syncs and 347 one-step
+                               Pdelay_Resps equal to the models, 30 Syncs per
+                               master port and 55 Pdelay_Resps on port 0 in
+                               the cycle of a PHY RX ``sof``. 9 s of CPU
+same_cycle_sof     244  pass   At 2 ports (``same_cycle_sof_small``), 40
+                               one-step Syncs and 199 one-step Pdelay_Resps
+                               equal to the models, 30 Syncs and 39
+                               Pdelay_Resps on port 1 and 68 Pdelay_Resps on
+                               port 0 in the cycle of a PHY RX ``sof``. 14 s
+                               of CPU
+same_cycle_sof     244  pass   At 8 ports (``same_cycle_sof_large``), 280
+                               one-step Syncs and 726 one-step Pdelay_Resps
+                               equal to the models, 30 Syncs and 38 to 65
+                               Pdelay_Resps per master port and 64
+                               Pdelay_Resps on port 0 in the cycle of a PHY RX
+                               ``sof``. 40 s of CPU
+egress_commit      245  fail   No idle cycle between two PHY TX frames of port 1,
+                               first with the eof taken in cycle 253878 and the
+                               next sof offered in cycle 253879, 264 times
+                               (tx_gap)
+reset_sweep        251  fail   Line ``reset_sweep_pdelay``: MAC RX frames that a
+                               core reset meets never end with an eof beat
+                               carrying err, and the rest of the PHY RX frame
+                               follows without sof, first on port 1 after the
+                               reset in cycle 80432 (core_reset_streams)
+reset_sweep        252  fail   Line ``reset_sweep_sync``: the MAC RX frame of
+                               port 0 that the core reset in cycle 78763 meets
+                               has no eof 8 cycles after the reset, 4 times
+                               (core_reset_streams)
+reset_sweep        253  pass   Line ``reset_sweep_io``: 12 core resets land in
+                               all 11 states of the timing I/O engine and the
+                               4 of the divide, 234 output starts equal to the
+                               model. 7 s of CPU with coverage
+reset_sweep        254  pass   Line ``reset_sweep_domain``: the port 1 builder
+                               prepares 20 cycles after the Sync's ``eof``, 7
+                               port resets until one lands there, domain
+                               resets in locked, acquire and holdover, every
+                               relock within 34 intervals, counters balanced.
+                               28 s of CPU with coverage
+tx_gap             261  fail   At 4 ports, directed: ready low only in cycle 191
+                               with beat 14 of a frame offered, that frame's eof
+                               taken in cycle 209 and the next sof offered in
+                               cycle 210. Random stalls: a sof in the cycle after
+                               an eof on every port, about 130 times, with MAC,
+                               transit and local frames. Every MAC and transit
+                               frame intact. 2 s of CPU
+tx_gap             261  fail   At 2 ports (``tx_gap_small``), the same directed
+                               case (eof in cycle 209, sof in cycle 210) and
+                               about 70 cases under random stalls on both ports
+port_reset_sof     262  fail   Port 3, PORT_RESET landing 5 to 11 cycles after
+                               the first offer of a stalled sof (delays 0 to 6):
+                               in the cycle after the reset takes effect valid
+                               falls with eof and err on the output, and no frame
+                               starts. Landing at or after the sof is taken, the
+                               frame ends with an eof beat carrying err after 1
+                               to 7 beats. 4 frames after the sweep intact
+core_reset_streams 263  fail   In all 16 trials (rst_n low 1 to 4 cycles) PHY TX
+                               valid falls in the first cycle in reset on every
+                               port with no eof and no err, the MAC RX frame gets
+                               no eof, and the rest of the PHY RX frame reaches
+                               MAC RX without sof from 7 cycles after the reset.
+                               2 of 2 frames pass intact on both streams of every
+                               port after each reset. 6 s of CPU
+================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
 exchanges, port 1 built no Pdelay_Resp_Follow_Up, and one repeated request was
