@@ -917,6 +917,9 @@ module tb_top;
   `include "tests/apb_reset_test.sv"
   `include "tests/latch_reset_test.sv"
   `include "tests/step_wrap_test.sv"
+  `include "tests/tx_gap_test.sv"
+  `include "tests/port_reset_sof_test.sv"
+  `include "tests/core_reset_streams_test.sv"
   // Probes design internals, which a netlist does not have
 `ifndef ATW_TB_GATE
   `include "tests/reset_sweep_test.sv"
@@ -949,6 +952,7 @@ module tb_top;
   `ATW_RUN_TEST("desc_fill", test_desc_fill)
   `ATW_RUN_TEST("gate", test_gate)
   `ATW_RUN_TEST("same_cycle_sof", test_same_cycle_sof)
+  `ATW_RUN_TEST("tx_gap", test_tx_gap)
 
   // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
   // so that their code is not compiled
@@ -999,6 +1003,8 @@ module tb_top;
   `ATW_RUN_TEST("apb_reset", test_apb_reset)
   `ATW_RUN_TEST("latch_reset", test_latch_reset)
   `ATW_RUN_TEST("step_wrap", test_step_wrap)
+  `ATW_RUN_TEST("port_reset_sof", test_port_reset_sof)
+  `ATW_RUN_TEST("core_reset_streams", test_core_reset_streams)
 `ifndef ATW_TB_GATE
   `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
 `endif
