@@ -81,6 +81,7 @@ module atw_mon #(
     reg [EW-1:0] snap_primary_epoch_reg;
     reg [EW-1:0] snap_secondary_epoch_reg;
     reg snap_reset_reg;
+    reg snap_moved_reg;
     reg diff_valid_reg;
     reg [SECW:0] delta_sec_reg;
     reg [NSW:0] delta_ns_reg;
@@ -88,12 +89,19 @@ module atw_mon #(
     reg [EW-1:0] diff_primary_epoch_reg;
     reg [EW-1:0] diff_secondary_epoch_reg;
     reg diff_reset_reg;
+    reg diff_moved_reg;
     reg judge_valid_reg;
     reg judge_exceed_reg;
     reg [31:0] judge_diff_ns_reg;
     reg [EW-1:0] judge_primary_epoch_reg;
     reg [EW-1:0] judge_secondary_epoch_reg;
     reg judge_reset_reg;
+    reg judge_moved_reg;
+
+    // Step epochs of the pair as last seen, and any advance since the last snapshot
+    reg [EW-1:0] watch_primary_epoch_reg;
+    reg [EW-1:0] watch_secondary_epoch_reg;
+    reg moved_reg;
 
     // Comparison results
     reg primed_reg;
@@ -243,8 +251,14 @@ module atw_mon #(
                                      (delta_sec_reg[SECW] ? 32'h8000_0000 : 32'h7FFF_FFFF) :
                                      whole_ns[31:0];
 
+    // Note every step of the pair between two snapshots, because sixteen
+    // steps bring a 4-bit epoch back to the value of the last comparison
+    wire pair_advance = (dom_step_epoch[primary_reg*EW+:EW] != watch_primary_epoch_reg) ||
+                        (dom_step_epoch[secondary_reg*EW+:EW] != watch_secondary_epoch_reg);
+
     // Count persistent excess, skipping a comparison across a step
-    wire judge_step = (judge_primary_epoch_reg != last_primary_epoch_reg) ||
+    wire judge_step = judge_moved_reg ||
+                      (judge_primary_epoch_reg != last_primary_epoch_reg) ||
                       (judge_secondary_epoch_reg != last_secondary_epoch_reg);
     wire judge_use = judge_valid_reg && !judge_reset_reg && primed_reg && !judge_step;
     wire [15:0] persist_need = (persist_reg == 16'd0) ? 16'd1 : persist_reg;
@@ -291,8 +305,10 @@ module atw_mon #(
             faults_reg               <= 32'd0;
             compares_reg             <= 32'd0;
             irq_fault_reg            <= 1'b0;
+            moved_reg                <= 1'b0;
         end else begin
             period_count_reg <= period_count_next;
+            moved_reg        <= !compare_now && (moved_reg || pair_advance);
             snap_valid_reg   <= compare_now;
             diff_valid_reg   <= snap_valid_reg;
             judge_valid_reg  <= diff_valid_reg;
@@ -327,12 +343,15 @@ module atw_mon #(
 
     // Datapath of the comparison, qualified by the valid stages
     always @(posedge clk) begin
+        watch_primary_epoch_reg   <= dom_step_epoch[primary_reg*EW+:EW];
+        watch_secondary_epoch_reg <= dom_step_epoch[secondary_reg*EW+:EW];
         if (compare_now) begin
             snap_primary_reg         <= primary_time;
             snap_secondary_reg       <= secondary_time;
             snap_primary_epoch_reg   <= dom_step_epoch[primary_reg*EW+:EW];
             snap_secondary_epoch_reg <= dom_step_epoch[secondary_reg*EW+:EW];
             snap_reset_reg           <= pair_in_reset;
+            snap_moved_reg           <= moved_reg || pair_advance;
         end
         if (snap_valid_reg) begin
             delta_sec_reg            <= {1'b0, snap_primary_sec} - {1'b0, snap_secondary_sec};
@@ -341,6 +360,7 @@ module atw_mon #(
             diff_primary_epoch_reg   <= snap_primary_epoch_reg;
             diff_secondary_epoch_reg <= snap_secondary_epoch_reg;
             diff_reset_reg           <= snap_reset_reg;
+            diff_moved_reg           <= snap_moved_reg;
         end
         if (diff_valid_reg) begin
             judge_exceed_reg          <= exceed;
@@ -348,6 +368,7 @@ module atw_mon #(
             judge_primary_epoch_reg   <= diff_primary_epoch_reg;
             judge_secondary_epoch_reg <= diff_secondary_epoch_reg;
             judge_reset_reg           <= diff_reset_reg;
+            judge_moved_reg           <= diff_moved_reg;
         end
     end
 
