@@ -158,6 +158,7 @@ module atw_io #(
     reg [1:0] eng_dom_next;
     reg [EW-1:0] eng_epoch_reg;
     reg [EW-1:0] eng_epoch_next;
+    reg eng_moved_reg;
     reg [SECW-1:0] eng_sec_reg;
     reg [SECW-1:0] eng_sec_next;
     reg [NSW-1:0] eng_ns_reg;
@@ -228,7 +229,13 @@ module atw_io #(
     wire [NUMW-1:0] dsec_wide = {{(NUMW - SECW - 1) {1'b0}}, eng_dsec_reg};
     wire [NUMW-1:0] dns_wide = {{(NUMW - NSW - 1) {eng_dns_reg[NSW]}}, eng_dns_reg};
     wire [NUMW-1:0] acc_doubled = {eng_acc_reg[NUMW-2:0], 1'b0};
-    wire arm_allowed = !dirty_reg[eng_gen_reg] && gen_enable[eng_gen_reg] &&
+
+    // Keep a step seen during the alignment, so that sixteen steps cannot
+    // bring the epoch back before the arm
+    wire eng_moved_next = (eng_state_reg != ENG_IDLE) &&
+                          (eng_moved_reg || (eng_epoch_now != eng_epoch_reg));
+
+    wire arm_allowed = !dirty_reg[eng_gen_reg] && gen_enable[eng_gen_reg] && !eng_moved_reg &&
                        (eng_epoch_now == eng_epoch_reg);
 
     // Run one alignment at a time
@@ -382,6 +389,7 @@ module atw_io #(
             eng_gen_reg   <= {GW{1'b0}};
             eng_dom_reg   <= 2'd0;
             eng_epoch_reg <= {EW{1'b0}};
+            eng_moved_reg <= 1'b0;
             dirty_reg     <= {NGEN{1'b0}};
             realigns_reg  <= 32'd0;
         end else begin
@@ -391,6 +399,7 @@ module atw_io #(
             eng_epoch_reg <= eng_epoch_next;
             dirty_reg     <= dirty_next;
             realigns_reg  <= realigns_next;
+            eng_moved_reg <= eng_moved_next;
         end
     end
 

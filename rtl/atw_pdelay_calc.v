@@ -106,6 +106,7 @@ module atw_pdelay_calc #(
     reg         [    PORT_INDEX_W-1:0] port_reg;
     reg         [    PORT_INDEX_W-1:0] port_next;
     reg         [              EW-1:0] epoch_reg;
+    reg                                moved_reg;
     reg         [              EW-1:0] epoch_next;
 
     // Job datapath
@@ -266,7 +267,7 @@ module atw_pdelay_calc #(
     // Take the exchange once its words are read, unless a port reset dropped it
     assign done_take      = (state_reg == C_FETCH) && mem_ready && done_pend[port_reg];
     assign done_take_port = port_reg;
-    assign job_live       = (epoch_reg == epoch_of(port_reg)) && !port_rst[port_reg];
+    assign job_live       = (epoch_reg == epoch_of(port_reg)) && !port_rst[port_reg] && !moved_reg;
     assign gate_limit     = {{(IW - 48) {1'b0}}, cfg_gate, 16'd0};
 
     // Read the records as the job starts, write back as it ends
@@ -633,12 +634,21 @@ module atw_pdelay_calc #(
             state_reg     <= C_IDLE;
             port_reg      <= {PORT_INDEX_W{1'b0}};
             epoch_reg     <= {EW{1'b0}};
+            moved_reg     <= 1'b0;
             mul_valid_reg <= 1'b0;
         end else begin
             state_reg     <= state_next;
             port_reg      <= port_next;
             epoch_reg     <= epoch_next;
             mul_valid_reg <= mul_valid_next;
+
+            // Keep every port reset of the job, because the divider wait
+            // outlasts sixteen reset pulses and the epoch would match again
+            if (state_reg == C_IDLE) begin
+                moved_reg <= port_rst[port_next];
+            end else begin
+                moved_reg <= moved_reg || port_rst[port_reg];
+            end
         end
     end
 

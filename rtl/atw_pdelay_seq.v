@@ -139,6 +139,8 @@ module atw_pdelay_seq #(
 
     assign rec_handle = s_item_rec[`ATW_R_HANDLE];
     assign rec_ts = s_item_rec[`ATW_R_TS_LOCAL];
+    // The front end offers an item in the cycle after its last word and the engine
+    // takes it at once, so no reset pulse falls between the check and the take
     assign rec_live = (s_item_rec[`ATW_R_PORT_EPOCH] == item_epoch) && !port_rst[s_item_port];
     assign rec_is_req = (rec_handle[`ATW_H_ENG] == `ATW_ENG_PDELAY)
         && (rec_handle[`ATW_H_TYPE] == `ATW_MSG_PDELAY_REQ);

@@ -102,6 +102,7 @@ module atw_pdelay_store #(
     reg  [    `ATW_DIV_D_W-1:0] div_den_next;
     reg  [`ATW_ARITH_TAG_W-1:0] div_tag_reg;
     reg  [`ATW_ARITH_TAG_W-1:0] div_tag_next;
+    reg                         div_stale_reg;
     reg  [              NP-1:0] div_pend_reg;
     reg  [              NP-1:0] div_pend_next;
     reg                         div_fetch_reg;
@@ -200,7 +201,7 @@ module atw_pdelay_store #(
             // Store a returned rate ratio
             if (div_done && (div_port == p[PORT_INDEX_W-1:0]) && (div_tag_reg[PW+:EW] == epoch_of(
                     p[PORT_INDEX_W-1:0]
-                )) && !port_rst[p] && !div_rsp_ovf &&
+                )) && !port_rst[p] && !div_stale_reg && !div_rsp_ovf &&
                     ((div_rsp_quot[47:31] == 17'd0) || (&div_rsp_quot[47:31]))) begin
                 nrr_next[p]       = div_rsp_quot[RW-1:0];
                 nrr_valid_next[p] = 1'b1;
@@ -276,6 +277,7 @@ module atw_pdelay_store #(
             div_busy_reg    <= 1'b0;
             div_pend_reg    <= {NP{1'b0}};
             div_fetch_reg   <= 1'b0;
+            div_stale_reg   <= 1'b0;
             for (p = 0; p < NP; p = p + 1) begin
                 delay_reg[p]      <= {IW{1'b0}};
                 nrr_reg[p]        <= {RW{1'b0}};
@@ -289,6 +291,10 @@ module atw_pdelay_store #(
             div_busy_reg    <= div_busy_next;
             div_pend_reg    <= div_pend_next;
             div_fetch_reg   <= divide_read_grant;
+
+            // Keep a reset of the divide's port until the quotient returns, because
+            // the divider wait outlasts sixteen reset pulses and the epoch would match again
+            div_stale_reg   <= !divide_read_grant && (div_stale_reg || port_rst[div_port]);
             for (p = 0; p < NP; p = p + 1) begin
                 delay_reg[p]      <= delay_next[p];
                 nrr_reg[p]        <= nrr_next[p];

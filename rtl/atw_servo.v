@@ -101,6 +101,7 @@ module atw_servo #(
     reg     [              EW-1:0] eng_step_epoch_next;
     reg     [              EW-1:0] eng_dom_epoch_reg;
     reg     [              EW-1:0] eng_dom_epoch_next;
+    reg                            eng_moved_reg;
     reg     [              IW-1:0] eng_sat_reg;
     reg     [              IW-1:0] eng_sat_next;
     reg     [                 2:0] eng_index_reg;
@@ -228,8 +229,10 @@ module atw_servo #(
     wire [EW-1:0] cur_dom_epoch = dom_epoch[eng_dom_reg*EW+:EW];
     wire cur_sync_loss = sync_loss_all[eng_dom_reg];
 
-    // Check the sample epochs against the domain
-    wire eng_stale = (eng_step_epoch_reg != cur_step_epoch) ||
+    // Check the sample epochs against the domain in every cycle and keep a miss
+    // until the sample is done, so sixteen steps or resets cannot bring the
+    // epochs back into agreement while the sample waits for the multiplier
+    wire eng_stale = eng_moved_reg || (eng_step_epoch_reg != cur_step_epoch) ||
                      (eng_dom_epoch_reg != cur_dom_epoch) ||
                      dom_rst_all[eng_dom_reg] || dom_step_wait[eng_dom_reg];
     wire eng_idle_dom = (cur_state == `ATW_SERVO_FREE) || (cur_state == `ATW_SERVO_HOLDOVER);
@@ -718,6 +721,7 @@ module atw_servo #(
             eng_dom_reg            <= {`ATW_DOM_W{1'b0}};
             eng_step_epoch_reg     <= {EW{1'b0}};
             eng_dom_epoch_reg      <= {EW{1'b0}};
+            eng_moved_reg          <= 1'b0;
             eng_index_reg          <= 3'd0;
             eng_job_reg            <= 2'd0;
             eng_prop_valid_reg     <= 1'b0;
@@ -739,6 +743,7 @@ module atw_servo #(
             eng_dom_reg            <= eng_dom_next;
             eng_step_epoch_reg     <= eng_step_epoch_next;
             eng_dom_epoch_reg      <= eng_dom_epoch_next;
+            eng_moved_reg          <= (eng_state_reg != ENG_IDLE) && eng_stale;
             eng_index_reg          <= eng_index_next;
             eng_job_reg            <= eng_job_next;
             eng_prop_valid_reg     <= eng_prop_valid_next;

@@ -200,6 +200,7 @@ module atw_sync #(
     wire [    `ATW_TS_W-1:0] slv_pend_t_local;
     wire [    `ATW_TS_W-1:0] slv_pend_t_dom;
     wire [ `ATW_EPOCH_W-1:0] slv_pend_step;
+    wire                     slv_step_fresh;
     wire [   `ATW_IVL_W-1:0] slv_pend_corr;
     wire [   `ATW_WTS_W-1:0] rly_origin;
     wire [   `ATW_IVL_W-1:0] rly_corr;
@@ -317,6 +318,7 @@ module atw_sync #(
         .rst_n          (rst_n),
         .port_rst       (port_rst_reg),
         .dom_rst        (dom_rst),
+        .dom_step_epoch (dom_step_epoch),
         .is_gm          (is_gm),
         .slave_valid    (slave_valid),
         .slave_port     (slave_port),
@@ -331,12 +333,14 @@ module atw_sync #(
         .acc_seq        (item_desc[`ATW_DS_SEQ]),
         .acc_port       (item_port),
         .acc_two_step   (item_flags[`ATW_FLAG_TWO_STEP]),
+        .acc_step       (item_desc[`ATW_DS_STEP_EPOCH]),
         .rd_dom         (slv_rd_dom),
         .rd_last_valid  (slv_last_valid),
         .rd_last_seq    (slv_last_seq),
         .rd_pend_valid  (slv_pend_valid),
         .rd_pend_seq    (slv_pend_seq),
         .rd_pend_port   (slv_pend_port),
+        .rd_step_fresh  (slv_step_fresh),
         .timer_any      (timer_any),
         .timer_dom      (timer_dom),
         .timer_rx       (timer_rx),
@@ -437,6 +441,7 @@ module atw_sync #(
         .slv_pend_src      (slv_src),
         .slv_pend_port     (slv_pend_port),
         .slv_pend_step     (slv_pend_step),
+        .slv_step_fresh    (slv_step_fresh),
         .timer_any         (timer_any),
         .timer_dom         (timer_dom),
         .timer_rx          (timer_rx),

@@ -63,6 +63,7 @@ module atw_sync_seq #(
     input  wire [`ATW_PORTID_W-1:0] slv_pend_src,
     input  wire [ PORT_INDEX_W-1:0] slv_pend_port,
     input  wire [ `ATW_EPOCH_W-1:0] slv_pend_step,
+    input  wire                     slv_step_fresh,
     input  wire                     timer_any,
     input  wire [  DOM_INDEX_W-1:0] timer_dom,
     input  wire                     timer_rx,
@@ -222,6 +223,7 @@ module atw_sync_seq #(
     reg  [   `ATW_IRQ_W-1:0] irq_event_next;
 
     wire                     take;
+    reg                      item_moved_reg;
     wire [`ATW_HANDLE_W-1:0] rec_handle;
     wire [         DOMW-1:0] rec_dom;
     wire [          DIW-1:0] rec_di;
@@ -300,6 +302,10 @@ module atw_sync_seq #(
         end
     endfunction
 
+    // Keep a port reset of the offered item until it is taken. A job can hold the item
+    // longer than sixteen reset pulses take, and the epoch would match again.
+    wire item_moved_next = item_valid && !take && (item_moved_reg || port_rst[item_port]);
+
     // Take an item that needs no record at once, others once their records are in
     assign take = item_valid && item_ready;
     assign loaded_take = take && (state_reg == S_LOAD);
@@ -324,7 +330,7 @@ module atw_sync_seq #(
         item_port
     )) && (item_rec[`ATW_R_DOM_EPOCH] == dom_epoch_of(
         rec_di
-    )) && !port_rst[item_port] && !dom_rst[rec_di];
+    )) && !port_rst[item_port] && !item_moved_reg && !dom_rst[rec_di];
 
     // Decode the descriptor
     assign desc_dom = item_desc[`ATW_DS_DOM];
@@ -338,7 +344,7 @@ module atw_sync_seq #(
         desc_di
     )) && !dom_rst[desc_di] && (item_desc[`ATW_DS_PORT_EPOCH] == port_epoch_of(
         item_port
-    )) && !port_rst[item_port] && ({30'd0, desc_dom} < ND);
+    )) && !port_rst[item_port] && !item_moved_reg && ({30'd0, desc_dom} < ND);
     assign desc_from_slave = slave_valid[desc_di] && (slave_port[desc_di*PW+:PW] == item_port)
         && !is_gm[desc_di];
     assign desc_seq_step = desc_seq - slv_last_seq;
@@ -386,6 +392,8 @@ module atw_sync_seq #(
     assign rly_rd_dom = (state_reg != S_IDLE) ? job_dom_reg
         : item_kind[KIND_SYNC] ? sync_pick_dom : fu_pick_dom;
 
+    // A job lasts at most 3 x (NUM_PORTS + 2) + 24 cycles from its take, and sixteen domain
+    // resets need sixteen APB writes that set a reset bit, at least 211 cycles
     assign job_dom_live = (job_epoch_reg == dom_epoch_of(job_dom_reg)) && !dom_rst[job_dom_reg];
 
     // Turn items and steps into commands
@@ -529,10 +537,11 @@ module atw_sync_seq #(
             end
         end
 
-        // Publish the pair and send its sample unless the step epoch is already stale
+        // Publish the pair and send its sample unless the step epoch is already stale. The
+        // fresh flag covers every step since the accept, the compare a step in this cycle.
         if ((state_reg == S_PUBLISH) && job_dom_live) begin
             rly_publish = 1'b1;
-            smp_post = cfg_sample[job_dom_reg] && offset_fit && !smp_valid_reg
+            smp_post = cfg_sample[job_dom_reg] && offset_fit && !smp_valid_reg && slv_step_fresh
                 && (slv_pend_step == step_epoch_of(job_dom_reg));
         end
 
@@ -630,6 +639,7 @@ module atw_sync_seq #(
             job_port_reg     <= {PW{1'b0}};
             job_epoch_reg    <= {EW{1'b0}};
             job_one_step_reg <= 1'b0;
+            item_moved_reg   <= 1'b0;
             smp_valid_reg    <= 1'b0;
             count_inc_reg    <= {ND * NUM_CNT{1'b0}};
             irq_event_reg    <= {`ATW_IRQ_W{1'b0}};
@@ -640,6 +650,7 @@ module atw_sync_seq #(
             job_port_reg     <= job_port_next;
             job_epoch_reg    <= job_epoch_next;
             job_one_step_reg <= job_one_step_next;
+            item_moved_reg   <= item_moved_next;
             smp_valid_reg    <= smp_valid_next;
             count_inc_reg    <= count_inc_next;
             irq_event_reg    <= irq_event_next;
@@ -664,7 +675,8 @@ module atw_sync_seq #(
     assign job_dom = job_dom_reg;
     assign job_epoch = job_epoch_reg;
 
-    // Gate the sample in the cycle its step epoch goes stale, not one later
+    // Gate the sample in the cycle its step epoch goes stale, not one later. The compare
+    // runs in every cycle the sample waits, so the first advance withdraws it.
     assign smp_fresh = (smp_data_reg[`ATW_S_STEP_EPOCH] == step_epoch_of(
         smp_di
     )) && (smp_data_reg[`ATW_S_DOM_EPOCH] == dom_epoch_of(

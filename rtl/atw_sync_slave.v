@@ -12,6 +12,7 @@ module atw_sync_slave #(
     input wire                                rst_n,
     input wire [               NUM_PORTS-1:0] port_rst,
     input wire [             NUM_DOMAINS-1:0] dom_rst,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
     input wire [             NUM_DOMAINS-1:0] is_gm,
     input wire [             NUM_DOMAINS-1:0] slave_valid,
     input wire [NUM_DOMAINS*PORT_INDEX_W-1:0] slave_port,
@@ -27,6 +28,7 @@ module atw_sync_slave #(
     input wire [            15:0] acc_seq,
     input wire [PORT_INDEX_W-1:0] acc_port,
     input wire                    acc_two_step,
+    input wire [`ATW_EPOCH_W-1:0] acc_step,
 
     input  wire [ DOM_INDEX_W-1:0] rd_dom,
     output wire                    rd_last_valid,
@@ -34,6 +36,7 @@ module atw_sync_slave #(
     output wire                    rd_pend_valid,
     output wire [            15:0] rd_pend_seq,
     output wire [PORT_INDEX_W-1:0] rd_pend_port,
+    output wire                    rd_step_fresh,
 
     output wire                   timer_any,
     output wire [DOM_INDEX_W-1:0] timer_dom,
@@ -49,6 +52,7 @@ module atw_sync_slave #(
     localparam ND = NUM_DOMAINS;
     localparam PW = PORT_INDEX_W;
     localparam DIW = DOM_INDEX_W;
+    localparam EW = `ATW_EPOCH_W;
 
     // Free-running cycle count
     reg  [   31:0] now_reg;
@@ -65,6 +69,11 @@ module atw_sync_slave #(
     reg  [ ND-1:0] pend_valid_next;
     reg  [ PW-1:0] pend_port_reg   [0:ND-1];
     reg  [ PW-1:0] pend_port_next  [0:ND-1];
+
+    // Domain time of the last accepted Sync still in the domain's step epoch
+    reg  [ ND-1:0] step_fresh_reg;
+    reg  [ ND-1:0] step_fresh_next;
+    reg  [ EW-1:0] step_seen_reg   [0:ND-1];
 
     // Timers and role tracking
     reg  [ ND-1:0] pend_due_reg;
@@ -122,6 +131,7 @@ module atw_sync_slave #(
         gm_prev_next    = is_gm;
         slave_seen_next = slave_valid & ~is_gm;
         sync_loss_next  = sync_loss_reg;
+        step_fresh_next = step_fresh_reg;
         for (d = 0; d < ND; d = d + 1) begin
             last_seq_next[d]   = last_seq_reg[d];
             pend_port_next[d]  = pend_port_reg[d];
@@ -129,6 +139,12 @@ module atw_sync_slave #(
             rx_at_next[d]      = rx_at_reg[d];
             gm_at_next[d]      = gm_at_reg[d];
             slave_prev_next[d] = slave_port[d*PW+:PW];
+
+            // Clear the flag in the cycle the step epoch advances, so no
+            // number of steps can bring the stored epoch back to the domain's
+            if (dom_step_epoch[d*EW+:EW] != step_seen_reg[d]) begin
+                step_fresh_next[d] = 1'b0;
+            end
 
             // Track the grandmaster role and the slave port
             if (is_gm[d] && !gm_prev_reg[d]) begin
@@ -150,6 +166,7 @@ module atw_sync_slave #(
                     pend_valid_next[d] = acc_two_step;
                     pend_port_next[d]  = acc_port;
                     pend_at_next[d]    = now_reg + cfg_interval[d*32+:32];
+                    step_fresh_next[d] = acc_step == dom_step_epoch[d*EW+:EW];
                     rx_armed_next[d]   = 1'b1;
                     rx_at_next[d]      = now_reg + cfg_timeout[d*32+:32];
                     sync_loss_next[d]  = 1'b0;
@@ -213,7 +230,9 @@ module atw_sync_slave #(
             gm_due_reg     <= {ND{1'b0}};
             slave_seen_reg <= {ND{1'b0}};
             sync_loss_reg  <= {ND{1'b0}};
+            step_fresh_reg <= {ND{1'b0}};
             for (d = 0; d < ND; d = d + 1) begin
+                step_seen_reg[d]  <= {EW{1'b0}};
                 last_seq_reg[d]   <= 16'd0;
                 pend_port_reg[d]  <= {PW{1'b0}};
                 pend_at_reg[d]    <= 32'd0;
@@ -232,7 +251,9 @@ module atw_sync_slave #(
             gm_due_reg     <= gm_due_next;
             slave_seen_reg <= slave_seen_next;
             sync_loss_reg  <= sync_loss_next;
+            step_fresh_reg <= step_fresh_next;
             for (d = 0; d < ND; d = d + 1) begin
+                step_seen_reg[d]  <= dom_step_epoch[d*EW+:EW];
                 last_seq_reg[d]   <= last_seq_next[d];
                 pend_port_reg[d]  <= pend_port_next[d];
                 pend_at_reg[d]    <= pend_at_next[d];
@@ -267,6 +288,7 @@ module atw_sync_slave #(
     assign rd_pend_valid = pend_valid_reg[rd_dom];
     assign rd_pend_seq   = last_seq_reg[rd_dom];
     assign rd_pend_port  = pend_port_reg[rd_dom];
+    assign rd_step_fresh = step_fresh_reg[rd_dom];
 
     assign sync_loss     = sync_loss_reg;
     assign last_valid    = last_valid_reg;

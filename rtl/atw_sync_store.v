@@ -308,7 +308,10 @@ module atw_sync_store #(
         ? (slave_valid_reg[slave_dom_reg] && dom_live[slave_dom_reg])
         : (entry_valid_reg[held_index] && entry_live[held_index]);
 
-    // Epochs the held records' jobs read at their start, still current
+    // Epochs the held records' jobs read at their start, still current. A slave or
+    // context record is written back within 60 cycles of its job's start, and sixteen
+    // domain resets take at least 211. An entry word goes first, within 2 cycles of
+    // its record, and sixteen port reset pulses take at least 31.
     assign entry_current = (entry_port_epoch_reg == port_epoch_held)
         && (entry_dom_epoch_reg == entry_dom_epoch_held);
     assign slave_current = slave_epoch_reg == slave_epoch_held;
