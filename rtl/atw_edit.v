@@ -252,6 +252,7 @@ module atw_edit #(
     // Combinational helpers
     wire                              advance = m_phy_tx_ready && !port_rst;
     wire                              in_accept = s_valid && s_ready;
+    wire                              gap_due = line_valid_reg[0] && line_eof_reg[0];
     wire    [            INDEX_W-1:0] in_index = s_sof ? {INDEX_W{1'b0}} : in_beat_reg;
     wire    [                   31:0] in_crc_out;
 
@@ -315,8 +316,11 @@ module atw_edit #(
         .crc_out (out_crc_out)
     );
 
-    // Hold a new frame back while both plans are in use
-    assign s_ready = advance && !abort_reg && (in_frame_reg || (plan_count_reg != PLANS[1:0]));
+    // Hold a new frame back while both plans are in use. The beat after an eof is refused for
+    // one advancing cycle, so an empty slot follows every eof down the line even when the mux
+    // spent its idle cycle in a stall.
+    assign s_ready = advance && !abort_reg && !gap_due &&
+        (in_frame_reg || (plan_count_reg != PLANS[1:0]));
 
     assign m_phy_tx_valid = line_valid_reg[OUT_STAGE];
     assign m_phy_tx_data = line_data_reg[OUT_STAGE*BW+:BW];

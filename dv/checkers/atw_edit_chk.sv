@@ -67,6 +67,11 @@ module atw_edit_chk (
         !phy_open && m_phy_tx_valid |-> m_phy_tx_sof)
         else $error("atw_edit: PHY TX beat outside a frame");
 
+    // At least one idle cycle separates two PHY TX frames, whatever ready does
+    a_phy_gap: assert property (@(posedge clk)
+        m_phy_tx_valid && m_phy_tx_ready && m_phy_tx_eof |=> !m_phy_tx_valid)
+        else $error("atw_edit: PHY TX beat in the cycle after an eof");
+
     // Compare the beat with the last one outside the property. The beat is a
     // slice of the edit line, which the property would copy whole at every
     // sampling point, and Verilator folds a plain flag back into the line

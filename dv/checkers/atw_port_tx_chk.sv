@@ -128,6 +128,11 @@ module atw_port_tx_chk (
         !out_open && m_valid |-> m_sof)
         else $error("atw_port_tx: beat without sof to the editor");
 
+    // The mux spends one idle cycle between frames
+    a_out_gap: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
+        m_valid && m_ready && m_eof |=> !m_valid)
+        else $error("atw_port_tx: beat to the editor in the cycle after an eof");
+
     // One trace hold per port, set and released in turn
     a_hold_single: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         tr_hold_valid |-> (tr_hold_set != hold_open))

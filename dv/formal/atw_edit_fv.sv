@@ -189,6 +189,13 @@ module atw_edit_fv #(
         end
     end
 
+    // Note an eof taken, which the next cycle must follow with an idle cycle
+    reg eof_taken_reg = 1'b0;
+
+    always @(posedge clk) begin
+        eof_taken_reg <= out_take && m_phy_tx_eof;
+    end
+
     // Follow the PHY TX frame and the beat a port reset makes last
     reg  phy_open_reg;
     reg  abort_reg;
@@ -343,6 +350,9 @@ module atw_edit_fv #(
             if (abort_reg) begin
                 assert (m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err);
             end
+            if (eof_taken_reg) begin
+                assert (!m_phy_tx_valid);
+            end
 
             // Every beat leaves in order with its own sof and eof
             assert (flight_reg == line_beats);
@@ -369,6 +379,9 @@ module atw_edit_fv #(
                 end
                 if (beat[i-1] && !dut.line_sof_reg[i-1]) begin
                     assert (beat[i] && !dut.line_eof_reg[i]);
+                end
+                if (beat[i] && dut.line_eof_reg[i]) begin
+                    assert (!beat[i-1]);
                 end
             end
             if (beat[OUT_STAGE]) begin
