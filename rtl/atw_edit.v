@@ -329,7 +329,7 @@ module atw_edit #(
     assign m_phy_tx_odd = line_odd_reg[OUT_STAGE];
     assign m_phy_tx_err = line_err_reg[OUT_STAGE];
 
-    assign tx_sof = out_take && m_phy_tx_sof && !port_rst;
+    assign tx_sof = out_take && m_phy_tx_sof && !port_rst && !abort_reg;
     assign tx_handle = tx_handle_reg;
     assign tx_seq = tx_seq_reg;
     assign tx_dom = tx_dom_reg;
@@ -738,7 +738,7 @@ module atw_edit #(
         end
     end
 
-    // Shift the line and end an open PHY frame on a port reset
+    // Shift the line and end an open PHY frame on a reset
     always @(*) begin
         line_valid_next = line_valid_reg;
         line_data_next  = line_data_reg;
@@ -756,7 +756,6 @@ module atw_edit #(
             end else if (m_phy_tx_sof) begin
                 phy_open_next = 1'b1;
             end
-            abort_next = 1'b0;
         end
         open_after = phy_open_next;
 
@@ -793,7 +792,15 @@ module atw_edit #(
         if (port_rst) begin
             line_valid_next[EDIT_STAGE:0] = {(EDIT_STAGE + 1) {1'b0}};
             plan_count_next               = 2'd0;
-            if (!(abort_reg && m_phy_tx_valid && !m_phy_tx_ready)) begin
+        end
+
+        // Close the output frame after a reset. A waiting beat stays offered, and one inside
+        // the frame becomes its eof. The flag of the open frame is cleared once the eof is
+        // on the output, and abort_reg keeps the close going until that eof is taken.
+        if (port_rst || abort_reg) begin
+            phy_open_next = 1'b0;
+            abort_next    = 1'b1;
+            if (!(m_phy_tx_valid && !m_phy_tx_ready)) begin
                 line_valid_next[OUT_STAGE]       = open_after;
                 line_data_next[OUT_STAGE*BW+:BW] = out_take ? e_out_data : m_phy_tx_data;
                 line_sof_next[OUT_STAGE]         = 1'b0;
@@ -801,6 +808,10 @@ module atw_edit #(
                 line_odd_next[OUT_STAGE]         = 1'b0;
                 line_err_next[OUT_STAGE]         = 1'b1;
                 abort_next                       = open_after;
+            end else if (phy_open_reg) begin
+                line_eof_next[OUT_STAGE] = 1'b1;
+                line_odd_next[OUT_STAGE] = 1'b0;
+                line_err_next[OUT_STAGE] = 1'b1;
             end
         end
     end

@@ -96,6 +96,30 @@ module atw_edit_chk (
             m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err)
         else $error("atw_edit: port reset did not end the open PHY TX frame");
 
+    // A reset keeps a waiting sof offered, and only an eof beat with err follows it
+    logic cut;
+    logic open_after;
+
+    assign open_after = (m_phy_tx_valid && m_phy_tx_ready) ?
+        (m_phy_tx_sof || phy_open) && !m_phy_tx_eof : phy_open;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            cut <= 1'b0;
+        end else begin
+            cut <= (port_rst || cut) && (open_after || (m_phy_tx_valid && !m_phy_tx_ready));
+        end
+    end
+
+    a_reset_sof: assert property (@(posedge clk) disable iff (!rst_n)
+        port_rst && m_phy_tx_valid && !m_phy_tx_ready && m_phy_tx_sof |=>
+            m_phy_tx_valid && m_phy_tx_sof && phy_data_same)
+        else $error("atw_edit: port reset withdrew an offered PHY TX sof");
+    a_cut_close: assert property (@(posedge clk) disable iff (!rst_n)
+        cut && m_phy_tx_valid && m_phy_tx_ready && !m_phy_tx_eof |=>
+            m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err)
+        else $error("atw_edit: PHY TX frame cut by a reset goes on without its eof beat with err");
+
     // The input stream is contiguous and is not taken in reset
     a_in_contiguous: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
         in_open |-> s_valid && !s_sof)

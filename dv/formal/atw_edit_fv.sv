@@ -196,10 +196,12 @@ module atw_edit_fv #(
         eof_taken_reg <= out_take && m_phy_tx_eof;
     end
 
-    // Follow the PHY TX frame and the beat a port reset makes last
+    // Follow the PHY TX frame and the close after a port reset, which lasts while a beat waits
+    // on the output or the frame is open, until its eof is taken
     reg  phy_open_reg;
     reg  abort_reg;
     wire open_after = out_take ? (!m_phy_tx_eof && (m_phy_tx_sof || phy_open_reg)) : phy_open_reg;
+    wire out_wait = m_phy_tx_valid && !m_phy_tx_ready;
     wire out_beat = out_take && !abort_reg;
 
     always @(posedge clk) begin
@@ -208,11 +210,7 @@ module atw_edit_fv #(
             abort_reg    <= 1'b0;
         end else begin
             phy_open_reg <= open_after;
-            if (port_rst && !(abort_reg && !out_take)) begin
-                abort_reg <= open_after;
-            end else if (out_take) begin
-                abort_reg <= 1'b0;
-            end
+            abort_reg    <= (port_rst || abort_reg) && (open_after || out_wait);
         end
     end
 
@@ -338,8 +336,8 @@ module atw_edit_fv #(
     wire [15:0] length2 = length_reg[47:32];
 
     // Check the PHY TX framing: no idle cycle inside a frame, sof exactly
-    // on its first beat, every frame as long as it came in, and the beat a
-    // port reset makes last
+    // on its first beat, every frame as long as it came in, and the close
+    // after a port reset
     always @(*) begin
         if (checking) begin
             assert (!phy_open_reg || m_phy_tx_valid);
@@ -348,7 +346,8 @@ module atw_edit_fv #(
                 assert ((ended_reg != 2'd0) && (out_beats_reg + 16'd1 == length0));
             end
             if (abort_reg) begin
-                assert (m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err);
+                assert (m_phy_tx_valid);
+                assert (phy_open_reg ? (m_phy_tx_eof && m_phy_tx_err) : m_phy_tx_sof);
             end
             if (eof_taken_reg) begin
                 assert (!m_phy_tx_valid);
@@ -364,7 +363,7 @@ module atw_edit_fv #(
 
             // Line state against the interface, to make the proof inductive
             assert (dut.in_frame_reg == in_open_reg);
-            assert (dut.phy_open_reg == phy_open_reg);
+            assert (dut.phy_open_reg == (phy_open_reg && !abort_reg));
             assert (dut.abort_reg == abort_reg);
             if (abort_reg) begin
                 assert (!in_open_reg && (line_beats == 6'd0));
