@@ -38,7 +38,8 @@ Reset        Asserted by                      Effect
 core         ``rst_n`` low (synchronous)      Every control register of the block,
                                               every register field to its reset
                                               value, every counter to zero. Clocks
-                                              restart at zero.
+                                              restart at zero. Open PHY TX and
+                                              MAC RX frames are closed as below.
 port *p*     ``PORT_RESET[p]`` set, or        The port's parser, TSU, builder,
              ``port_link_up[p]`` low          editor and FIFOs, the port's state in
                                               every engine (pdelay exchange,
@@ -59,6 +60,26 @@ descriptor. A port reset that begins inside a PHY TX frame ends that frame at
 once with an ``eof`` beat carrying ``err``. After a port reset, MAC TX beats that
 arrive without a preceding ``sof`` (the tail of a frame cut by the reset) are
 accepted and dropped.
+
+A port reset or a core reset closes the PHY TX stream in the same way. Take the
+first cycle in which the reset is in force. If a beat inside a frame is offered
+and not taken in that cycle, it becomes the frame's ``eof`` beat with ``err``.
+If a ``sof`` beat is offered and not taken, it stays offered unchanged, and in
+the cycle after it is taken PHY TX offers an ``eof`` beat with ``err``. If a ``sof`` or
+a later beat other than the ``eof`` is taken in that cycle, PHY TX offers an
+``eof`` beat with ``err`` in the next cycle. Each of these beats stays offered until it
+is taken, whether or not the reset is still in force, and no new frame starts
+before it is taken. A ``sof`` beat taken in a reset cycle or during the close
+gets no egress timestamp.
+
+A core reset also closes MAC RX. If a MAC RX frame is open after the beat of the
+first reset cycle, MAC RX shows one ``eof`` beat with ``err`` (data 0) in the
+next cycle. Beats in the 6-cycle delay line are lost, and the rest of the PHY RX
+frame that is open when the reset begins, up to and including its ``eof``, is
+not passed to MAC RX. The next PHY RX ``sof`` starts a frame normally. The
+closing beats need the stream state of the last frame, which has no defined
+value at power-up. Hold ``rst_n`` low with ``m_phy_tx_ready`` high for at least
+4 cycles at power-up, and drop any beat PHY TX or MAC RX shows during that reset.
 
 Each port and each domain has a 4-bit reset epoch that advances when its reset
 is asserted. Every item that waits in a shared unit on behalf of a port or
@@ -2797,7 +2818,9 @@ which ``m_phy_tx_ready`` is high, so a beat that enters it is offered on PHY TX
 after depth - 1 more such cycles, and a frame keeps the beat spacing it came
 with. The editor takes a new frame only while fewer than two frames are in the
 line, which holds back only frames shorter than the line. It never holds the
-line back for an edit.
+line back for an edit. After taking an ``eof`` beat it refuses the next beat for
+one cycle in which it moves, so the idle cycle between two frames survives any
+pattern of ``m_phy_tx_ready``.
 
 ``tx_sof`` is high in the cycle in which a ``sof`` beat is accepted on PHY TX,
 and the other ``tx_*`` outputs hold the fields of that frame. ``tx_rec_req`` is

@@ -250,7 +250,8 @@ module atw_edit #(
     reg     [                   15:0] tx_sw_tag_next;
 
     // Combinational helpers
-    wire                              advance = m_phy_tx_ready && !port_rst;
+    wire                              line_rst = port_rst || !rst_n;
+    wire                              advance = m_phy_tx_ready && !line_rst;
     wire                              in_accept = s_valid && s_ready;
     wire                              gap_due = line_valid_reg[0] && line_eof_reg[0];
     wire    [            INDEX_W-1:0] in_index = s_sof ? {INDEX_W{1'b0}} : in_beat_reg;
@@ -329,7 +330,7 @@ module atw_edit #(
     assign m_phy_tx_odd = line_odd_reg[OUT_STAGE];
     assign m_phy_tx_err = line_err_reg[OUT_STAGE];
 
-    assign tx_sof = out_take && m_phy_tx_sof && !port_rst && !abort_reg;
+    assign tx_sof = out_take && m_phy_tx_sof && !line_rst && !abort_reg;
     assign tx_handle = tx_handle_reg;
     assign tx_seq = tx_seq_reg;
     assign tx_dom = tx_dom_reg;
@@ -789,15 +790,21 @@ module atw_edit #(
             line_err_next[OUT_STAGE]         = line_err_reg[EDIT_STAGE];
         end
 
-        if (port_rst) begin
+        if (line_rst) begin
             line_valid_next[EDIT_STAGE:0] = {(EDIT_STAGE + 1) {1'b0}};
             plan_count_next               = 2'd0;
+        end
+        if (!rst_n) begin
+            line_sof_next[EDIT_STAGE:0] = {(EDIT_STAGE + 1) {1'b0}};
+            line_eof_next[EDIT_STAGE:0] = {(EDIT_STAGE + 1) {1'b0}};
+            line_odd_next[EDIT_STAGE:0] = {(EDIT_STAGE + 1) {1'b0}};
+            line_err_next[EDIT_STAGE:0] = {(EDIT_STAGE + 1) {1'b0}};
         end
 
         // Close the output frame after a reset. A waiting beat stays offered, and one inside
         // the frame becomes its eof. The flag of the open frame is cleared once the eof is
         // on the output, and abort_reg keeps the close going until that eof is taken.
-        if (port_rst || abort_reg) begin
+        if (line_rst || abort_reg) begin
             phy_open_next = 1'b0;
             abort_next    = 1'b1;
             if (!(m_phy_tx_valid && !m_phy_tx_ready)) begin
@@ -918,27 +925,18 @@ module atw_edit #(
         tx_sw_tag_reg   <= tx_sw_tag_next;
     end
 
-    // The line and the abort beat follow the port reset themselves
+    // Take both resets through the next state of the line. The output beat, abort_reg and
+    // phy_open_reg then outlast a core reset and close the open frame, and they settle idle
+    // after two cycles of reset with ready high whatever they held.
     always @(posedge clk) begin
-        if (!rst_n) begin
-            line_valid_reg <= {LINE_DEPTH{1'b0}};
-            line_sof_reg   <= {LINE_DEPTH{1'b0}};
-            line_eof_reg   <= {LINE_DEPTH{1'b0}};
-            line_odd_reg   <= {LINE_DEPTH{1'b0}};
-            line_err_reg   <= {LINE_DEPTH{1'b0}};
-            abort_reg      <= 1'b0;
-            phy_open_reg   <= 1'b0;
-            plan_count_reg <= 2'd0;
-        end else begin
-            line_valid_reg <= line_valid_next;
-            line_sof_reg   <= line_sof_next;
-            line_eof_reg   <= line_eof_next;
-            line_odd_reg   <= line_odd_next;
-            line_err_reg   <= line_err_next;
-            abort_reg      <= abort_next;
-            phy_open_reg   <= phy_open_next;
-            plan_count_reg <= plan_count_next;
-        end
+        line_valid_reg <= line_valid_next;
+        line_sof_reg   <= line_sof_next;
+        line_eof_reg   <= line_eof_next;
+        line_odd_reg   <= line_odd_next;
+        line_err_reg   <= line_err_next;
+        abort_reg      <= abort_next;
+        phy_open_reg   <= phy_open_next;
+        plan_count_reg <= plan_count_next;
     end
 
     // The line data follows its valid bits

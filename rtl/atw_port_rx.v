@@ -105,11 +105,17 @@ module atw_port_rx #(
     localparam CNT_TRACE_DROP = 14;
     localparam CNT_DROP_EPOCH = 15;
 
+    // Frame flags that outlast a core reset
+    reg rx_open_reg;
+    reg rx_drop_reg;
+    reg mac_open_reg;
+
     // Delay line to MAC RX, stage 1 also feeds the parser
     reg [DELAY*STAGE_W-1:0] stage_reg;
     reg [`ATW_TS_W-1:0] mac_ts_reg;
+    wire rx_keep = !rx_drop_reg || s_phy_rx_sof;
     wire [STAGE_W-1:0] phy_beat = {
-        s_phy_rx_valid,
+        s_phy_rx_valid && rx_keep,
         s_phy_rx_sof,
         s_phy_rx_eof,
         s_phy_rx_odd,
@@ -205,10 +211,27 @@ module atw_port_rx #(
     wire [5:0] word = reg_addr[7:2];
     wire decoded = sel && (reg_addr[1:0] == 2'b00) && (word < NUM_COUNTERS);
 
-    // Shift the delay line
+    wire rx_open_next = s_phy_rx_valid ? (s_phy_rx_sof || rx_open_reg) && !s_phy_rx_eof : rx_open_reg;
+    wire mac_open_next = m_mac_rx_valid ? (m_mac_rx_sof || mac_open_reg) && !m_mac_rx_eof : mac_open_reg;
+    wire [STAGE_W-1:0] close_beat = {mac_open_next, 5'b01010, {`ATW_BEAT_W{1'b0}}};
+
+    // Follow the frames on both sides. A core reset drops the rest of the PHY RX frame up to
+    // its eof, and a sof always starts a frame, so the flags need no reset of their own.
+    always @(posedge clk) begin
+        rx_open_reg  <= rx_open_next;
+        mac_open_reg <= rst_n && mac_open_next;
+        if (!rst_n) begin
+            rx_drop_reg <= rx_open_next;
+        end else if (s_phy_rx_valid && (s_phy_rx_sof || s_phy_rx_eof)) begin
+            rx_drop_reg <= 1'b0;
+        end
+    end
+
+    // Shift the delay line, a core reset clears it and closes an open MAC RX frame with an
+    // eof beat with err
     always @(posedge clk) begin
         if (!rst_n) begin
-            stage_reg  <= {(DELAY * STAGE_W) {1'b0}};
+            stage_reg  <= {close_beat, {((DELAY - 1) * STAGE_W) {1'b0}}};
             mac_ts_reg <= {`ATW_TS_W{1'b0}};
         end else begin
             stage_reg <= {stage_reg[(DELAY-1)*STAGE_W-1:0], phy_beat};

@@ -35,40 +35,42 @@ module atw_edit_chk (
 );
 
     logic in_open;
-    logic phy_open;
+    logic phy_open = 1'b0;
+    bit   released = 1'b0;
 
-    // Track open frames on both sides
+    // Track the open input frame
     always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n || port_rst) begin
             in_open <= 1'b0;
-            phy_open <= 1'b0;
-        end else begin
-            if (port_rst) begin
-                in_open <= 1'b0;
-            end else if (s_valid && s_ready) begin
-                in_open <= (s_sof || in_open) && !s_eof;
-            end
-            if (m_phy_tx_valid && m_phy_tx_ready) begin
-                phy_open <= (m_phy_tx_sof || phy_open) && !m_phy_tx_eof;
-            end
+        end else if (s_valid && s_ready) begin
+            in_open <= (s_sof || in_open) && !s_eof;
+        end
+    end
+
+    // Follow PHY TX across core resets, which must close an open frame, from the first
+    // reset release on
+    always_ff @(posedge clk) begin
+        if (rst_n) released <= 1'b1;
+        if (m_phy_tx_valid && m_phy_tx_ready) begin
+            phy_open <= (m_phy_tx_sof || phy_open) && !m_phy_tx_eof;
         end
     end
 
     // PHY TX never idles inside a frame
-    a_phy_contiguous: assert property (@(posedge clk) disable iff (!rst_n)
+    a_phy_contiguous: assert property (@(posedge clk) disable iff (!released)
         phy_open |-> m_phy_tx_valid)
         else $error("atw_edit: idle cycle inside a PHY TX frame");
 
     // PHY TX frames run from sof to eof with nothing between them
-    a_phy_nested: assert property (@(posedge clk) disable iff (!rst_n)
+    a_phy_nested: assert property (@(posedge clk) disable iff (!released)
         phy_open && m_phy_tx_valid |-> !m_phy_tx_sof)
         else $error("atw_edit: sof inside an open PHY TX frame");
-    a_phy_headed: assert property (@(posedge clk) disable iff (!rst_n)
+    a_phy_headed: assert property (@(posedge clk) disable iff (!released)
         !phy_open && m_phy_tx_valid |-> m_phy_tx_sof)
         else $error("atw_edit: PHY TX beat outside a frame");
 
     // At least one idle cycle separates two PHY TX frames, whatever ready does
-    a_phy_gap: assert property (@(posedge clk)
+    a_phy_gap: assert property (@(posedge clk) disable iff (!released)
         m_phy_tx_valid && m_phy_tx_ready && m_phy_tx_eof |=> !m_phy_tx_valid)
         else $error("atw_edit: PHY TX beat in the cycle after an eof");
 
@@ -90,32 +92,28 @@ module atw_edit_chk (
             $stable(m_phy_tx_eof) && $stable(m_phy_tx_err))
         else $error("atw_edit: PHY TX beat changed while not ready");
 
-    // A port reset inside a frame ends it with an error beat
-    a_reset_abort: assert property (@(posedge clk) disable iff (!rst_n)
-        port_rst && phy_open && !(m_phy_tx_valid && m_phy_tx_ready) |=>
+    // A reset inside a frame ends it with an error beat
+    a_reset_abort: assert property (@(posedge clk) disable iff (!released)
+        (port_rst || !rst_n) && phy_open && !(m_phy_tx_valid && m_phy_tx_ready) |=>
             m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err)
-        else $error("atw_edit: port reset did not end the open PHY TX frame");
+        else $error("atw_edit: reset did not end the open PHY TX frame");
 
     // A reset keeps a waiting sof offered, and only an eof beat with err follows it
-    logic cut;
+    logic cut = 1'b0;
     logic open_after;
 
     assign open_after = (m_phy_tx_valid && m_phy_tx_ready) ?
         (m_phy_tx_sof || phy_open) && !m_phy_tx_eof : phy_open;
 
     always_ff @(posedge clk) begin
-        if (!rst_n) begin
-            cut <= 1'b0;
-        end else begin
-            cut <= (port_rst || cut) && (open_after || (m_phy_tx_valid && !m_phy_tx_ready));
-        end
+        cut <= (port_rst || !rst_n || cut) && (open_after || (m_phy_tx_valid && !m_phy_tx_ready));
     end
 
-    a_reset_sof: assert property (@(posedge clk) disable iff (!rst_n)
-        port_rst && m_phy_tx_valid && !m_phy_tx_ready && m_phy_tx_sof |=>
+    a_reset_sof: assert property (@(posedge clk) disable iff (!released)
+        (port_rst || !rst_n) && m_phy_tx_valid && !m_phy_tx_ready && m_phy_tx_sof |=>
             m_phy_tx_valid && m_phy_tx_sof && phy_data_same)
-        else $error("atw_edit: port reset withdrew an offered PHY TX sof");
-    a_cut_close: assert property (@(posedge clk) disable iff (!rst_n)
+        else $error("atw_edit: reset withdrew an offered PHY TX sof");
+    a_cut_close: assert property (@(posedge clk) disable iff (!released)
         cut && m_phy_tx_valid && m_phy_tx_ready && !m_phy_tx_eof |=>
             m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err)
         else $error("atw_edit: PHY TX frame cut by a reset goes on without its eof beat with err");
@@ -170,7 +168,7 @@ module atw_edit_chk (
             out_counted <= 1'b0;
             out_beats <= 0;
         end else if (m_phy_tx_valid && m_phy_tx_ready) begin
-            if (m_phy_tx_sof) begin
+            if (m_phy_tx_sof && !cut) begin
                 out_counted <= 1'b1;
             end
             if (m_phy_tx_eof) begin

@@ -294,6 +294,8 @@ package atw_bfm_pkg;
     int rx_phase[NP];
     real rx_start_ns[NP];
     atw_beat_t rx_history[NP][$];
+    bit rx_cut[NP];
+    bit released_once;
     int rx_frames[NP];
 
     // PHY TX adapter
@@ -570,6 +572,7 @@ package atw_bfm_pkg;
 
     function void set_reset(bit value);
       if (value && !rst_n) begin
+        released_once = 1;
         release_cycle = cycle;
         local_valid = 0;
         clear_pdelay();
@@ -703,6 +706,11 @@ package atw_bfm_pkg;
       vif.phy_rx_err[p] = beat.err;
       vif.phy_rx_data[16*p+:16] = beat.valid ? beat.data : 16'h0000;
       vif.phy_rx_phase[4*p+:4] = 4'(beat.phase);
+
+      // A core reset cuts the PHY RX frame it meets, and MAC RX leaves out the rest of it
+      if (rx_cut[p] && !beat.sof) beat.valid = 0;
+      if (beat.sof || beat.eof) rx_cut[p] = 0;
+      if (!rst_n) rx_cut[p] = rx_frame[p] != null && rx_beat[p] > 0;
       rx_history[p].push_back(beat);
       while (rx_history[p].size() > MAC_DELAY + 1) void'(rx_history[p].pop_front());
     endfunction
@@ -801,21 +809,6 @@ package atw_bfm_pkg;
       vif.phy_tx_phase_valid[p] = (tx_phase_due[p] == cycle);
       vif.phy_tx_phase[4*p+:4] = (tx_phase_due[p] == cycle) ? 4'(tx_phase[p]) : 4'd0;
 
-      // A core reset ends a frame without eof
-      if (!rst_n) begin
-        if (tx_in_frame[p]) begin
-          tx_in_frame[p] = 0;
-          tx_err_frames[p]++;
-          if (tx_wire[p] != null && link_up[p]) begin
-            tx_frame[p].err = 1;
-            tx_wire[p].finish(tx_frame[p]);
-          end
-          tx_free_ns[p] = tx_frame[p].depart_ns + real'(tx_frame[p].data.size() + 20) * (speed_1g[p] ? 8.0 : 80.0);
-        end
-        vif.phy_tx_ready[p] = 0;
-        return;
-      end
-
       byte_time = speed_1g[p] ? 8.0 : 80.0;
       tx_credit[p] += period_ns / (2.0 * byte_time);
       if (tx_credit[p] > 2.0) tx_credit[p] = 2.0;
@@ -835,6 +828,11 @@ package atw_bfm_pkg;
       // beat of this cycle.
       if (tx_in_frame[p] && tx_link_rst[p] && tx_cut_cycle[p] < 0) tx_cut_cycle[p] = cycle;
       if (tx_in_frame[p] && port_reset[p]) tx_cut_requested[p] = 1;
+
+      // A core reset cuts the open frame as a port reset does. The adapter is not reset, and
+      // what PHY TX offers before the first reset release is taken and dropped.
+      if (tx_in_frame[p] && !rst_n && tx_cut_cycle[p] < 0) tx_cut_cycle[p] = cycle;
+      if (!released_once) return;
 
       if (tx_in_frame[p] && valid !== 1'b1) error($sformatf("port %0d idle cycle inside a PHY TX frame", p));
       if (valid !== 1'b1 || !ready) return;

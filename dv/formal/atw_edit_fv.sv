@@ -148,7 +148,7 @@ module atw_edit_fv #(
         started_reg <= 1'b1;
     end
 
-    wire checking = started_reg && rst_n;
+    wire checking = started_reg;
     wire in_take = s_valid && s_ready;
     wire out_take = m_phy_tx_valid && m_phy_tx_ready;
 
@@ -174,8 +174,10 @@ module atw_edit_fv #(
     end
 
     always @(*) begin
+        // Power up with the output idle, as the harness flags are
         if (!started_reg) begin
             assume (!rst_n);
+            assume (!dut.phy_open_reg && !dut.abort_reg && !m_phy_tx_valid);
         end
         if (in_open_reg || in_wait_reg) begin
             assume (s_valid);
@@ -196,22 +198,18 @@ module atw_edit_fv #(
         eof_taken_reg <= out_take && m_phy_tx_eof;
     end
 
-    // Follow the PHY TX frame and the close after a port reset, which lasts while a beat waits
-    // on the output or the frame is open, until its eof is taken
-    reg  phy_open_reg;
-    reg  abort_reg;
+    // Follow the PHY TX frame and the close after a reset, which lasts while a beat waits on
+    // the output or the frame is open, until its eof is taken. Both resets close the frame,
+    // so neither clears these flags.
+    reg  phy_open_reg = 1'b0;
+    reg  abort_reg = 1'b0;
     wire open_after = out_take ? (!m_phy_tx_eof && (m_phy_tx_sof || phy_open_reg)) : phy_open_reg;
     wire out_wait = m_phy_tx_valid && !m_phy_tx_ready;
     wire out_beat = out_take && !abort_reg;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            phy_open_reg <= 1'b0;
-            abort_reg    <= 1'b0;
-        end else begin
-            phy_open_reg <= open_after;
-            abort_reg    <= (port_rst || abort_reg) && (open_after || out_wait);
-        end
+        phy_open_reg <= open_after;
+        abort_reg    <= (port_rst || !rst_n || abort_reg) && (open_after || out_wait);
     end
 
     // Count the beats in flight, and the beats of the open MAC TX frame and
@@ -337,7 +335,7 @@ module atw_edit_fv #(
 
     // Check the PHY TX framing: no idle cycle inside a frame, sof exactly
     // on its first beat, every frame as long as it came in, and the close
-    // after a port reset
+    // after a reset
     always @(*) begin
         if (checking) begin
             assert (!phy_open_reg || m_phy_tx_valid);
