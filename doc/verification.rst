@@ -107,10 +107,14 @@ PHY adapter                  RX: starts a frame in the first cycle at or after
                              frame, its preamble and its gap have left, draws
                              the departure inside the accepted ``sof`` cycle
                              and after that time, and returns its phase two
-                             cycles later
+                             cycles later. It keeps pacing through a core
+                             reset, which may only close the open frame, and
+                             drops what it takes before the first reset
+                             release
 MAC model                    Sends contiguous MAC TX frames paced only by
                              ``ready``; checks MAC RX against PHY RX and the
-                             ingress timestamp sideband
+                             ingress timestamp sideband, leaving out the rest
+                             of a PHY RX frame that a core reset cut
 APB master                   ``apb_write`` and ``apb_read`` tasks, checks the
                              six access cycles; register names from
                              ``atw_regs_pkg`` (``DOM_CFG(d)``, ``NRR(p)`` and
