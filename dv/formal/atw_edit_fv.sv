@@ -148,7 +148,7 @@ module atw_edit_fv #(
         started_reg <= 1'b1;
     end
 
-    wire checking = started_reg && rst_n;
+    wire checking = started_reg;
     wire in_take = s_valid && s_ready;
     wire out_take = m_phy_tx_valid && m_phy_tx_ready;
 
@@ -174,8 +174,10 @@ module atw_edit_fv #(
     end
 
     always @(*) begin
+        // Power up with the output idle, as the harness flags are
         if (!started_reg) begin
             assume (!rst_n);
+            assume (!dut.phy_open_reg && !dut.abort_reg && !m_phy_tx_valid);
         end
         if (in_open_reg || in_wait_reg) begin
             assume (s_valid);
@@ -189,24 +191,25 @@ module atw_edit_fv #(
         end
     end
 
-    // Follow the PHY TX frame and the beat a port reset makes last
-    reg  phy_open_reg;
-    reg  abort_reg;
+    // Note an eof taken, which the next cycle must follow with an idle cycle
+    reg eof_taken_reg = 1'b0;
+
+    always @(posedge clk) begin
+        eof_taken_reg <= out_take && m_phy_tx_eof;
+    end
+
+    // Follow the PHY TX frame and the close after a reset, which lasts while a beat waits on
+    // the output or the frame is open, until its eof is taken. Both resets close the frame,
+    // so neither clears these flags.
+    reg  phy_open_reg = 1'b0;
+    reg  abort_reg = 1'b0;
     wire open_after = out_take ? (!m_phy_tx_eof && (m_phy_tx_sof || phy_open_reg)) : phy_open_reg;
+    wire out_wait = m_phy_tx_valid && !m_phy_tx_ready;
     wire out_beat = out_take && !abort_reg;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            phy_open_reg <= 1'b0;
-            abort_reg    <= 1'b0;
-        end else begin
-            phy_open_reg <= open_after;
-            if (port_rst && !(abort_reg && !out_take)) begin
-                abort_reg <= open_after;
-            end else if (out_take) begin
-                abort_reg <= 1'b0;
-            end
-        end
+        phy_open_reg <= open_after;
+        abort_reg    <= (port_rst || !rst_n || abort_reg) && (open_after || out_wait);
     end
 
     // Count the beats in flight, and the beats of the open MAC TX frame and
@@ -331,8 +334,8 @@ module atw_edit_fv #(
     wire [15:0] length2 = length_reg[47:32];
 
     // Check the PHY TX framing: no idle cycle inside a frame, sof exactly
-    // on its first beat, every frame as long as it came in, and the beat a
-    // port reset makes last
+    // on its first beat, every frame as long as it came in, and the close
+    // after a reset
     always @(*) begin
         if (checking) begin
             assert (!phy_open_reg || m_phy_tx_valid);
@@ -341,7 +344,11 @@ module atw_edit_fv #(
                 assert ((ended_reg != 2'd0) && (out_beats_reg + 16'd1 == length0));
             end
             if (abort_reg) begin
-                assert (m_phy_tx_valid && m_phy_tx_eof && m_phy_tx_err);
+                assert (m_phy_tx_valid);
+                assert (phy_open_reg ? (m_phy_tx_eof && m_phy_tx_err) : m_phy_tx_sof);
+            end
+            if (eof_taken_reg) begin
+                assert (!m_phy_tx_valid);
             end
 
             // Every beat leaves in order with its own sof and eof
@@ -354,7 +361,7 @@ module atw_edit_fv #(
 
             // Line state against the interface, to make the proof inductive
             assert (dut.in_frame_reg == in_open_reg);
-            assert (dut.phy_open_reg == phy_open_reg);
+            assert (dut.phy_open_reg == (phy_open_reg && !abort_reg));
             assert (dut.abort_reg == abort_reg);
             if (abort_reg) begin
                 assert (!in_open_reg && (line_beats == 6'd0));
@@ -369,6 +376,9 @@ module atw_edit_fv #(
                 end
                 if (beat[i-1] && !dut.line_sof_reg[i-1]) begin
                     assert (beat[i] && !dut.line_eof_reg[i]);
+                end
+                if (beat[i] && dut.line_eof_reg[i]) begin
+                    assert (!beat[i-1]);
                 end
             end
             if (beat[OUT_STAGE]) begin
