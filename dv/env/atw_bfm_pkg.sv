@@ -252,6 +252,7 @@ package atw_bfm_pkg;
     bit rst_n;
     longint release_cycle;
     bit core_reset_edge;
+    bit released_once;
     bit clock_running;
     bit clock_id_written;
     bit release_request;
@@ -617,6 +618,7 @@ package atw_bfm_pkg;
 
     function void set_reset(bit value);
       if (value && !rst_n) begin
+        released_once = 1;
         release_cycle = cycle;
         local_valid = 0;
         clear_pdelay();
@@ -821,6 +823,8 @@ package atw_bfm_pkg;
     // beat carrying err as its next beat, by the cycle in which the delay
     // check above resumes
     function void mac_rx_rules(int p, bit valid, bit sof, bit eof, bit err);
+      // Leave out the power-up reset, in which MAC RX may close a frame that never was
+      if (!released_once) return;
       if (core_reset_edge && mac_rx_open[p] && mac_rx_cut_cycle[p] < 0) mac_rx_cut_cycle[p] = cycle;
       if (valid) begin
         if (sof) begin
@@ -895,6 +899,13 @@ package atw_bfm_pkg;
       vif.phy_tx_phase_valid[p] = (tx_phase_due[p] == cycle);
       vif.phy_tx_phase[4*p+:4] = (tx_phase_due[p] == cycle) ? 4'(tx_phase[p]) : 4'd0;
       valid = vif.phy_tx_valid[p] === 1'b1;
+
+      // Take and drop what PHY TX shows in the power-up reset, with ready
+      // high, because the stream state has no defined value before it
+      if (!released_once) begin
+        vif.phy_tx_ready[p] = 1'b1;
+        return;
+      end
 
       // Hold a frame that a core reset meets to the rule of a port reset: a
       // beat taken from this cycle on must be the eof beat with err. A sof
