@@ -115,7 +115,8 @@ PHY adapter                  RX: starts a frame in the first cycle at or after
                              beat ``tx_hold_beat`` of a frame is offered
 MAC model                    Sends contiguous MAC TX frames paced only by
                              ``ready``; checks MAC RX against PHY RX and the
-                             ingress timestamp sideband
+                             ingress timestamp sideband, leaving out the rest
+                             of a PHY RX frame that a core reset cut
 APB master                   ``apb_write`` and ``apb_read`` tasks, checks the
                              six access cycles; register names from
                              ``atw_regs_pkg`` (``DOM_CFG(d)``, ``NRR(p)`` and
