@@ -918,6 +918,7 @@ module tb_top;
 `ifndef ATW_TB_GATE
   `include "tests/reset_sweep_test.sv"
 `endif
+  `include "tests/pdelay_negative_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -996,6 +997,7 @@ module tb_top;
 `ifndef ATW_TB_GATE
   `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
 `endif
+  `ATW_RUN_TEST("pdelay_negative", test_pdelay_negative)
 `endif
 
 
