@@ -919,6 +919,7 @@ module tb_top;
   `include "tests/reset_sweep_test.sv"
 `endif
   `include "tests/pdelay_negative_test.sv"
+  `include "tests/trace_port_reset_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -998,6 +999,7 @@ module tb_top;
   `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
 `endif
   `ATW_RUN_TEST("pdelay_negative", test_pdelay_negative)
+  `ATW_RUN_TEST("trace_port_reset", test_trace_port_reset)
 `endif
 
 
