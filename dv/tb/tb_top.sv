@@ -920,6 +920,7 @@ module tb_top;
 `endif
   `include "tests/pdelay_negative_test.sv"
   `include "tests/trace_port_reset_test.sv"
+  `include "tests/tsu_core_reset_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -1000,6 +1001,7 @@ module tb_top;
 `endif
   `ATW_RUN_TEST("pdelay_negative", test_pdelay_negative)
   `ATW_RUN_TEST("trace_port_reset", test_trace_port_reset)
+  `ATW_RUN_TEST("tsu_core_reset", test_tsu_core_reset)
 `endif
 
 
