@@ -924,6 +924,9 @@ module tb_top;
 `ifndef ATW_TB_GATE
   `include "tests/reset_sweep_test.sv"
 `endif
+  `include "tests/pdelay_negative_test.sv"
+  `include "tests/trace_port_reset_test.sv"
+  `include "tests/tsu_core_reset_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -1008,6 +1011,9 @@ module tb_top;
 `ifndef ATW_TB_GATE
   `ATW_RUN_TEST("reset_sweep", test_reset_sweep)
 `endif
+  `ATW_RUN_TEST("pdelay_negative", test_pdelay_negative)
+  `ATW_RUN_TEST("trace_port_reset", test_trace_port_reset)
+  `ATW_RUN_TEST("tsu_core_reset", test_tsu_core_reset)
 `endif
 
 
