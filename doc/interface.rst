@@ -65,12 +65,12 @@ A port reset or a core reset closes the PHY TX stream in the same way. Take the
 first cycle in which the reset is in force. If a beat inside a frame is offered
 and not taken in that cycle, it becomes the frame's ``eof`` beat with ``err``.
 If a ``sof`` beat is offered and not taken, it stays offered unchanged, and in
-the cycle after it is taken PHY TX offers an ``eof`` beat with ``err``. If a ``sof`` or
-a later beat other than the ``eof`` is taken in that cycle, PHY TX offers an
-``eof`` beat with ``err`` in the next cycle. Each of these beats stays offered until it
-is taken, whether or not the reset is still in force, and no new frame starts
-before it is taken. A ``sof`` beat taken in a reset cycle or during the close
-gets no egress timestamp.
+the cycle after it is taken PHY TX offers an ``eof`` beat with ``err``. If a
+``sof`` or a later beat other than the ``eof`` is taken in that cycle, PHY TX
+offers an ``eof`` beat with ``err`` in the next cycle. Each of these beats stays
+offered until it is taken, whether or not the reset is still in force, and no
+new frame starts before it is taken. A ``sof`` beat taken in a reset cycle or
+during the close gets no egress timestamp.
 
 A core reset also closes MAC RX. If a MAC RX frame is open after the beat of the
 first reset cycle, MAC RX shows one ``eof`` beat with ``err`` (data 0) in the
@@ -216,14 +216,14 @@ message. ``m_mac_rx_ts`` is the LocalClock ingress timestamp of the frame
 (without asymmetry) and is valid with ``sof``.
 
 A MAC TX frame is at least 14 bytes (7 beats) long. MAC TX must present a beat
-in every cycle from ``sof`` to ``eof``. Within a frame, ``s_mac_tx_valid`` stays high and only ``s_mac_tx_ready`` paces the
-transfer, because the egress path is a short delay line and not a frame store.
-The sideband is sampled with the ``sof`` beat. ``s_mac_tx_transit`` marks a frame
-forwarded from another port, with its LocalClock ingress timestamp in
-``s_mac_tx_ts`` and the ingress port in ``s_mac_tx_in_port`` (used for
-transparent-clock correction). ``s_mac_tx_sw_req`` asks for the egress timestamp
-of the frame to be pushed with ``s_mac_tx_sw_tag`` into the port's software
-timestamp FIFO.
+in every cycle from ``sof`` to ``eof``. Within a frame, ``s_mac_tx_valid`` stays
+high and only ``s_mac_tx_ready`` paces the transfer, because the egress path is
+a short delay line and not a frame store. The sideband is sampled with the
+``sof`` beat. ``s_mac_tx_transit`` marks a frame forwarded from another port,
+with its LocalClock ingress timestamp in ``s_mac_tx_ts`` and the ingress port in
+``s_mac_tx_in_port`` (used for transparent-clock correction).
+``s_mac_tx_sw_req`` asks for the egress timestamp of the frame to be pushed with
+``s_mac_tx_sw_tag`` into the port's software timestamp FIFO.
 
 PHY TX never has an idle cycle inside a frame: once ``sof`` is offered,
 ``m_phy_tx_valid`` stays high until ``eof``. The adapter may drop
@@ -1760,11 +1760,11 @@ one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
 after a write to ``PD_CFG`` or ``PD_INTERVAL``. A request sent early after such
 a write abandons an exchange that is still open, without counting it in
 ``LOST``, even one whose last message has arrived but has not been taken. The
-port timers see a port reset one cycle late, so the first request after it
-falls due in the second cycle after the reset ends. A request that falls due while the
-port's last exchange still waits for the calculator is sent when the
-calculator has taken it. The sequenceId grows by one per request. The exchange
-of a request stays open for ``PD_TIMEOUT`` cycles, which must be shorter than
+port timers see a port reset one cycle late, so the first request after it falls
+due in the second cycle after the reset ends. A request that falls due while the
+port's last exchange still waits for the calculator is sent when the calculator
+has taken it. The sequenceId grows by one per request. The exchange of a request
+stays open for ``PD_TIMEOUT`` cycles, which must be shorter than
 ``PD_INTERVAL``. Its four times are formed as follows, each correctionField
 taken in 2^-16 ns:
 
@@ -2021,13 +2021,13 @@ two-stage synchronizer) takes the nanoseconds *n* of domain ``PPS_DOMAIN``. The
 value taken is the domain time shown in the cycle that starts one ``clk`` edge
 after the first edge that samples ``pps_in`` high, so it lags the pin by 12.5 ns
 to 25 ns plus the delay from the pin to the first synchronizer flop, and nothing
-compensates for that. The constraints hold that delay to at most 1 ns. The offset is *n* when *n* is below
-5 x 10^8 and *n* - 10^9 otherwise, positive when the domain clock is ahead of
-the pulse. With *k* the value of ``PPS_AVG``, the offsets of 2^k edges are
-summed and the floor of the sum divided by 2^k is written to ``PPS_OFFSET``.
-A step of the measured domain, a reset of it, clearing ``PPS_ENABLE`` or a
-write to ``PPS_AVG`` or ``PPS_DOMAIN`` discards a partial set. No edge is
-measured or counted while that domain is in reset.
+compensates for that. The constraints hold that delay to at most 1 ns. The
+offset is *n* when *n* is below 5 x 10^8 and *n* - 10^9 otherwise, positive when
+the domain clock is ahead of the pulse. With *k* the value of ``PPS_AVG``, the
+offsets of 2^k edges are summed and the floor of the sum divided by 2^k is
+written to ``PPS_OFFSET``. A step of the measured domain, a reset of it,
+clearing ``PPS_ENABLE`` or a write to ``PPS_AVG`` or ``PPS_DOMAIN`` discards a
+partial set. No edge is measured or counted while that domain is in reset.
 
 Timing I/O registers
 ~~~~~~~~~~~~~~~~~~~~
