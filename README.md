@@ -533,21 +533,23 @@ not measured with threads.
   ideal clocks and no wire load, using the ABC area script with one ABC run
   per unit. Its worst path runs from the register bus unit address into a
   port TX counter.
-- Layout. `atw_mon`, `atw_arith` and `atw_regs` are laid out and pass at
-  the default size. A second `atw_trace` run (`make pnr UNIT=atw_trace`, spread
-  placement) routed cleanly with hold met but missed slow-corner setup by
-  0.556 ns on `rd_port` into the SRAM address, and `atw_pdelay` and
-  `atw_port` at the 2/1/8 size stopped in global routing (doc/layout.rst). The other units have not been laid out on the present
-  RTL: each run took over an hour for these small units on a shared machine,
-  and the units changed by the release-form work (peer delay, sync, BMCA,
-  trace, port) only reached their final RTL late in the work. Runs of
-  `atw_servo`, `atw_clk` and `atw_trace` were stopped in detailed routing.
-  Which of the larger units need the 2/1/8 size has not been settled; at the
-  default size the per-port `atw_port` is about 70,000 cells and
-  `atw_pdelay`, `atw_sync` and `atw_bmca` are 53,000 to 79,000. `atw_regs`
-  needs 1,587 hold buffers, because most of its outputs come straight from
-  flops and the minimum output delay of -0.5 ns with the 0.35 ns repair
-  margin holds each of them to about 0.85 ns after the clock edge.
+- Layout. `atw_mon`, `atw_arith` and `atw_regs` are laid out on the present
+  RTL and unit constraints (0.3 ns setup uncertainty, a hold budget of 0.2 ns
+  for clock skew between units, and the 1 ns bound on `pps_in` and
+  `event_in`) and pass at the default size. A second `atw_trace` run
+  (`make pnr UNIT=atw_trace`, spread placement, earlier constraints) routed
+  cleanly with hold met but missed slow-corner setup by 0.556 ns on `rd_port`
+  into the SRAM address, and `atw_pdelay` and `atw_port` at the 2/1/8 size
+  stopped in global routing (doc/layout.rst). The other units have not been
+  laid out on the present RTL: each run took over an hour for these small
+  units on a shared machine. Runs of `atw_servo`, `atw_clk` and `atw_trace`
+  were stopped in detailed routing. Which of the larger units need the 2/1/8
+  size has not been settled; at the default size the per-port `atw_port` is
+  about 70,000 cells and `atw_pdelay`, `atw_sync` and `atw_bmca` are 53,000
+  to 79,000. `atw_regs` needs 1,721 hold buffers, because most of its outputs
+  come straight from flops and the minimum output delay of -0.6 ns with the
+  0.35 ns repair margin holds each of them to about 0.95 ns after the clock
+  edge.
 - Same-cycle paths across unit boundaries (DR-22) are cut, and
   scripts/pnr_paths.py finds none at the default size except the multiplier
   and divider request-to-grant paths of `atw_arith`, which are in the
