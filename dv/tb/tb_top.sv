@@ -917,6 +917,7 @@ module tb_top;
   `include "tests/apb_reset_test.sv"
   `include "tests/latch_reset_test.sv"
   `include "tests/step_wrap_test.sv"
+  `include "tests/step_wrap_desc_test.sv"
   `include "tests/tx_gap_test.sv"
   `include "tests/port_reset_sof_test.sv"
   `include "tests/core_reset_streams_test.sv"
@@ -1003,6 +1004,7 @@ module tb_top;
   `ATW_RUN_TEST("apb_reset", test_apb_reset)
   `ATW_RUN_TEST("latch_reset", test_latch_reset)
   `ATW_RUN_TEST("step_wrap", test_step_wrap)
+  `ATW_RUN_TEST("step_wrap_desc", test_step_wrap_desc)
   `ATW_RUN_TEST("port_reset_sof", test_port_reset_sof)
   `ATW_RUN_TEST("core_reset_streams", test_core_reset_streams)
 `ifndef ATW_TB_GATE
