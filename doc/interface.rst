@@ -1023,6 +1023,8 @@ Port                Dir    Width              Description
 ``m_item_port``     out    log2(NUM_PORTS)    Port of a record or descriptor
 ``m_item_desc``     out    DESC_W             Descriptor, when kind bit 1 is set
 ``m_item_rec``      out    REC_W              Record, when kind bit 0 is set
+``m_item_stale``    out    1                  The record's port was reset after its pop
+``port_rst``        in     NUM_PORTS          Port reset pulse, per port
 =================== ====== ================== ===========================================
 
 The register is loaded in every cycle in which it is empty or the engine takes
@@ -1040,6 +1042,12 @@ class is requested while the buffer holds a record or a record is being
 popped, and a record popped into an empty buffer is loaded in its pop cycle
 when the record class is granted. The choice of the port adds one cycle
 between a record's arrival and its load.
+
+A record can wait in the landing buffer longer than sixteen port reset pulses,
+after which its 4-bit port epoch matches the port's again. Each buffer entry
+therefore keeps a flag that any ``port_rst`` pulse of its port sets, from the
+pop cycle to the load cycle, and the item carries it as ``m_item_stale``. The
+engine treats a stale record as one whose port epoch does not match.
 
 When the descriptor class is granted, the front end requests the head
 descriptor of the chosen port from the cycle after, writes each word into the

@@ -2627,7 +2627,8 @@ atw_eng_front  Every requesting class taken within R cycles, every    three sets
                The landing buffer never takes a record when full,
                every popped record reaches the engine once and in
                order, and a freely chosen pop reaches the engine
-               with its data
+               with its data, marked stale exactly when its port
+               was reset between its pop and its load
 ============== ====================================================== =================== ===========
 
 The arithmetic engine's data path is not in the cone of any of these

@@ -11,8 +11,9 @@ module atw_eng_front #(
     parameter NUM_CLASSES  = NUM_WORK + 2,
     parameter PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] port_rst,
 
     input  wire [                 NUM_PORTS-1:0] s_desc_valid,
     output wire [                 NUM_PORTS-1:0] s_desc_req,
@@ -31,7 +32,8 @@ module atw_eng_front #(
     output wire [ NUM_CLASSES-1:0] m_item_kind,
     output wire [PORT_INDEX_W-1:0] m_item_port,
     output wire [      DESC_W-1:0] m_item_desc,
-    output wire [       REC_W-1:0] m_item_rec
+    output wire [       REC_W-1:0] m_item_rec,
+    output wire                    m_item_stale
 );
 
     localparam NP = NUM_PORTS;
@@ -51,6 +53,8 @@ module atw_eng_front #(
     reg  [PORT_INDEX_W-1:0] item_port_next;
     reg  [      DATA_W-1:0] item_data_reg;
     reg  [      DATA_W-1:0] item_data_next;
+    reg                     item_stale_reg;
+    reg                     item_stale_next;
 
     // Descriptor fetch
     reg                     fetch_reg;
@@ -100,9 +104,14 @@ module atw_eng_front #(
     reg  [PORT_INDEX_W-1:0] land_tail_port_next;
     reg  [       REC_W-1:0] land_tail_data_reg;
     reg  [       REC_W-1:0] land_tail_data_next;
+    reg                     land_head_stale_reg;
+    reg                     land_head_stale_next;
+    reg                     land_tail_stale_reg;
+    reg                     land_tail_stale_next;
     wire                    rec_in;
     wire [       REC_W-1:0] rec_in_data;
     wire                    rec_deq;
+    wire                    rec_stale;
     wire                    land_room;
     wire [          NP-1:0] offer_grant;
     wire [PORT_INDEX_W-1:0] offer_index;
@@ -169,31 +178,40 @@ module atw_eng_front #(
         {(DATA_W - REC_W) {1'b0}}, (land_count_reg != 2'd0) ? land_head_data_reg : rec_in_data
     };
     assign rec_deq = take && class_grant[CLASS_REC];
+    assign rec_stale = port_rst[rec_index] || ((land_count_reg != 2'd0) && land_head_stale_reg);
 
     // Offer a pop only when the buffer keeps room for it whatever the engine takes
     assign land_room = (land_count_next != 2'd2) && offer_any;
 
     always @(*) begin
-        land_count_next     = land_count_reg + {1'b0, rec_in} - {1'b0, rec_deq};
-        land_head_port_next = land_head_port_reg;
-        land_tail_port_next = land_tail_port_reg;
-        land_head_data_next = land_head_data_reg;
-        land_tail_data_next = land_tail_data_reg;
+        land_count_next      = land_count_reg + {1'b0, rec_in} - {1'b0, rec_deq};
+        land_head_port_next  = land_head_port_reg;
+        land_tail_port_next  = land_tail_port_reg;
+        land_head_data_next  = land_head_data_reg;
+        land_tail_data_next  = land_tail_data_reg;
+
+        // Keep every port reset of a waiting record, because the wait
+        // outlasts sixteen reset pulses and the port epoch would match again
+        land_head_stale_next = land_head_stale_reg || port_rst[land_head_port_reg];
+        land_tail_stale_next = land_tail_stale_reg || port_rst[land_tail_port_reg];
 
         // Shift out the head taken by the engine
         if (rec_deq && (land_count_reg != 2'd0)) begin
-            land_head_port_next = land_tail_port_reg;
-            land_head_data_next = land_tail_data_reg;
+            land_head_port_next  = land_tail_port_reg;
+            land_head_data_next  = land_tail_data_reg;
+            land_head_stale_next = land_tail_stale_next;
         end
 
         // Keep a popped record the engine did not take in this cycle
         if (rec_in && !(rec_deq && (land_count_reg == 2'd0))) begin
             if (land_count_reg - {1'b0, rec_deq} == 2'd0) begin
-                land_head_port_next = rec_sel_port_reg;
-                land_head_data_next = rec_in_data;
+                land_head_port_next  = rec_sel_port_reg;
+                land_head_data_next  = rec_in_data;
+                land_head_stale_next = port_rst[rec_sel_port_reg];
             end else begin
-                land_tail_port_next = rec_sel_port_reg;
-                land_tail_data_next = rec_in_data;
+                land_tail_port_next  = rec_sel_port_reg;
+                land_tail_data_next  = rec_in_data;
+                land_tail_stale_next = port_rst[rec_sel_port_reg];
             end
         end
 
@@ -222,6 +240,7 @@ module atw_eng_front #(
         item_kind_next  = item_kind_reg;
         item_port_next  = item_port_reg;
         item_data_next  = item_data_reg;
+        item_stale_next = item_stale_reg;
         fetch_next      = fetch_reg;
         granted_next    = granted_reg;
         fetch_port_next = fetch_port_reg;
@@ -233,8 +252,9 @@ module atw_eng_front #(
         end
 
         if (take && class_grant[CLASS_REC]) begin
-            item_port_next = rec_index;
-            item_data_next = rec_word;
+            item_port_next  = rec_index;
+            item_data_next  = rec_word;
+            item_stale_next = rec_stale;
         end else if (take && class_grant[CLASS_DESC]) begin
             fetch_next      = 1'b1;
             granted_next    = 1'b0;
@@ -258,33 +278,40 @@ module atw_eng_front #(
                 fetch_next      = 1'b0;
                 item_valid_next = !word_drop;
                 item_port_next  = fetch_port_reg;
+                item_stale_next = 1'b0;
             end
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            item_valid_reg   <= 1'b0;
-            item_kind_reg    <= {NC{1'b0}};
-            item_port_reg    <= {PORT_INDEX_W{1'b0}};
-            fetch_reg        <= 1'b0;
-            granted_reg      <= 1'b0;
-            fetch_port_reg   <= {PORT_INDEX_W{1'b0}};
-            fetch_word_reg   <= {WORD_W{1'b0}};
-            rec_sel_reg      <= {NP{1'b0}};
-            rec_sel_port_reg <= {PORT_INDEX_W{1'b0}};
-            land_count_reg   <= 2'd0;
+            item_valid_reg      <= 1'b0;
+            item_kind_reg       <= {NC{1'b0}};
+            item_port_reg       <= {PORT_INDEX_W{1'b0}};
+            fetch_reg           <= 1'b0;
+            granted_reg         <= 1'b0;
+            fetch_port_reg      <= {PORT_INDEX_W{1'b0}};
+            fetch_word_reg      <= {WORD_W{1'b0}};
+            rec_sel_reg         <= {NP{1'b0}};
+            rec_sel_port_reg    <= {PORT_INDEX_W{1'b0}};
+            land_count_reg      <= 2'd0;
+            item_stale_reg      <= 1'b0;
+            land_head_stale_reg <= 1'b0;
+            land_tail_stale_reg <= 1'b0;
         end else begin
-            item_valid_reg   <= item_valid_next;
-            item_kind_reg    <= item_kind_next;
-            item_port_reg    <= item_port_next;
-            fetch_reg        <= fetch_next;
-            granted_reg      <= granted_next;
-            fetch_port_reg   <= fetch_port_next;
-            fetch_word_reg   <= fetch_word_next;
-            rec_sel_reg      <= rec_sel_next;
-            rec_sel_port_reg <= rec_sel_port_next;
-            land_count_reg   <= land_count_next;
+            item_valid_reg      <= item_valid_next;
+            item_kind_reg       <= item_kind_next;
+            item_port_reg       <= item_port_next;
+            fetch_reg           <= fetch_next;
+            granted_reg         <= granted_next;
+            fetch_port_reg      <= fetch_port_next;
+            fetch_word_reg      <= fetch_word_next;
+            rec_sel_reg         <= rec_sel_next;
+            rec_sel_port_reg    <= rec_sel_port_next;
+            land_count_reg      <= land_count_next;
+            item_stale_reg      <= item_stale_next;
+            land_head_stale_reg <= land_head_stale_next;
+            land_tail_stale_reg <= land_tail_stale_next;
         end
     end
 
@@ -302,5 +329,6 @@ module atw_eng_front #(
     assign m_item_port  = item_port_reg;
     assign m_item_desc  = item_data_reg[DESC_W-1:0];
     assign m_item_rec   = item_data_reg[REC_W-1:0];
+    assign m_item_stale = item_stale_reg;
 
 endmodule

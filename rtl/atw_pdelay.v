@@ -116,6 +116,7 @@ module atw_pdelay #(
     wire [       IXW-1:0] item_port;
     wire [ `ATW_DP_W-1:0] item_desc;
     wire [`ATW_REC_W-1:0] item_rec;
+    wire                  item_stale;
     wire                  timer_req;
 
     // Sequencer to calculator
@@ -187,6 +188,7 @@ module atw_pdelay #(
     ) u_front (
         .clk              (clk),
         .rst_n            (rst_n),
+        .port_rst         (port_rst_reg),
         .s_desc_valid     (desc_valid),
         .s_desc_req       (desc_req),
         .s_desc_grant     (desc_grant),
@@ -203,7 +205,8 @@ module atw_pdelay #(
         .m_item_kind      (item_kind),
         .m_item_port      (item_port),
         .m_item_desc      (item_desc),
-        .m_item_rec       (item_rec)
+        .m_item_rec       (item_rec),
+        .m_item_stale     (item_stale)
     );
 
     atw_pdelay_seq #(
@@ -232,6 +235,7 @@ module atw_pdelay #(
         .s_item_port         (item_port),
         .s_item_desc         (item_desc),
         .s_item_rec          (item_rec),
+        .s_item_stale        (item_stale),
         .timer_req           (timer_req),
         .m_resp_valid        (resp_valid),
         .m_resp_data         (resp_data),

@@ -34,6 +34,7 @@ module atw_pdelay_seq #(
     input  wire [   `ATW_DP_W-1:0] s_item_desc,
     input  wire [  `ATW_REC_W-1:0] s_item_rec,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    s_item_stale,
     output wire                    timer_req,
 
     // TX requests per port
@@ -141,7 +142,8 @@ module atw_pdelay_seq #(
     assign rec_ts = s_item_rec[`ATW_R_TS_LOCAL];
     // The front end offers an item in the cycle after its last word and the engine
     // takes it at once, so no reset pulse falls between the check and the take
-    assign rec_live = (s_item_rec[`ATW_R_PORT_EPOCH] == item_epoch) && !port_rst[s_item_port];
+    assign rec_live = (s_item_rec[`ATW_R_PORT_EPOCH] == item_epoch) && !port_rst[s_item_port] &&
+        !s_item_stale;
     assign rec_is_req = (rec_handle[`ATW_H_ENG] == `ATW_ENG_PDELAY)
         && (rec_handle[`ATW_H_TYPE] == `ATW_MSG_PDELAY_REQ);
     assign rec_is_resp = (rec_handle[`ATW_H_ENG] == `ATW_ENG_PDELAY)

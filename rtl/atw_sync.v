@@ -134,6 +134,7 @@ module atw_sync #(
     wire [           PW-1:0] item_port;
     wire [    `ATW_DS_W-1:0] item_desc;
     wire [   `ATW_REC_W-1:0] item_rec;
+    wire                     item_stale;
     wire [     NUM_WORK-1:0] work_req;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [             15:0] item_flags;
@@ -291,6 +292,7 @@ module atw_sync #(
     ) u_front (
         .clk              (clk),
         .rst_n            (rst_n),
+        .port_rst         (port_rst_reg),
         .s_desc_valid     (desc_valid),
         .s_desc_req       (desc_req),
         .s_desc_grant     (desc_grant),
@@ -307,7 +309,8 @@ module atw_sync #(
         .m_item_kind      (item_kind),
         .m_item_port      (item_port),
         .m_item_desc      (item_desc),
-        .m_item_rec       (item_rec)
+        .m_item_rec       (item_rec),
+        .m_item_stale     (item_stale)
     );
 
     atw_sync_slave #(
@@ -417,6 +420,7 @@ module atw_sync #(
         .item_port         (item_port),
         .item_desc         (item_desc),
         .item_rec          (item_rec),
+        .item_stale        (item_stale),
         .st_start          (st_start),
         .st_start_entry    (st_start_entry),
         .st_start_slave    (st_start_slave),

@@ -35,6 +35,7 @@ module atw_sync_seq #(
     input  wire [   `ATW_DS_W-1:0] item_desc,
     input  wire [  `ATW_REC_W-1:0] item_rec,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    item_stale,
 
     // Record store
     output wire                    st_start,
@@ -330,7 +331,7 @@ module atw_sync_seq #(
         item_port
     )) && (item_rec[`ATW_R_DOM_EPOCH] == dom_epoch_of(
         rec_di
-    )) && !port_rst[item_port] && !item_moved_reg && !dom_rst[rec_di];
+    )) && !port_rst[item_port] && !item_moved_reg && !item_stale && !dom_rst[rec_di];
 
     // Decode the descriptor
     assign desc_dom = item_desc[`ATW_DS_DOM];

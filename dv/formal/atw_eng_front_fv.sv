@@ -12,6 +12,7 @@ module atw_eng_front_fv #(
 ) (
     input wire                                  clk,
     input wire                                  rst_n,
+    input wire [                 NUM_PORTS-1:0] port_rst,
     input wire [                 NUM_PORTS-1:0] s_desc_valid,
     input wire [                 NUM_PORTS-1:0] s_desc_grant,
     input wire [NUM_PORTS*`ATW_DESC_WORD_W-1:0] s_desc_word_data,
@@ -43,6 +44,7 @@ module atw_eng_front_fv #(
     wire [PORT_INDEX_W-1:0] m_item_port;
     wire [    DESC_W-1:0] m_item_desc;
     wire [     REC_W-1:0] m_item_rec;
+    wire                  m_item_stale;
 
     // Words of each port's descriptor read, driven by the store model below
     reg  [        NP-1:0] word_valid;
@@ -57,6 +59,7 @@ module atw_eng_front_fv #(
     ) dut (
         .clk              (clk),
         .rst_n            (rst_n),
+        .port_rst         (port_rst),
         .s_desc_valid     (s_desc_valid),
         .s_desc_req       (s_desc_req),
         .s_desc_grant     (s_desc_grant),
@@ -73,7 +76,8 @@ module atw_eng_front_fv #(
         .m_item_kind      (m_item_kind),
         .m_item_port      (m_item_port),
         .m_item_desc      (m_item_desc),
-        .m_item_rec       (m_item_rec)
+        .m_item_rec       (m_item_rec),
+        .m_item_stale     (m_item_stale)
     );
 
     // Start in reset
@@ -232,6 +236,31 @@ module atw_eng_front_fv #(
         end
     end
 
+    // Note every reset of the watched record's port from its pop to its load
+    // into the item register, which the item must carry as stale
+    reg [           2:0] loaded_reg;
+    reg [PORT_INDEX_W-1:0] watch_port_reg;
+    reg                  watch_reset_reg;
+    reg                  watch_loaded_reg;
+    wire                 rec_load = dut.take && dut.class_grant[0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            loaded_reg       <= 3'd0;
+            watch_loaded_reg <= 1'b0;
+        end else begin
+            loaded_reg <= loaded_reg + {2'd0, rec_load};
+            if (pop && (popped_reg == watch_index)) begin
+                watch_port_reg   <= dut.rec_sel_port_reg;
+                watch_reset_reg  <= port_rst[dut.rec_sel_port_reg];
+                watch_loaded_reg <= rec_load && (loaded_reg == watch_index);
+            end else if (!watch_loaded_reg) begin
+                watch_reset_reg  <= watch_reset_reg || port_rst[watch_port_reg];
+                watch_loaded_reg <= rec_load && (loaded_reg == watch_index);
+            end
+        end
+    end
+
     always @(*) begin
         if (started_reg) begin
             assume (watch_index == watch_index_reg);
@@ -244,6 +273,7 @@ module atw_eng_front_fv #(
             assert (popped_reg - taken_reg == held);
             if (rec_taken && watch_popped_reg && (taken_reg == watch_index)) begin
                 assert (m_item_rec == watch_data_reg);
+                assert (m_item_stale == watch_reset_reg);
             end
         end
     end
