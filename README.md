@@ -550,6 +550,18 @@ not measured with threads.
   come straight from flops and the minimum output delay of -0.6 ns with the
   0.35 ns repair margin holds each of them to about 0.95 ns after the clock
   edge.
+- A received frame's descriptor carries the domain reset epoch and step
+  epoch taken at its start, and the descriptor path (port RX and the
+  descriptor store) learns of no advance while the frame is received or its
+  descriptor waits. Sixteen APB steps or sixteen domain resets within that
+  time, at least 112 cycles for the steps and 211 for the resets, bring both
+  4-bit epochs back to their values, so a Sync received at 100 Mb/s across
+  them is still sampled and a stale Announce can be accepted
+  (`step_wrap_desc`, listed). Every other holder of an epoch (pending Sync,
+  servo engine, peer delay job and divide, engine front end landing buffer,
+  timing I/O alignment, monitor comparison) keeps a flag that any advance
+  sets while its item waits. The mend is a flag per descriptor slot and
+  domain in the descriptor store, set from the frame's start.
 - Same-cycle paths across unit boundaries (DR-22) are cut, and
   scripts/pnr_paths.py finds none at the default size except the multiplier
   and divider request-to-grant paths of `atw_arith`, which are in the
