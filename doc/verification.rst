@@ -1000,6 +1000,124 @@ frame open at the reset must end with an ``eof`` beat carrying ``err``. No
 beat of the cut PHY RX frame may follow on MAC RX. Two MAC TX frames and two
 PHY RX frames of every port after each reset must pass intact.
 
+apb_reset
+~~~~~~~~~
+
+The grandmaster and the link partner run while the test drives the APB of
+instance 0 by hand and holds ``rst_n`` low during one access. Each access is
+a read of ``ID``, a write of ``SCRATCH`` or a write of ``PD_INTERVAL``, and
+the reset lasts 1, 3 or 12 cycles from the setup cycle or from access cycle
+1, 3 or 5, 36 accesses in all. ``PSEL`` and ``PENABLE`` stay high through the
+reset, so the first cycle out of reset counts as a new setup cycle.
+``PREADY`` must rise in the sixth cycle after that one, with ``PSLVERR`` set,
+and a read must return 0. The test watches for 200 cycles after the reset.
+After each access ``SCRATCH`` must read 0 and ``PD_INTERVAL`` its reset value
+of 80,000,000, so the refused write changed nothing. A read of ``ID`` and a
+write of ``SCRATCH`` that reads back must then work as usual.
+
+latch_reset
+~~~~~~~~~~~
+
+The test brings the registers away from their reset values, resets the core
+for two cycles and reads every register back. Port 0 has a 70 us link, so
+``MEAN_LINK_DELAY`` has a high word. Domain 1 is loaded to 0x1234_89ABCDEF s
+and takes two events on input 0, and port 1 takes two software timestamps of
+MAC frames. The test pops one entry of each FIFO, so the FIFO still holds the
+other and the latched words hold the popped one. After three servo samples
+domain 0 is stepped by -0.5 s from the APB, which gives ``LAST_OFFSET`` and
+``MAX_TE`` high words at the next sample. The test then writes ``SNAPSHOT``,
+and each latched word that the check relies on must read other than 0. It
+quiets the links and writes a value other than its reset value to every
+writable field that leaves the timestamps alone.
+
+After the reset, the event and software timestamp words and the high words
+of ``LAST_OFFSET``, ``MAX_TE`` and ``MEAN_LINK_DELAY`` must read 0 on every
+port and domain, both before and after the read that pops or latches them.
+Then every register with a reset value in the register tables, except the
+reset epochs and the FIFO heads that pop, must read that value.
+
+step_wrap
+~~~~~~~~~
+
+Port 0 of instance 0 is slave to the grandmaster, which sends a Sync and
+Follow_Up pair only when the test asks. ``KP`` and ``KI`` are 0 and
+``STEP_THRESHOLD`` is 1 ms, so after its first step the servo sends no adjust
+and each sample only sets ``LAST_OFFSET``. The SET registers of domain 0
+hold +1 us, so each step through ``CMD`` moves the domain by 1 us. Pairs with
+the Follow_Up 4 us behind the Sync bring the servo to the grandmaster, and
+then one such normal pair is checked.
+
+For 1, 15, 16, 17 and 32 steps the test sends a pair with the Follow_Up
+4,000 cycles behind the Sync and writes that many steps 50 cycles after the
+Sync's ``eof``. The step count of ``STEP_STATUS`` must move by the number of
+steps and its 4-bit epoch by that number modulo 16, so 16 and 32 steps leave
+the epoch where it was. The pair across the steps must add nothing to
+``SAMPLES`` of the servo or of the Sync engine, and ``LAST_OFFSET`` must not
+move. The normal pair after it must add exactly one sample, with
+``LAST_OFFSET`` within one LSB of the reference model. The model takes the
+Sync's ingress time by the timestamp rule, the origin and corrections of the
+pair and any meanLinkDelay that it published.
+
+pdelay_negative
+~~~~~~~~~~~~~~~
+
+A responder of the test answers every Pdelay_Req of port 0 two-step on a
+40 ns link, with the Pdelay_Resp 2 us after the request and its follow-up
+1.5 us later. It reports t2 early by a chosen error, which lowers the delay
+by half the error and leaves the ratio alone, because the ratio uses only t3
+and t4. The grandmaster runs at -30 ppm and instance 0 at +20 ppm, with
+exchanges every 10,000 cycles. An error of 175.55 ns gives t4 - t1 =
+2,080.47 ns and t3 - t2 = 2,176.02 ns, a delay of -3,131,101 x 2^-16 ns
+(about -47.8 ns), and the model's delay must be within 1 ns of it.
+
+Each check reads the registers of port 0. ``MEAN_LINK_DELAY`` must be within
+one LSB of the model and ``NRR`` within one of it. asCapable must be set
+exactly when the model has a delay and a ratio and the delay is at most
+``PD_DELAY_THRESH``, so a negative delay passes every threshold. The test
+checks the third to sixth exchanges with a window of 1 and no gate, and then
+the negative delay with thresholds of 0 and 30 ns. With no error the delay
+is +40 ns, checked with thresholds of 30, 60 and 800 ns. Four rounds of 14
+exchanges follow, with windows of 3 and 5, the median with ``PD_GATE``
+100 ns and the minimum with 60 ns, and t2 errors of 0 to 520 ns, so delays
+of +40 to -220 ns. Every exchange is checked, and ``OUTLIER`` must move by
+the model's count in each round. The negative delay comes back last, with a
+window of 5, the minimum and thresholds of 0 and 800 ns.
+
+trace_port_reset
+~~~~~~~~~~~~~~~~
+
+Instance 0 relays domain 0 from port 0, which runs at 100 Mb/s, to port 1.
+The grandmaster's own Announces are off, and the test sends 182-byte
+Announces with a pathTrace of 12 entries, the grandmaster's first. In each
+of 6 cases one Announce is relayed, and then the test sets bit 0 of
+``PORT_RESET`` 169, 169, 250, 500, 800 or 1,000 cycles after the ``sof`` of
+the next Announce on PHY RX and clears it 20, 80 or 50 cycles later. Every
+reset ends before that frame's ``eof``, due 1,152 cycles after its ``sof``.
+Once ports 0 and 1 are asCapable again and domain 0 has left PTSF-lossSync,
+one more Announce is sent.
+
+The bound checkers must stay quiet while the frame is cut. The Announces
+before and after the cut must each leave port 1 within 120,000 cycles, with
+their whole trace and the clockIdentity of instance 0 added. No Announce on
+port 1 may ever carry an entry of the cut trace after the grandmaster's.
+
+tsu_core_reset
+~~~~~~~~~~~~~~
+
+Instance 0 relays domain 0 from port 0 to port 1 with MAC traffic on both
+ports, and the grandmaster, instance 0 and the link partner run at +25, +50
+and -35 ppm. Peer delay runs every 10,000 cycles with a timeout of 5,000,
+and ``PD_CFG`` is off while the intervals are written. The test finds a
+``sof`` that PHY TX takes at the next rising edge, and holds ``rst_n`` low
+from 1 to 6 cycles after that edge for 2 to 5 cycles, 24 resets in all, on
+ports 0 and 1 in turn. MAC frames in flight at a reset may be cut. After
+each reset the test writes the configuration again and waits up to 400,000
+cycles, until at least two relayed Follow_Ups have passed the relay model,
+each peer has checked two complete exchanges with the design's responder and
+the model holds four exchanges of each port. The first two counts must be
+reached, and after the next exchange of both ports the peer delay registers
+of both ports must match the model.
+
 reset_sweep
 ~~~~~~~~~~~
 
