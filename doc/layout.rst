@@ -184,22 +184,22 @@ Results
 -------
 
 The rows below are the output of ``scripts/pnr_report.py`` at the end of
-``make pnr`` on the constraints above (setup uncertainty, the hold skew budget
-and the bound on the asynchronous inputs). Each run used two cores on a
-machine shared with two other layouts and test builds. Slack is in ns, and
+``make pnr`` on the present RTL and the constraints above (setup uncertainty,
+the hold skew budget and the bound on the asynchronous inputs). Each run used
+two or three cores on a machine shared with other layouts and test builds. Slack is in ns, and
 the wall time is the sum of the flow's steps in h:mm.
 
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     Cells  Util.   Wall
                                             slow     slow     fast     fast
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
-``atw_mon``   default 18,157 0        0     0.287    0.673    0.806    0.294    17,655 51.3 %  0:51
+``atw_mon``   default 18,103 0        0     0.333    0.598    0.825    0.165    17,596 51.9 %  0:58
 ``atw_arith`` default 26,166 0        0     0.312    0.767    1.787    0.123    25,331 46.3 %  1:01
 ``atw_regs``  default 8,619  0        0     0.472    0.526    2.182    0.239    8,229  65.5 %  0:35
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 
 The total negative slack is zero in every column. In ``atw_mon`` the path
-from ``pps_in`` to its first synchronizer flop takes 0.30 ns at the slow
+from ``pps_in`` to its first synchronizer flop takes 0.25 ns at the slow
 corner against its bound of 1.0 ns. The hold repair of ``atw_regs`` after
 clock tree synthesis (syn/pnr_regs_hold.tcl) inserted 1,721 hold buffers,
 because most of its outputs (``unit_wdata``, ``unit_write``, ``cfg_*``,
