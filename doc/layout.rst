@@ -208,7 +208,7 @@ because most of its outputs (``unit_wdata``, ``unit_write``, ``cfg_*``,
 them at the fast corner. The resizer's own repair in clock tree synthesis
 stops at its limit on inserted buffers (RSZ-0060), so the unit skips it.
 
-Runs of ``atw_servo`` and ``atw_clk`` on the present RTL were stopped in the
+Runs of ``atw_servo`` and ``atw_clk`` on earlier RTL were stopped in the
 first iteration of the detailed router, about an hour into it, with some
 38,000 and 54,000 violations open, to make room for test runs on the same
 machine. A run of ``atw_trace`` (eight SRAM macros) ended its first iteration

@@ -260,9 +260,9 @@ Each figure is from one seed.
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
-| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size (every net routed, 0 violations, worst setup / hold slack +0.944 / +0.189 ns, +0.977 / +0.153 ns and +0.402 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
+| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of the present tree. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
-| synthesis at 80 MHz, slow corner: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +1.981 ns (0 of 83,199 endpoints failing, total negative slack 0 ns) / 691,743 standard cells, 41,743 (6.4 %) over the budget, with 72,854 flip-flops and 61 SRAM macros / 9.03 mm2 standard cells and 4.49 mm2 macros (see known issues). First release-form attempt: +2.285 ns / 754,078 cells with 72,676 flip-flops. Before the release-form storage: +0.898 ns / 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: +2.686 ns / 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
+| synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +2.04 ns on the clock (0 of 83,236 endpoints failing, total negative slack 0 ns) / 691,112 standard cells, 41,112 (6.3 %) over the budget, with 72,891 flip-flops and 61 SRAM macros / 9.00 mm2 standard cells and 4.49 mm2 macros, on commit 34e9b0b (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
@@ -300,31 +300,31 @@ summed. Both pairs of columns come from syn/units.py on the mapped netlist of
 `make synth`. Before is the RTL with the peer delay and sync records and the
 peer delay, sync and BMCA counters in SRAM, one edge-time datapath in the
 timing I/O, one step and slew unit in the clocks, one adder per TSU and the
-registered register bus (754,078 cells). After is the present RTL, which adds
+registered register bus (754,078 cells). After is the present RTL (commit 34e9b0b), which adds
 the smaller editor rate unit, the shared BMCA receipt, comparison and interval
 datapath, and the registers that cut the same-cycle paths between units.
 
 | Unit | Cells, before | Flip-flops, before | Cells, after | Flip-flops, after | SRAM macros, after |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| editor, 4 ports (`atw_edit`) | 111,794 | 7,912 | 90,381 | 7,584 | 0 |
-| peer delay (`atw_pdelay`) | 77,094 | 6,200 | 78,864 | 6,664 | 5 |
-| port RX, 4 ports (`atw_port_rx`) | 67,447 | 8,220 | 66,718 | 8,244 | 8 |
-| sync engine (`atw_sync`) | 64,801 | 7,053 | 65,962 | 7,533 | 3 |
-| port TX, 4 ports (`atw_port_tx`) | 65,495 | 6,864 | 65,153 | 6,948 | 8 |
-| TSU, 4 ports (`atw_tsu`) | 58,624 | 7,916 | 58,710 | 7,916 | 24 |
-| servo (`atw_servo`) | 56,797 | 6,821 | 56,654 | 6,821 | 0 |
-| timing I/O (`atw_io`) | 55,996 | 6,211 | 55,981 | 6,211 | 0 |
-| BMCA (`atw_bmca`) | 96,628 | 7,079 | 53,263 | 6,457 | 5 |
-| clocks (`atw_clk`) | 36,568 | 3,928 | 36,640 | 3,928 | 0 |
-| arithmetic engine (`atw_arith`) | 22,229 | 945 | 22,629 | 945 | 0 |
-| pathTrace store (`atw_trace`) | 21,533 | 1,392 | 21,847 | 1,448 | 8 |
-| monitor (`atw_mon`) | 13,614 | 1,271 | 13,420 | 1,271 | 0 |
-| register bus (`atw_regs`) and top level | 5,458 | 864 | 5,521 | 884 | 0 |
-| total | 754,078 | 72,676 | 691,743 | 72,854 | 61 |
+| editor, 4 ports (`atw_edit`) | 111,794 | 7,912 | 92,134 | 7,584 | 0 |
+| peer delay (`atw_pdelay`) | 77,094 | 6,200 | 79,603 | 6,669 | 5 |
+| port RX, 4 ports (`atw_port_rx`) | 67,447 | 8,220 | 66,159 | 8,256 | 8 |
+| sync engine (`atw_sync`) | 64,801 | 7,053 | 65,867 | 7,557 | 3 |
+| port TX, 4 ports (`atw_port_tx`) | 65,495 | 6,864 | 64,662 | 6,948 | 8 |
+| TSU, 4 ports (`atw_tsu`) | 58,624 | 7,916 | 57,610 | 7,916 | 24 |
+| servo (`atw_servo`) | 56,797 | 6,821 | 56,964 | 6,810 | 0 |
+| timing I/O (`atw_io`) | 55,996 | 6,211 | 55,378 | 6,206 | 0 |
+| BMCA (`atw_bmca`) | 96,628 | 7,079 | 52,922 | 6,457 | 5 |
+| clocks (`atw_clk`) | 36,568 | 3,928 | 36,760 | 3,928 | 0 |
+| arithmetic engine (`atw_arith`) | 22,229 | 945 | 22,485 | 945 | 0 |
+| pathTrace store (`atw_trace`) | 21,533 | 1,392 | 21,418 | 1,448 | 8 |
+| monitor (`atw_mon`) | 13,614 | 1,271 | 13,676 | 1,283 | 0 |
+| register bus (`atw_regs`) and top level | 5,458 | 864 | 5,474 | 884 | 0 |
+| total | 754,078 | 72,676 | 691,112 | 72,891 | 61 |
 
-The worst path after synthesis runs from the unit address register of the
-register bus (`atw_regs`) into a counter of port 0's TX unit, with +1.98 ns
-of slack.
+The worst clock path after synthesis runs from a vector SRAM macro of the
+BMCA comparison into its comparison register, with +2.04 ns of slack after
+the 0.3 ns setup uncertainty.
 
 The largest stores still built of flip-flops in the present RTL, from the
 list that syn/units.py prints, are these.
@@ -468,8 +468,8 @@ not measured with threads.
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
 - The synthesis cell budget is missed after two attempts. `make synth` gives
-  691,743 standard cells against 650,000, which is 41,743 (6.4 %) over, with
-  72,854 flip-flops against 90,000 and +1.981 ns of setup slack. The second
+  691,112 standard cells against 650,000, which is 41,112 (6.3 %) over, with
+  72,891 flip-flops against 90,000 and +2.04 ns of setup slack on the clock. The second
   attempt cut the editor rate unit (22,348 cells for four ports: one phase
   multiple, the run counted in 2^11 units, no product registers) and shared
   the BMCA receipt, comparison and interval logic (43,365 cells), and the
@@ -531,8 +531,8 @@ not measured with threads.
   asserts that only Pdelay_Req and a two-step Sync come without a body.
 - `make synth` meets 80 MHz at the slow corner after synthesis only, with
   ideal clocks and no wire load, using the ABC area script with one ABC run
-  per unit. Its worst path runs from the register bus unit address into a
-  port TX counter.
+  per unit. Its worst clock path runs from a BMCA vector SRAM macro into the
+  comparison register.
 - Layout. `atw_mon`, `atw_arith` and `atw_regs` are laid out on the present
   RTL and unit constraints (0.3 ns setup uncertainty, a hold budget of 0.2 ns
   for clock skew between units, and the 1 ns bound on `pps_in` and
