@@ -144,7 +144,7 @@ make lint elab formal test mutants
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 | `make pnr UNIT=<module>` | Layout of one unit of atw_ptp with the OpenROAD-flow-scripts flow for IHP SG13G2 (syn/pnr.mk, syn/unit.sdc; `SIZE=small` for the 2/1/8 size), then scripts/pnr_report.py prints its row: routed and unrouted nets, router violations, setup and hold slack at the slow and fast corners, cells, area, utilization and wall time; it fails on a missing report or a violation. Budgets and flow settings are in doc/layout.rst. Not part of CI |
-| `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles from unknown state and fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) in the 256 cycles after release, and the same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 37 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
+| `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles from unknown state and fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) in the 256 cycles after release, and the same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 40 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
 | `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
 The tools are Verilator 5.052, Icarus Verilog 13 (for `make gate`), slang, Yosys with read_slang, Verible, ccache,
@@ -259,7 +259,7 @@ Each figure is from one seed.
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | met: port resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up and 16 and 17 resets in a row, and core resets 6 cycles after a Pdelay_Resp_Follow_Up and 30 cycles after a Follow_Up, 36 published exchanges and 16 first relayed Follow_Ups equal to the model, seed 241. The earlier failure was the testbench's APB master, which let one read return with another process's completion | `make test TEST=records_reset` |
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
-| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on the present RTL: 413,833 standard cells and 7.35 mm2, every control output known in the 256 cycles after an 8-cycle reset, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 1,157 s and 4.9 GB, run 31 s). On the RTL before the release-form changes (438,302 cells) `relay` seed 3 also passed, run by hand | `make gate` |
+| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 34e9b0b, the present RTL (later commits change documents only): 405,725 standard cells and 7.32 mm2, every control output known in the 256 cycles after an 8-cycle reset with PHY TX ready high, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 912 s and 4.8 GB, run 22 s), about 37 min of wall time with JOBS=2 on a shared machine | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of the present tree. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +2.04 ns on the clock (0 of 83,236 endpoints failing, total negative slack 0 ns) / 691,112 standard cells, 41,112 (6.3 %) over the budget, with 72,891 flip-flops and 61 SRAM macros / 9.00 mm2 standard cells and 4.49 mm2 macros, on commit 34e9b0b (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
