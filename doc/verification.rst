@@ -2942,10 +2942,7 @@ is listed here with its first cause.
 ================== ==== ====== ==================================================
 Test               Seed Result First cause
 ================== ==== ====== ==================================================
-passthrough        1    fail   No idle cycle between two PHY TX frames: on port 0
-                               the eof is taken in cycle 576 and the next sof
-                               offered in cycle 577, 18 times per port in the run
-                               (tx_gap)
+passthrough        1    pass   Passes in the CI run of commit 34e9b0b, 7 s of CPU
 pdelay             2    pass   ``NRR`` equal to the model and
                                ``MEAN_LINK_DELAY`` within one LSB on both ports,
                                at both reads
@@ -2958,10 +2955,8 @@ chain (2 hops)     3    pass   max\|TE\| 0.23 ns at hop 1 and 1.00 ns at hop 2
 chain_h4           3    pass   max\|TE\| 0.24, 0.96, 1.29 and 1.59 ns at hops 1
                                to 4 over 50 Syncs, 80 relayed Follow_Ups per hop
                                within one LSB
-resets             5    fail   The core reset cuts the PHY TX frame of port 1
-                               without eof: valid falls in cycle 99457 after 486
-                               bytes (core_reset_streams). Later one sof is
-                               offered in the cycle after an eof (tx_gap)
+resets             5    pass   Passes in the CI run of commit 34e9b0b, 43 s of
+                               CPU
 speed_change       6    pass   62 of 62 relayed Follow_Ups within one LSB, 7
                                responder exchanges checked by the link partner
 pdelay_select      61   pass   Each 1 us response counted once in OUTLIER and
@@ -3023,9 +3018,8 @@ records_reset      241  pass   16 rounds, 36 published exchanges equal to
                                0x071b35ce) was in the APB master, which let a
                                read return with the end of another process's
                                access
-counter_flush      242  fail   No idle cycle between two PHY TX frames, first on
-                               port 1 with the eof taken in cycle 311 and the
-                               next sof offered in cycle 312, 12 times (tx_gap)
+counter_flush      242  pass   Passes in the CI run of commit 34e9b0b, 45 s of
+                               CPU
 receipt_deadline   243  pass   21 trials before the deadline with no timeout
                                and 4 after it with one. One-step: B ending 8
                                cycles after A's end plus the timeout counted
@@ -3046,19 +3040,12 @@ same_cycle_sof     244  pass   At 8 ports (``same_cycle_sof_large``), 280
                                Pdelay_Resps per master port and 64
                                Pdelay_Resps on port 0 in the cycle of a PHY RX
                                ``sof``. 40 s of CPU
-egress_commit      245  fail   No idle cycle between two PHY TX frames of port 1,
-                               first with the eof taken in cycle 253878 and the
-                               next sof offered in cycle 253879, 264 times
-                               (tx_gap)
-reset_sweep        251  fail   Line ``reset_sweep_pdelay``: MAC RX frames that a
-                               core reset meets never end with an eof beat
-                               carrying err, and the rest of the PHY RX frame
-                               follows without sof, first on port 1 after the
-                               reset in cycle 80432 (core_reset_streams)
-reset_sweep        252  fail   Line ``reset_sweep_sync``: the MAC RX frame of
-                               port 0 that the core reset in cycle 78763 meets
-                               has no eof 8 cycles after the reset, 4 times
-                               (core_reset_streams)
+egress_commit      245  pass   Passes in the CI run of commit 34e9b0b, 91 s of
+                               CPU
+reset_sweep        251  pass   Line ``reset_sweep_pdelay`` passes in the CI run
+                               of commit 34e9b0b, 81 s of CPU
+reset_sweep        252  pass   Line ``reset_sweep_sync`` passes in the CI run of
+                               commit 34e9b0b, 89 s of CPU
 reset_sweep        253  pass   Line ``reset_sweep_io``: 12 core resets land in
                                all 11 states of the timing I/O engine and the
                                4 of the divide, 234 output starts equal to the
@@ -3069,30 +3056,47 @@ reset_sweep        254  pass   Line ``reset_sweep_domain``: the port 1 builder
                                resets in locked, acquire and holdover, every
                                relock within 34 intervals, counters balanced.
                                28 s of CPU with coverage
-tx_gap             261  fail   At 4 ports, directed: ready low only in cycle 191
-                               with beat 14 of a frame offered, that frame's eof
-                               taken in cycle 209 and the next sof offered in
-                               cycle 210. Random stalls: a sof in the cycle after
-                               an eof on every port, about 130 times, with MAC,
-                               transit and local frames. Every MAC and transit
-                               frame intact. 2 s of CPU
-tx_gap             261  fail   At 2 ports (``tx_gap_small``), the same directed
-                               case (eof in cycle 209, sof in cycle 210) and
-                               about 70 cases under random stalls on both ports
-port_reset_sof     262  fail   Port 3, PORT_RESET landing 5 to 11 cycles after
-                               the first offer of a stalled sof (delays 0 to 6):
-                               in the cycle after the reset takes effect valid
-                               falls with eof and err on the output, and no frame
-                               starts. Landing at or after the sof is taken, the
-                               frame ends with an eof beat carrying err after 1
-                               to 7 beats. 4 frames after the sweep intact
-core_reset_streams 263  fail   In all 16 trials (rst_n low 1 to 4 cycles) PHY TX
-                               valid falls in the first cycle in reset on every
-                               port with no eof and no err, the MAC RX frame gets
-                               no eof, and the rest of the PHY RX frame reaches
-                               MAC RX without sof from 7 cycles after the reset.
-                               2 of 2 frames pass intact on both streams of every
-                               port after each reset. 6 s of CPU
+tx_gap             261  pass   Passes in the CI run of commit 34e9b0b: at 4 ports
+                               105 frame pairs per port in 7 random rounds with
+                               transit and local frames, each separated by an
+                               idle cycle, 2 s of CPU
+tx_gap             261  pass   At 2 ports (``tx_gap_small``) passes in the CI run
+                               of commit 34e9b0b
+port_reset_sof     262  pass   Passes in the CI run of commit 34e9b0b: every
+                               stalled sof stays until taken and its frame ends
+                               with eof and err, 14 frames cut, 4 MAC frames
+                               intact after the sweep
+core_reset_streams 263  pass   Passes in the CI run of commit 34e9b0b: on every
+                               port 48 PHY TX frames (16 closed with err by a
+                               reset) and 32 MAC RX frames checked, 16 closed
+                               with err. 4 s of CPU
+apb_reset          261  pass   Passes in the CI run of commit 34e9b0b: 36
+                               accesses met by a core reset answered with PSLVERR
+                               and read data 0 six cycles after their first
+                               access cycle, the next accesses normal
+latch_reset        262  pass   Passes in the CI run of commit 34e9b0b: the
+                               latched words and every register read their reset
+                               values after a core reset, 6 s of CPU
+step_wrap          263  pass   Passes in the CI run of commit 34e9b0b: no sample
+                               across 1, 15, 16, 17 and 32 steps, 6 normal pairs
+                               equal to the model
+step_wrap_desc     271  fail   Known issue: 16 APB steps or 16 domain resets
+                               during a 100 Mb/s Sync leave it sampled (SAMPLES
+                               +1, LAST_OFFSET moved), 1 and 17 pass; the monitor
+                               cases pass
+pdelay_negative    261  fail   Known issue: negative delays match the model with
+                               asCapable kept, but after the link turns positive
+                               asCapable is clear at 40.25 ns under an 800 ns
+                               threshold, and window 3 median results differ from
+                               the model
+trace_port_reset   262  pass   Passes in the CI run of commit 34e9b0b: six port
+                               resets inside a 12-entry pathTrace Announce, no
+                               cut trace relayed, the next Announce relayed with
+                               13 entries
+tsu_core_reset     263  fail   Known issue: no checker fires across 24 core
+                               resets after a PHY TX sof, but relayed corrections
+                               on port 1 differ from the relay model by 78 to
+                               31,000 LSB
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
