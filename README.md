@@ -431,11 +431,11 @@ not measured with threads.
   of the late Follow_Up itself.
 
 - CI time. The present tree has not been timed on two cores. Its one
-  `.ci/run` (JOBS=8, on a machine shared with two layout runs) took 38 min
-  25 s and 10,174 s of CPU, about 800 s more than the tree before, from the
-  four `reset_sweep` lines, the larger mutant table and the longer `edit`
-  run. At that CPU figure a two-core run would take about 85 min, close to
-  the 90-minute aim, so nothing more can be added to CI without removing
+  `.ci/run` (JOBS=4, on a machine shared with a layout, a synthesis and a
+  gate-level run) took 48 min 49 s and 10,670 s of CPU, about 500 s more
+  than the tree before, from the twelve new top-level lines. At that CPU
+  figure a two-core run would take about 90 min, at the edge of the
+  90-minute aim, so nothing more can be added to CI without removing
   something. The 20-minute aim on eight cores has not been shown: the
   default testbench build and the longest runs set a floor of about 15 min.
 - The pathTrace store of each port has 7 + `NUM_DOMAINS` + 2 x
