@@ -1333,8 +1333,15 @@ package atw_ref_pkg;
       if (select_window <= 1) return delay_value;
       select_history.push_back(delay_value);
       while (select_history.size() > select_window) void'(select_history.pop_front());
-      sorted = select_history;
-      sorted.sort();
+
+      // Rank by signed compare. Verilator's sort() orders a longint queue as
+      // unsigned, which puts every negative delay above the positive ones.
+      foreach (select_history[i]) begin
+        int position;
+        position = 0;
+        while (position < sorted.size() && sorted[position] <= select_history[i]) position++;
+        sorted.insert(position, select_history[i]);
+      end
       return select_min ? sorted[0] : sorted[(sorted.size() - 1) / 2];
     endfunction
 
