@@ -166,7 +166,9 @@ task automatic test_pdelay_negative();
   pdn_thresh(30);
   pdn_t2_error_ns = 0.0;
   pdn_next_exchange(interval_ns);
-  pdn_check("window 1, positive delay", 800);
+
+  // Check against the 30 ns still in PD_DELAY_THRESH, which the new delay exceeds
+  pdn_check("window 1, positive delay", 30);
   pdn_thresh(30);
   pdn_thresh(60);
   pdn_thresh(800);
