@@ -1076,7 +1076,9 @@ exactly when the model has a delay and a ratio and the delay is at most
 ``PD_DELAY_THRESH``, so a negative delay passes every threshold. The test
 checks the third to sixth exchanges with a window of 1 and no gate, and then
 the negative delay with thresholds of 0 and 30 ns. With no error the delay
-is +40 ns, checked with thresholds of 30, 60 and 800 ns. Four rounds of 14
+is +40 ns. Its first check is made with the 30 ns still in force, so
+asCapable must clear when the delay is published, and it is then checked
+with thresholds of 30, 60 and 800 ns. Four rounds of 14
 exchanges follow, with windows of 3 and 5, the median with ``PD_GATE``
 100 ns and the minimum with 60 ns, and t2 errors of 0 to 520 ns, so delays
 of +40 to -220 ns. Every exchange is checked, and ``OUTLIER`` must move by
@@ -3084,11 +3086,11 @@ step_wrap_desc     271  fail   Known issue: 16 APB steps or 16 domain resets
                                during a 100 Mb/s Sync leave it sampled (SAMPLES
                                +1, LAST_OFFSET moved), 1 and 17 pass; the monitor
                                cases pass
-pdelay_negative    261  fail   Known issue: negative delays match the model with
-                               asCapable kept, but after the link turns positive
-                               asCapable is clear at 40.25 ns under an 800 ns
-                               threshold, and window 3 median results differ from
-                               the model
+pdelay_negative    261  pass   Every check equal to the model: -47.52 ns kept
+                               asCapable under thresholds of 0 and 30 ns and
+                               +40.25 ns cleared it under 30 ns. ``OUTLIER``
+                               moved by 1, 12, 1 and 13 in the four rounds. 49 s
+                               of CPU
 trace_port_reset   262  pass   Passes in the CI run of commit 34e9b0b: six port
                                resets inside a 12-entry pathTrace Announce, no
                                cut trace relayed, the next Announce relayed with

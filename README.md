@@ -550,15 +550,10 @@ not measured with threads.
   come straight from flops and the minimum output delay of -0.6 ns with the
   0.35 ns repair margin holds each of them to about 0.95 ns after the clock
   edge.
-- Two new tests fail on the present design and are listed. In
-  `pdelay_negative` a negative meanLinkDelay is now published with its sign
-  and asCapable kept, exactly as the model gives it, but after the link turns
-  positive asCapable reads clear with meanLinkDelay 40.25 ns under a 800 ns
-  threshold, and at window 3 with the median selector and the outlier gate
-  the published value and the outlier count differ from the model. In
-  `tsu_core_reset` the TSU checker no longer fires across a core reset, but
-  relayed Follow_Up corrections after the resets differ from the relay model.
-  Neither has been traced yet to the design or to the test.
+- `tsu_core_reset` fails on the present design and is listed. The TSU
+  checker no longer fires across a core reset, but relayed Follow_Up
+  corrections after the resets differ from the relay model. The cause has not
+  been traced yet to the design or to the test.
 - A received frame's descriptor carries the domain reset epoch and step
   epoch taken at its start, and the descriptor path (port RX and the
   descriptor store) learns of no advance while the frame is received or its
