@@ -916,6 +916,7 @@ module tb_top;
   `include "tests/egress_commit_test.sv"
   `include "tests/apb_reset_test.sv"
   `include "tests/latch_reset_test.sv"
+  `include "tests/step_wrap_common.sv"
   `include "tests/step_wrap_test.sv"
   `include "tests/step_wrap_desc_test.sv"
   `include "tests/tx_gap_test.sv"
