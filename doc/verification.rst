@@ -1058,6 +1058,37 @@ move. The normal pair after it must add exactly one sample, with
 Sync's ingress time by the timestamp rule, the origin and corrections of the
 pair and any meanLinkDelay that it published.
 
+step_wrap_desc
+~~~~~~~~~~~~~~
+
+The setup is that of ``step_wrap`` with port 0 at 100 Mb/s, so that a Sync is
+about 400 cycles long on the wire. The first cases send pairs with the
+Follow_Up 4 us behind the Sync. From the Sync's ``sof`` the test writes 1, 16
+or 17 APB steps, each once ``STEP_STATUS`` shows the one before, or pulses
+``DOM_RESET`` of domain 0 that many times, each write once the one before has
+taken effect. All of them must end before the Sync's ``eof``. The pair must
+add no sample and leave ``LAST_OFFSET`` alone, and after the resets the
+Follow_Up must count once in ``FU_NO_MATCH`` and the Sync not in
+``DISCARD_STALE``. A normal pair checked against the model follows each case.
+The monitor case then steps domain 1 by 1, 16 and 17 steps between two
+comparisons of domains 1 and 2, and that comparison must be skipped.
+
+The last case sends single Announces from the grandmaster, whose priority1 of
+100 is better than the instance's, on port 0. It runs first with the
+configured roles (port 0 slave, port 1 master) and then with ``AUTO`` set.
+Each Announce follows one domain reset, after which ``ROLE_STATUS`` must
+match the model and ``GM_INFO`` must show no grandmaster. Then 15 or 16
+domain resets fall between the Announce's ``sof`` and its ``eof``, so they
+come before the BMCA reads its descriptor. Such an Announce is stale and must
+leave ``ROLE_STATUS``, ``NBR_STATUS``, the recorded grandmaster and
+``RX_ANNOUNCE`` with the discard counters unchanged. In the control case 16
+resets come before the ``sof``. That Announce must count once in
+``RX_ANNOUNCE``. With the configured roles it must record the grandmaster in
+``GM_INFO``, ``GM_QUALITY``, ``GM_ID`` and ``GM_STEPS_REMOVED``. With ``AUTO``
+it must make port 0 slave as the model gives it, and it leaves the recorded
+grandmaster alone, because a new slave port records it from its next
+Announce. The PTSF flags of ``GM_INFO`` are not compared.
+
 pdelay_negative
 ~~~~~~~~~~~~~~~
 
@@ -3083,7 +3114,10 @@ step_wrap          263  pass   Passes in the CI run of commit 34e9b0b: no sample
 step_wrap_desc     271  fail   Known issue: 16 APB steps or 16 domain resets
                                during a 100 Mb/s Sync leave it sampled (SAMPLES
                                +1, LAST_OFFSET moved), 1 and 17 pass; the monitor
-                               cases pass
+                               cases pass. An Announce across 16 domain resets
+                               is taken (RX_ANNOUNCE +1, the grandmaster
+                               recorded, or port 0 slave with AUTO), 15 resets
+                               and the controls pass
 pdelay_negative    261  fail   Known issue: negative delays match the model with
                                asCapable kept, but after the link turns positive
                                asCapable is clear at 40.25 ns under an 800 ns
