@@ -11,6 +11,13 @@ task automatic tcr_configure();
   apb_write(0, PD_TIMEOUT, TCR_PD_CYCLES / 2);
   apb_write(0, PD_INTERVAL, TCR_PD_CYCLES);
   apb_write(0, PD_CFG, 1);
+
+  // Forget what the model took while the engine was off. The engine drops
+  // Pdelay messages while ENABLE is clear, and the request of this write
+  // abandons an exchange that is still open.
+  inst[0].clear_pdelay();
+  $display("tsu_core_reset: peer delay enabled %0d cycles after the reset ended",
+           inst[0].cycle - inst[0].release_cycle);
 endtask
 
 // Let every MAC frame of instance 0 that a reset may cut go without an error
