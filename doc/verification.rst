@@ -1111,7 +1111,11 @@ and ``PD_CFG`` is off while the intervals are written. The test finds a
 ``sof`` that PHY TX takes at the next rising edge, and holds ``rst_n`` low
 from 1 to 6 cycles after that edge for 2 to 5 cycles, 24 resets in all, on
 ports 0 and 1 in turn. MAC frames in flight at a reset may be cut. After
-each reset the test writes the configuration again and waits up to 400,000
+each reset the test writes the configuration again, with ``PD_CFG`` written 0
+before ``CLOCK_ID``. No Pdelay_Req may leave either port until ``PD_CFG`` is
+set again, and the model takes no exchange before that write, because the
+engine drops Pdelay messages while it is off and the request of the write
+abandons an open exchange. The test then waits up to 400,000
 cycles, until at least two relayed Follow_Ups have passed the relay model,
 each peer has checked two complete exchanges with the design's responder and
 the model holds four exchanges of each port. The first two counts must be
@@ -3093,10 +3097,10 @@ trace_port_reset   262  pass   Passes in the CI run of commit 34e9b0b: six port
                                resets inside a 12-entry pathTrace Announce, no
                                cut trace relayed, the next Announce relayed with
                                13 entries
-tsu_core_reset     263  fail   Known issue: no checker fires across 24 core
-                               resets after a PHY TX sof, but relayed corrections
-                               on port 1 differ from the relay model by 78 to
-                               31,000 LSB
+tsu_core_reset     263  fail   Known issue: ports 0 and 1 send a Pdelay_Req
+                               after each reset while ``PD_CFG`` is off. The peer
+                               delay results and all 386 relayed Follow_Ups
+                               match the models
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

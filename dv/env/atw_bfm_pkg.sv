@@ -383,6 +383,11 @@ package atw_bfm_pkg;
     atw_pd_state_t pd_later[NP][$];
     longint pd_states[NP];
 
+    // Pdelay_Req frames sent, with the sof cycle and sequenceId of the last
+    int pd_req_sent[NP];
+    longint pd_req_sof[NP];
+    logic [15:0] pd_req_seq[NP];
+
     // Relay model, kept per domainNumber because every domain numbers its
     // Syncs from one and relays through the same ports
     bit pending_valid[logic [7:0]];
@@ -460,6 +465,9 @@ package atw_bfm_pkg;
         port_reset[p] = 0;
         master_port[p] = 0;
         pd_states[p] = 0;
+        pd_req_sent[p] = 0;
+        pd_req_sof[p] = -1;
+        pd_req_seq[p] = 0;
         rx_wire[p] = null;
         tx_wire[p] = null;
         rx_frame[p] = null;
@@ -1436,6 +1444,9 @@ package atw_bfm_pkg;
           pd_t1_cycle[p][seq] = sof_cycle;
           pd_t1_phase[p][seq] = phase;
           pd_resps[p][seq] = 0;
+          pd_req_sent[p]++;
+          pd_req_sof[p] = sof_cycle;
+          pd_req_seq[p] = seq;
         end
         `ATW_MSG_SYNC: if (master_port[p]) begin
           eg_sync_cycle[p][{msg.domain_num, seq}] = sof_cycle;

@@ -6,10 +6,24 @@ localparam int TCR_PD_CYCLES = 10000;
 // until they are written, because a write of PD_INTERVAL sends a request that
 // abandons an exchange in flight, and the model may already have seen its end.
 task automatic tcr_configure();
+  int sent[2];
+  longint disabled;
+  for (int p = 0; p < 2; p++) sent[p] = inst[0].pd_req_sent[p];
   apb_write(0, PD_CFG, 0);
+  disabled = inst[0].cycle - inst[0].release_cycle;
   configure(0);
   apb_write(0, PD_TIMEOUT, TCR_PD_CYCLES / 2);
   apb_write(0, PD_INTERVAL, TCR_PD_CYCLES);
+
+  // Check that no Pdelay_Req left before ENABLE is set again. ENABLE was
+  // cleared before CLOCK_ID was written, so no request was ever due.
+  for (int p = 0; p < 2; p++) begin
+    if (inst[0].pd_req_sent[p] != sent[p]) begin
+      inst[0].error($sformatf("port %0d sent %0d Pdelay_Req while PD_CFG.ENABLE was clear (written 0 %0d cycles after the reset ended, before CLOCK_ID), the last seq %0d with its sof %0d cycles after the reset ended",
+                              p, inst[0].pd_req_sent[p] - sent[p], disabled, inst[0].pd_req_seq[p],
+                              inst[0].pd_req_sof[p] - inst[0].release_cycle));
+    end
+  end
   apb_write(0, PD_CFG, 1);
 
   // Forget what the model took while the engine was off. The engine drops

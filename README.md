@@ -556,9 +556,10 @@ not measured with threads.
   positive asCapable reads clear with meanLinkDelay 40.25 ns under a 800 ns
   threshold, and at window 3 with the median selector and the outlier gate
   the published value and the outlier count differ from the model. In
-  `tsu_core_reset` the TSU checker no longer fires across a core reset, but
-  relayed Follow_Up corrections after the resets differ from the relay model.
-  Neither has been traced yet to the design or to the test.
+  `tsu_core_reset` ports 0 and 1 send a Pdelay_Req after each core reset
+  although `PD_CFG` was written 0 before `CLOCK_ID`, while the peer delay
+  results and the relayed Follow_Ups match the models. `pdelay_negative` has
+  not been traced yet to the design or to the test.
 - A received frame's descriptor carries the domain reset epoch and step
   epoch taken at its start, and the descriptor path (port RX and the
   descriptor store) learns of no advance while the frame is received or its
