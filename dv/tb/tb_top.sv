@@ -264,6 +264,18 @@ module tb_top;
     apb_expect(i, DOM_CFG(0), dom_cfg_value(1, 0), "DOM_CFG(0)");
   endtask
 
+  // Poll PD_STATUS of a port of instance 0 until asCapable, 40 reads at most
+  task automatic wait_capable(int p, real poll_ns, string label);
+    logic [31:0] status;
+    for (int n = 0; n < 40; n++) begin
+      apb_read(0, PD_STATUS(p), status);
+      if (status[0]) break;
+      wait_ns(poll_ns);
+    end
+    $display("%s: port %0d PD_STATUS %h", label, p, status);
+    if (!status[0]) inst[0].error($sformatf("%s: port %0d never became asCapable", label, p));
+  endtask
+
   // Compare the published peer delay results with the model
   task automatic check_pdelay_registers(int i, int p);
     logic [31:0] low;

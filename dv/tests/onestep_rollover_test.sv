@@ -1,17 +1,5 @@
 // Grandmaster one-step Sync released next to a second boundary
 
-// Wait until a port of instance 0 is asCapable
-task automatic onestep_wait_capable(int p, string label);
-  logic [31:0] status;
-  for (int n = 0; n < 40; n++) begin
-    apb_read(0, PD_STATUS(p), status);
-    if (status[0]) break;
-    wait_ns(PDELAY_NS / 2.0);
-  end
-  $display("%s: port %0d PD_STATUS %h", label, p, status);
-  if (!status[0]) inst[0].error($sformatf("port %0d never became asCapable", p));
-endtask
-
 // Make instance 0 grandmaster of domain d with port 1 as its master port
 task automatic onestep_grandmaster(int d);
   apb_write(0, SYNC_INTERVAL(d), SYNC_CYCLES);
@@ -65,7 +53,7 @@ task automatic test_onestep_rollover();
     onestep_signal(partner, ANNOUNCE_NS, 1);
   join_none
   partner.run();
-  onestep_wait_capable(P, "onestep_rollover");
+  wait_capable(P, PDELAY_NS / 2.0, "onestep_rollover");
 
   // Grandmaster of domain 0 just below the seconds carry into bit 32
   apb_write(0, SET_FRAC(0), 0);

@@ -92,7 +92,6 @@ endtask
 
 task automatic test_receipt_deadline();
   rdl_plan_t plan[$];
-  logic [31:0] status;
   start_watchdog(500_000);
   hops = 1;
   rdl_trials = 0;
@@ -110,12 +109,7 @@ task automatic test_receipt_deadline();
   apb_write(0, SYNC_RECEIPT_TIMEOUT(0), RDL_TIMEOUT);
   gm.run();
   partner.run();
-  for (int n = 0; n < 40; n++) begin
-    apb_read(0, PD_STATUS(0), status);
-    if (status[0]) break;
-    wait_ns(20_000.0);
-  end
-  if (!status[0]) inst[0].error("port 0 never became asCapable");
+  wait_capable(0, 20_000.0, "receipt_deadline");
 
   // One-step Syncs, each a pair job of its own, so the deadline passes inside
   // B's job; then two-step Syncs with the Follow_Up right behind, whose pair

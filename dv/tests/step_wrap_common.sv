@@ -278,7 +278,6 @@ endtask
 // Port 0 of instance 0 slave to the grandmaster, which sends a pair only
 // when the test asks, the servo stepped to it and one normal pair checked
 task automatic swr_setup(bit speed_1g);
-  logic [31:0] status;
   logic [31:0] steps;
   string speed;
   speed = "100 Mb/s";
@@ -307,12 +306,7 @@ task automatic swr_setup(bit speed_1g);
   apb_write(0, SERVO_REG(0, 'h1C), 32'h0008_FFFF);
   gm.run();
   partner.run();
-  for (int n = 0; n < 40; n++) begin
-    apb_read(0, PD_STATUS(0), status);
-    if (status[0]) break;
-    wait_ns(20_000.0);
-  end
-  if (!status[0]) inst[0].error($sformatf("port 0 never became asCapable at %s", speed));
+  wait_capable(0, 20_000.0, $sformatf("%s at %s", test_name, speed));
   apb_write(0, SET_FRAC(0), 0);
   apb_write(0, SET_NS(0), 32'(int'(SWR_STEP_NS)));
   apb_write(0, SET_SEC_LO(0), 0);

@@ -250,7 +250,6 @@ task automatic two_domains_neighbour();
 endtask
 
 task automatic test_two_domains();
-  logic [31:0] status;
   int pd_cycles;
   start_watchdog(3_000_000);
   hops = 1;
@@ -305,13 +304,7 @@ task automatic test_two_domains();
   join_none
 
   // Wait for asCapable on port 1
-  for (int n = 0; n < 40; n++) begin
-    apb_read(0, PD_STATUS(1), status);
-    if (status[0]) break;
-    wait_ns(two_domains_interval_ns);
-  end
-  $display("two_domains: port 1 PD_STATUS %h", status);
-  if (!status[0]) inst[0].error("port 1 never became asCapable");
+  wait_capable(1, two_domains_interval_ns, "two_domains");
 
   // Make the instance grandmaster of both domains in back-to-back writes
   apb_write(0, BMCA_CFG(0), 32'h1);

@@ -53,7 +53,7 @@ task automatic test_tx_backpressure();
   join_none
   gm.run();
   partner.run();
-  onestep_wait_capable(P, "tx_backpressure");
+  wait_capable(P, PDELAY_NS / 2.0, "tx_backpressure");
 
   // Domain 1 grandmaster near the PTP epoch, domain 0 relayed from port 0
   apb_write(0, SET_FRAC(1), 0);
