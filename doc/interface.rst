@@ -2416,6 +2416,25 @@ rate whatever the engines do. At most 12 slots are queued, one is written and
 two are under read (in the cycle in which one read ends and the next begins),
 so a frame always finds a free slot.
 
+A descriptor can wait in the store while its domain's step epoch or reset
+epoch advances sixteen times and comes back to the value the descriptor
+carries. The store therefore records every advance for each slot. While a slot
+is written, the store keeps two flags per domain, which a step and a domain
+reset of that domain set. With word 0, the slot takes the flags of its
+message's domain and from then on follows that domain alone, up to the grant.
+If a flag is set, word 0 leaves the port with the domain's epoch of the grant
+cycle, its top bit inverted, in place of the one it carries:
+
+- a step replaces STEP_EPOCH of a Sync class descriptor,
+- a domain reset replaces DOM_EPOCH of a Sync or Announce class descriptor.
+
+The engine then treats the descriptor as it would after a single advance. A
+domain reset drops it, and after a step a Sync is still accepted but gives no
+sample. The TSU takes the step epoch in the ``sof`` cycle and the parser takes
+the reset epochs one cycle later, when the slot opens. A step in the cycle of
+the open therefore counts and a domain reset in it does not. Pdelay class
+descriptors carry no domain epochs and are never changed.
+
 An engine reads the head descriptor of a class over consecutive cycles:
 
 ====================== ====== ====== ==========================================

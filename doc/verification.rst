@@ -2713,7 +2713,11 @@ atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2
                descriptor keeps its slot from its open, is granted
                after exactly the descriptors of its class queued
                before it, and every word of it is read out equal to
-               the last word written at that index
+               the last word written at that index, and its word 0,
+               and no other word, comes out flagged exactly when
+               its domain stepped from its open cycle on or was
+               reset from the cycle after, up to the grant (2
+               domains)
 atw_tx_store   Every used slot owned by exactly one line or the       2 engines, 3 lines, abc pdr
                builder, a body opens only a free slot and one is      4 slots of 4 words
                always found, every word written into the slot of its  of 2 bits (slots,
@@ -3080,10 +3084,10 @@ latch_reset        262  pass   Passes in the CI run of commit 34e9b0b: the
 step_wrap          263  pass   Passes in the CI run of commit 34e9b0b: no sample
                                across 1, 15, 16, 17 and 32 steps, 6 normal pairs
                                equal to the model
-step_wrap_desc     271  fail   Known issue: 16 APB steps or 16 domain resets
-                               during a 100 Mb/s Sync leave it sampled (SAMPLES
-                               +1, LAST_OFFSET moved), 1 and 17 pass; the monitor
-                               cases pass
+step_wrap_desc     271  pass   No sample across 1, 16 and 17 APB steps or
+                               domain resets during a 100 Mb/s Sync, 7 normal
+                               pairs equal to the model, the monitor cases pass,
+                               16 s of CPU
 pdelay_negative    261  fail   Known issue: negative delays match the model with
                                asCapable kept, but after the link turns positive
                                asCapable is clear at 40.25 ns under an 800 ns

@@ -2,11 +2,17 @@
 
 `include "atw_defs.vh"
 
-module atw_desc_store (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    port_rst,
-    input wire [`ATW_EPOCH_W-1:0] port_epoch,
+module atw_desc_store #(
+    parameter NUM_DOMAINS = 4
+) (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                port_rst,
+    input wire [            `ATW_EPOCH_W-1:0] port_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
+    input wire [             NUM_DOMAINS-1:0] dom_stepped,
+    input wire [             NUM_DOMAINS-1:0] dom_rst_rise,
 
     // Parser side: a slot is opened at sof, written word by word and closed
     // into a class queue or back to the free list
@@ -16,6 +22,7 @@ module atw_desc_store (
     input  wire                          s_word_valid,
     input  wire [`ATW_DESC_STRIDE_W-1:0] s_word_index,
     input  wire [  `ATW_DESC_WORD_W-1:0] s_word_data,
+    input  wire [        `ATW_DOM_W-1:0] s_word_dom,
     input  wire                          s_close,
     input  wire                          s_keep,
     input  wire [                   1:0] s_class,
@@ -29,6 +36,13 @@ module atw_desc_store (
     output wire                        desc_word_last,
     output wire                        desc_word_drop,
 
+    // With word 0: the domain's step or reset epoch advanced since the frame
+    // started, and the epoch to carry in its place
+    output wire                    desc_step_moved,
+    output wire                    desc_dom_moved,
+    output wire [`ATW_EPOCH_W-1:0] desc_step_epoch,
+    output wire [`ATW_EPOCH_W-1:0] desc_dom_epoch,
+
     output wire epoch_drop
 );
 
@@ -38,6 +52,8 @@ module atw_desc_store (
     localparam XW = `ATW_DESC_STRIDE_W;
     localparam WW = `ATW_DESC_WORD_W;
     localparam EW = `ATW_EPOCH_W;
+    localparam ND = NUM_DOMAINS;
+    localparam DMW = `ATW_DOM_W;
     localparam DEPTH = `ATW_CLASS_FIFO_DEPTH;
     localparam PTR_W = $clog2(DEPTH);
     localparam LEVEL_W = $clog2(DEPTH + 1);
@@ -52,6 +68,36 @@ module atw_desc_store (
                 `ATW_CLASS_SYNC:   last_word = `ATW_DS_WORDS - 1;
                 default:           last_word = `ATW_DA_WORDS - 1;
             endcase
+        end
+    endfunction
+
+    // Flag of one domain
+    function dom_flag;
+        input [ND-1:0] flags;
+        input [DMW-1:0] dom_index;
+        integer d;
+        begin
+            dom_flag = 1'b0;
+            for (d = 0; d < ND; d = d + 1) begin
+                if (dom_index == d[DMW-1:0]) begin
+                    dom_flag = flags[d];
+                end
+            end
+        end
+    endfunction
+
+    // Epoch of one domain
+    function [EW-1:0] dom_field;
+        input [ND*EW-1:0] epochs;
+        input [DMW-1:0] dom_index;
+        integer d;
+        begin
+            dom_field = epochs[0+:EW];
+            for (d = 1; d < ND; d = d + 1) begin
+                if (dom_index == d[DMW-1:0]) begin
+                    dom_field = epochs[d*EW+:EW];
+                end
+            end
         end
     endfunction
 
@@ -70,6 +116,27 @@ module atw_desc_store (
     reg                       wr_busy_next;
     reg     [         SW-1:0] wr_slot_reg;
     reg     [         SW-1:0] wr_slot_next;
+
+    // Epoch advances per domain for the slot under write, and per slot once
+    // word 0 names its domain
+    reg     [         ND-1:0] wr_step_moved_reg;
+    reg     [         ND-1:0] wr_step_moved_next;
+    reg     [         ND-1:0] wr_dom_moved_reg;
+    reg     [         ND-1:0] wr_dom_moved_next;
+    reg     [         NS-1:0] slot_step_moved_reg;
+    reg     [         NS-1:0] slot_step_moved_next;
+    reg     [         NS-1:0] slot_dom_moved_reg;
+    reg     [         NS-1:0] slot_dom_moved_next;
+    reg     [     NS*DMW-1:0] slot_dom_reg;
+    reg     [     NS*DMW-1:0] slot_dom_next;
+    reg                       out_step_moved_reg;
+    reg                       out_dom_moved_reg;
+    reg     [         EW-1:0] out_step_epoch_reg;
+    reg     [         EW-1:0] out_dom_epoch_reg;
+    wire    [        DMW-1:0] head_dom;
+    wire    [         EW-1:0] head_step_epoch;
+    wire    [         EW-1:0] head_dom_epoch;
+    integer                   s;
 
     // Read sequencer and output word
     reg                       rd_busy_reg;
@@ -224,6 +291,38 @@ module atw_desc_store (
         end
     end
 
+    // Record epoch advances of each waiting descriptor's domain
+    always @(*) begin
+        wr_step_moved_next   = wr_step_moved_reg | dom_stepped;
+        wr_dom_moved_next    = wr_dom_moved_reg | dom_rst_rise;
+        slot_dom_next        = slot_dom_reg;
+        slot_step_moved_next = slot_step_moved_reg;
+        slot_dom_moved_next  = slot_dom_moved_reg;
+
+        for (s = 0; s < NS; s = s + 1) begin
+            slot_step_moved_next[s] = slot_step_moved_reg[s] ||
+                dom_flag(dom_stepped, slot_dom_reg[s*DMW+:DMW]);
+            slot_dom_moved_next[s] = slot_dom_moved_reg[s] ||
+                dom_flag(dom_rst_rise, slot_dom_reg[s*DMW+:DMW]);
+        end
+
+        // Hand the flags of the message's domain to the slot with word 0
+        if (wr_en && (s_word_index == {XW{1'b0}})) begin
+            slot_dom_next[wr_slot_reg*DMW+:DMW] = s_word_dom;
+            slot_step_moved_next[wr_slot_reg]   = dom_flag(wr_step_moved_next, s_word_dom);
+            slot_dom_moved_next[wr_slot_reg]    = dom_flag(wr_dom_moved_next, s_word_dom);
+        end
+
+        // The parser takes the step epoch in the cycle before it can open a
+        // slot and the reset epochs in that cycle, so a step in the open cycle
+        // counts and a domain reset does not. A later open leaves out fewer
+        // advances than a wrap, which the epoch compare of the engine sees.
+        if (open) begin
+            wr_step_moved_next = dom_stepped;
+            wr_dom_moved_next  = {ND{1'b0}};
+        end
+    end
+
     // Move slots between the free list and the class queues
     always @(*) begin
         free_next  = free_reg;
@@ -310,6 +409,44 @@ module atw_desc_store (
             out_slot_reg    <= ram_rd_slot;
         end
     end
+
+    // Offer the domain's present epochs with the top bit inverted, half a wrap
+    // away, so that the engine sees the descriptor as stale however often the
+    // epoch advanced. They are taken at the grant so that no epoch input
+    // reaches the word output in the same cycle.
+    assign head_dom        = slot_dom_reg[head_slot*DMW+:DMW];
+    assign head_step_epoch = dom_field(dom_step_epoch, head_dom);
+    assign head_dom_epoch  = dom_field(dom_epoch, head_dom);
+
+    // Keep the epoch flags
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            wr_step_moved_reg   <= {ND{1'b0}};
+            wr_dom_moved_reg    <= {ND{1'b0}};
+            slot_step_moved_reg <= {NS{1'b0}};
+            slot_dom_moved_reg  <= {NS{1'b0}};
+            slot_dom_reg        <= {(NS * DMW) {1'b0}};
+            out_step_moved_reg  <= 1'b0;
+            out_dom_moved_reg   <= 1'b0;
+            out_step_epoch_reg  <= {EW{1'b0}};
+            out_dom_epoch_reg   <= {EW{1'b0}};
+        end else begin
+            wr_step_moved_reg   <= wr_step_moved_next;
+            wr_dom_moved_reg    <= wr_dom_moved_next;
+            slot_step_moved_reg <= slot_step_moved_next;
+            slot_dom_moved_reg  <= slot_dom_moved_next;
+            slot_dom_reg        <= slot_dom_next;
+            out_step_moved_reg  <= grant && slot_step_moved_next[head_slot];
+            out_dom_moved_reg   <= grant && slot_dom_moved_next[head_slot];
+            out_step_epoch_reg  <= {!head_step_epoch[EW-1], head_step_epoch[EW-2:0]};
+            out_dom_epoch_reg   <= {!head_dom_epoch[EW-1], head_dom_epoch[EW-2:0]};
+        end
+    end
+
+    assign desc_step_moved = out_step_moved_reg;
+    assign desc_dom_moved  = out_dom_moved_reg;
+    assign desc_step_epoch = out_step_epoch_reg;
+    assign desc_dom_epoch  = out_dom_epoch_reg;
 
     // Datapath without reset
     always @(posedge clk) begin

@@ -78,6 +78,8 @@ module atw_port #(
     input wire [             `ATW_TIME_W-1:0] local_time,
     input wire [ NUM_DOMAINS*`ATW_TIME_W-1:0] dom_time,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
+    input wire [             NUM_DOMAINS-1:0] dom_stepped,
+    input wire [             NUM_DOMAINS-1:0] dom_rst_rise,
 
     // Descriptors to the engines
     output wire [`ATW_NUM_CLASSES-1:0] desc_valid,
@@ -223,6 +225,9 @@ module atw_port #(
         .port_rst         (port_rst_reg),
         .port_epoch       (port_epoch_reg),
         .dom_epoch        (dom_epoch),
+        .dom_step_epoch   (dom_step_epoch),
+        .dom_stepped      (dom_stepped),
+        .dom_rst_rise     (dom_rst_rise),
         .cfg_clock_id     (cfg_clock_id),
         .cfg_dom_enable   (cfg_dom_enable),
         .cfg_dom_number   (cfg_dom_number),

@@ -11,6 +11,9 @@ module atw_port_rx #(
     input wire                                port_rst,
     input wire [            `ATW_EPOCH_W-1:0] port_epoch,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
+    input wire [             NUM_DOMAINS-1:0] dom_stepped,
+    input wire [             NUM_DOMAINS-1:0] dom_rst_rise,
 
     input wire [ `ATW_CLKID_W-1:0] cfg_clock_id,
     input wire [  NUM_DOMAINS-1:0] cfg_dom_enable,
@@ -678,18 +681,31 @@ module atw_port_rx #(
         end
     end
 
+    wire [WW-1:0] store_word_data;
+    wire          store_step_moved;
+    wire          store_dom_moved;
+    wire [EW-1:0] store_step_epoch;
+    wire [EW-1:0] store_dom_epoch;
+
     // Store by class, a full class or a frame without a slot drops the descriptor
-    atw_desc_store u_store (
+    atw_desc_store #(
+        .NUM_DOMAINS(NUM_DOMAINS)
+    ) u_store (
         .clk            (clk),
         .rst_n          (rst_n),
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
+        .dom_epoch      (dom_epoch),
+        .dom_step_epoch (dom_step_epoch),
+        .dom_stepped    (dom_stepped),
+        .dom_rst_rise   (dom_rst_rise),
         .class_room     (class_room),
         .s_open         (store_open),
         .s_open_accept  (store_accept),
         .s_word_valid   (word_valid),
         .s_word_index   (word_index),
         .s_word_data    (desc[word_index*WW+:WW]),
+        .s_word_dom     (msg_dom),
         .s_close        (store_close),
         .s_keep         (store_keep),
         .s_class        (store_class),
@@ -697,11 +713,35 @@ module atw_port_rx #(
         .desc_req       (desc_req),
         .desc_grant     (desc_grant),
         .desc_word_valid(desc_word_valid),
-        .desc_word_data (desc_word_data),
+        .desc_word_data (store_word_data),
         .desc_word_last (desc_word_last),
         .desc_word_drop (desc_word_drop),
+        .desc_step_moved(store_step_moved),
+        .desc_dom_moved (store_dom_moved),
+        .desc_step_epoch(store_step_epoch),
+        .desc_dom_epoch (store_dom_epoch),
         .epoch_drop     (epoch_drop)
     );
+
+    // Put the offered epochs into word 0 of a descriptor whose domain advanced
+    reg [WW-1:0] out_word;
+
+    always @(*) begin
+        out_word = store_word_data;
+        if (desc_word_valid[`ATW_CLASS_SYNC]) begin
+            if (store_dom_moved) begin
+                out_word[`ATW_DS_DOM_EPOCH] = store_dom_epoch;
+            end
+            if (store_step_moved) begin
+                out_word[`ATW_DS_STEP_EPOCH] = store_step_epoch;
+            end
+        end
+        if (desc_word_valid[`ATW_CLASS_ANNOUNCE] && store_dom_moved) begin
+            out_word[`ATW_DA_DOM_EPOCH] = store_dom_epoch;
+        end
+    end
+
+    assign desc_word_data = out_word;
 
     // Release the trace slot
     always @(posedge clk) begin

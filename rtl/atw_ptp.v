@@ -145,6 +145,8 @@ module atw_ptp #(
     wire [                 `ATW_TIME_W-1:0] local_time;
     wire [              ND*`ATW_TIME_W-1:0] dom_time;
     wire [                       ND*EW-1:0] dom_step_epoch;
+    wire [                          ND-1:0] dom_stepped;
+    wire [                          ND-1:0] dom_rst_rise;
 
     // Clock commands from the servo
     wire                                    clk_cmd_valid;
@@ -353,6 +355,8 @@ module atw_ptp #(
         .local_time    (local_time),
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
+        .dom_stepped   (dom_stepped),
+        .dom_rst_rise  (dom_rst_rise),
         .tod_sec       (tod_sec),
         .tod_ns        (tod_ns),
         .tod_frac      (tod_frac),
@@ -815,6 +819,8 @@ module atw_ptp #(
                 .local_time          (local_time),
                 .dom_time            (dom_time),
                 .dom_step_epoch      (dom_step_epoch),
+                .dom_stepped         (dom_stepped),
+                .dom_rst_rise        (dom_rst_rise),
                 .desc_valid          (desc_valid[p*NC+:NC]),
                 .desc_req            (desc_req[p*NC+:NC]),
                 .desc_grant          (desc_grant[p*NC+:NC]),

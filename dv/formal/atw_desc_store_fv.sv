@@ -3,16 +3,22 @@
 `include "atw_defs.vh"
 
 module atw_desc_store_fv #(
-    parameter CHECK_DATA = 0
+    parameter CHECK_DATA  = 0,
+    parameter NUM_DOMAINS = 2
 ) (
     input wire                        clk,
     input wire                        rst_n,
     input wire                        port_rst,
     input wire [    `ATW_EPOCH_W-1:0] port_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
+    input wire [     NUM_DOMAINS-1:0] dom_stepped,
+    input wire [     NUM_DOMAINS-1:0] dom_rst_rise,
     input wire                        s_open,
     input wire                        s_word_valid,
     input wire [`ATW_DESC_STRIDE_W-1:0] s_word_index,
     input wire [ `ATW_DESC_WORD_W-1:0] s_word_data,
+    input wire [       `ATW_DOM_W-1:0] s_word_dom,
     input wire                        s_close,
     input wire                        s_keep,
     input wire [                 1:0] s_class,
@@ -30,6 +36,8 @@ module atw_desc_store_fv #(
     localparam PTR_W = $clog2(DEPTH);
     localparam LEVEL_W = $clog2(DEPTH + 1);
     localparam XW = `ATW_DESC_STRIDE_W;
+    localparam ND = NUM_DOMAINS;
+    localparam DMW = `ATW_DOM_W;
 
     wire [NC-1:0] class_room;
     wire [NC-1:0] desc_valid;
@@ -40,18 +48,29 @@ module atw_desc_store_fv #(
     wire          desc_word_drop;
     wire          epoch_drop;
     wire          s_open_accept;
+    wire          desc_step_moved;
+    wire          desc_dom_moved;
+    wire [EW-1:0] desc_step_epoch;
+    wire [EW-1:0] desc_dom_epoch;
 
-    atw_desc_store dut (
+    atw_desc_store #(
+        .NUM_DOMAINS(ND)
+    ) dut (
         .clk            (clk),
         .rst_n          (rst_n),
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
+        .dom_epoch      (dom_epoch),
+        .dom_step_epoch (dom_step_epoch),
+        .dom_stepped    (dom_stepped),
+        .dom_rst_rise   (dom_rst_rise),
         .class_room     (class_room),
         .s_open         (s_open),
         .s_open_accept  (s_open_accept),
         .s_word_valid   (s_word_valid),
         .s_word_index   (s_word_index),
         .s_word_data    (s_word_data),
+        .s_word_dom     (s_word_dom),
         .s_close        (s_close),
         .s_keep         (s_keep),
         .s_class        (s_class),
@@ -62,6 +81,10 @@ module atw_desc_store_fv #(
         .desc_word_data (desc_word_data),
         .desc_word_last (desc_word_last),
         .desc_word_drop (desc_word_drop),
+        .desc_step_moved(desc_step_moved),
+        .desc_dom_moved (desc_dom_moved),
+        .desc_step_epoch(desc_step_epoch),
+        .desc_dom_epoch (desc_dom_epoch),
         .epoch_drop     (epoch_drop)
     );
 
@@ -84,12 +107,13 @@ module atw_desc_store_fv #(
         started_reg <= 1'b1;
     end
 
-    // The parser names one of the three classes
+    // The parser names one of the three classes and a configured domain
     always @(*) begin
         if (!started_reg) begin
             assume (!rst_n);
         end
         assume (s_class < NC);
+        assume ({{(32 - DMW) {1'b0}}, s_word_dom} < ND);
     end
 
     // An engine holds its request until the grant, or until its class empties
@@ -231,6 +255,34 @@ module atw_desc_store_fv #(
         end
     end
 
+    // Keep the epoch advances of every domain from the open of the chosen
+    // descriptor, a step in the open cycle included, and the domain its
+    // word 0 names
+    reg  [  ND-1:0] track_step_reg;
+    reg  [  ND-1:0] track_rst_reg;
+    reg  [ DMW-1:0] track_dom_reg;
+    reg             track_dom_valid_reg;
+    reg  [ND*EW-1:0] last_epoch_reg;
+    reg  [ND*EW-1:0] last_step_epoch_reg;
+    wire [     7:0] out_word = words_of(rd_class_reg) - rd_left_reg;
+    wire            track_first = (track_reg == T_READ) && (out_word == 8'd0);
+
+    always @(posedge clk) begin
+        last_epoch_reg      <= dom_epoch;
+        last_step_epoch_reg <= dom_step_epoch;
+        track_step_reg      <= track_step_reg | dom_stepped;
+        track_rst_reg  <= track_rst_reg | dom_rst_rise;
+        if ((track_reg == T_IDLE) && open && mark) begin
+            track_step_reg      <= dom_stepped;
+            track_rst_reg       <= {ND{1'b0}};
+            track_dom_valid_reg <= 1'b0;
+        end
+        if (dut.wr_en && (track_reg == T_WRITE) && (s_word_index == {XW{1'b0}})) begin
+            track_dom_reg       <= s_word_dom;
+            track_dom_valid_reg <= 1'b1;
+        end
+    end
+
     // Mark the queue entries between head and tail
     reg [NC*DEPTH-1:0] queued;
     integer i;
@@ -314,7 +366,6 @@ module atw_desc_store_fv #(
 
             wire [  SW-1:0] watch_slot = watch[SW+XW-1:XW];
             wire [  XW-1:0] watch_word = watch[XW-1:0];
-            wire [     7:0] out_word = words_of(rd_class_reg) - rd_left_reg;
             wire            watched = (track_reg != T_IDLE) && (track_slot_reg == watch_slot);
             wire            pend_watch = dut.u_ram.g_macro.pend_valid_reg && (dut.u_ram.g_macro.pend_addr_reg == watch);
 
@@ -445,6 +496,39 @@ module atw_desc_store_fv #(
                 assert (rd_on_reg && (rd_class_reg == track_class_reg));
                 assert (rd_slot_reg == track_slot_reg);
                 assert (!dut.free_reg[track_slot_reg]);
+            end
+
+            // Flag word 0 of the chosen descriptor when its domain advanced
+            // after the open, and no other word
+            if (desc_step_moved || desc_dom_moved) begin
+                assert (rd_on_reg && (out_word == 8'd0));
+            end
+            if (track_first && track_dom_valid_reg) begin
+                assert (desc_step_moved == track_step_reg[track_dom_reg]);
+                assert (desc_dom_moved == track_rst_reg[track_dom_reg]);
+            end
+
+            // Offer the domain's epochs of the grant cycle, half a wrap away
+            if (track_first && track_dom_valid_reg) begin
+                assert (desc_step_epoch ==
+                        (last_step_epoch_reg[track_dom_reg*EW+:EW] ^ {1'b1, {(EW - 1) {1'b0}}}));
+                assert (desc_dom_epoch ==
+                        (last_epoch_reg[track_dom_reg*EW+:EW] ^ {1'b1, {(EW - 1) {1'b0}}}));
+            end
+
+            // Epoch flags against the chosen descriptor, to make the proof inductive
+            if (track_reg == T_WRITE) begin
+                assert (dut.wr_step_moved_reg == track_step_reg);
+                assert (dut.wr_dom_moved_reg == track_rst_reg);
+            end
+            if ((track_reg != T_IDLE) && track_dom_valid_reg) begin
+                assert ({{(32 - DMW) {1'b0}}, track_dom_reg} < ND);
+                assert (dut.slot_dom_reg[track_slot_reg*DMW+:DMW] == track_dom_reg);
+                assert (dut.slot_step_moved_reg[track_slot_reg] == track_step_reg[track_dom_reg]);
+                assert (dut.slot_dom_moved_reg[track_slot_reg] == track_rst_reg[track_dom_reg]);
+            end
+            if (track_first) begin
+                assert (dut.out_slot_reg == track_slot_reg);
             end
 
             // Free the slot in the cycle after its last word

@@ -108,7 +108,10 @@ Each feature below is exercised by a test that passes in `make test`.
 - Responder timestamps held behind MAC and transit frames and PHY TX stalls,
   checked against the PHY adapter's own record of each frame
   (`pdelay_resp_timing`).
-- Core, port and domain resets with reset epochs (`resets`).
+- Core, port and domain resets with reset epochs (`resets`). An item that
+  waits across sixteen or more step or reset epoch advances of its domain, a
+  received frame's descriptor included, is still treated as stale
+  (`step_wrap`, `step_wrap_desc`).
 - APB4 register map with coherent multi-word reads, interrupts and counters
   (`regs`), and the C header `sw/atw_ptp_regs.h`.
 
@@ -559,18 +562,6 @@ not measured with threads.
   `tsu_core_reset` the TSU checker no longer fires across a core reset, but
   relayed Follow_Up corrections after the resets differ from the relay model.
   Neither has been traced yet to the design or to the test.
-- A received frame's descriptor carries the domain reset epoch and step
-  epoch taken at its start, and the descriptor path (port RX and the
-  descriptor store) learns of no advance while the frame is received or its
-  descriptor waits. Sixteen APB steps or sixteen domain resets within that
-  time, at least 112 cycles for the steps and 211 for the resets, bring both
-  4-bit epochs back to their values, so a Sync received at 100 Mb/s across
-  them is still sampled and a stale Announce can be accepted
-  (`step_wrap_desc`, listed). Every other holder of an epoch (pending Sync,
-  servo engine, peer delay job and divide, engine front end landing buffer,
-  timing I/O alignment, monitor comparison) keeps a flag that any advance
-  sets while its item waits. The mend is a flag per descriptor slot and
-  domain in the descriptor store, set from the frame's start.
 - Same-cycle paths across unit boundaries (DR-22) are cut, and
   scripts/pnr_paths.py finds none at the default size except the multiplier
   and divider request-to-grant paths of `atw_arith`, which are in the
