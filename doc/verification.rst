@@ -2809,8 +2809,9 @@ The descriptor store's slot properties are also proved at the product sizes
 of rtl/atw_defs.vh (16 slots, 4 per class, 7, 10 and 5 words of 64 bits) by
 ``make formal-long``, task ``atw_desc_store_product_slots``. The data checks
 are left out there, so the RAM leaves the cone and the flop path of its
-wrapper is read. The induction closes at depth 2 with bitwuzla in 123 s of
-CPU, which is more than CI has room for. Yices did not finish the
+wrapper is read. The induction closes at depth 2 with bitwuzla in 542 s of
+CPU with the epoch flags (123 s before them), which is more than CI has room
+for. Yices did not finish the
 induction step in 10 minutes and abc pdr had not finished after 7 minutes.
 The data checks are proved only at the small size. Every data bit is moved alike and
 never steers the control, so the word width does not matter to them. They
@@ -2927,7 +2928,7 @@ Task                           Result  Mode         CPU (s)  Wall (s)
 atw_tsu_d2                     PASS    prove, pdr   6        10
 atw_tsu_d3                     PASS    prove, pdr   20       31
 atw_edit_framing               PASS    prove, k = 2 18       29
-atw_desc_store_product_slots   PASS    prove, k = 2 123      354
+atw_desc_store_product_slots   PASS    prove, k = 2 542      541
 atw_desc_store_product_data    TIMEOUT prove, k = 2 unknown  901
 ============================== ======= ============ ======== ========
 

@@ -267,7 +267,7 @@ Each figure is from one seed.
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of commit 34e9b0b. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +2.04 ns on the clock (0 of 83,236 endpoints failing, total negative slack 0 ns) / 691,112 standard cells, 41,112 (6.3 %) over the budget, with 72,891 flip-flops and 61 SRAM macros / 9.00 mm2 standard cells and 4.49 mm2 macros, on commit 34e9b0b (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
-| descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 123 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
+| descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 542 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
@@ -508,7 +508,7 @@ not measured with threads.
 - `make formal`: the TX body memory and the descriptor store's data checks
   are proved only at small sizes set in place of rtl/atw_defs.vh. The
   descriptor store's slot properties are proved at the product sizes only by
-  `make formal-long`, because that proof takes 123 s of CPU and CI has no room
+  `make formal-long`, because that proof takes 542 s of CPU and CI has no room
   for it. Its data checks at the product sizes (task
   `atw_desc_store_product_data`, listed) did not finish the induction step in
   15 minutes of wall time on a machine with a load average of 12 to 24 on 8
