@@ -2750,7 +2750,11 @@ atw_desc_store Room and ``desc_valid`` of each class equal to an      8 slots, 2
                descriptor keeps its slot from its open, is granted
                after exactly the descriptors of its class queued
                before it, and every word of it is read out equal to
-               the last word written at that index
+               the last word written at that index, and its word 0,
+               and no other word, comes out flagged exactly when
+               its domain stepped from its open cycle on or was
+               reset from the cycle after, up to the grant (2
+               domains)
 atw_tx_store   Every used slot owned by exactly one line or the       2 engines, 3 lines, abc pdr
                builder, a body opens only a free slot and one is      4 slots of 4 words
                always found, every word written into the slot of its  of 2 bits (slots,
@@ -2842,8 +2846,9 @@ The descriptor store's slot properties are also proved at the product sizes
 of rtl/atw_defs.vh (16 slots, 4 per class, 7, 10 and 5 words of 64 bits) by
 ``make formal-long``, task ``atw_desc_store_product_slots``. The data checks
 are left out there, so the RAM leaves the cone and the flop path of its
-wrapper is read. The induction closes at depth 2 with bitwuzla in 123 s of
-CPU, which is more than CI has room for. Yices did not finish the
+wrapper is read. The induction closes at depth 2 with bitwuzla in 542 s of
+CPU with the epoch flags (123 s before them), which is more than CI has room
+for. Yices did not finish the
 induction step in 10 minutes and abc pdr had not finished after 7 minutes.
 The data checks are proved only at the small size. Every data bit is moved alike and
 never steers the control, so the word width does not matter to them. They
@@ -2960,7 +2965,7 @@ Task                           Result  Mode         CPU (s)  Wall (s)
 atw_tsu_d2                     PASS    prove, pdr   6        10
 atw_tsu_d3                     PASS    prove, pdr   20       31
 atw_edit_framing               PASS    prove, k = 2 18       29
-atw_desc_store_product_slots   PASS    prove, k = 2 123      354
+atw_desc_store_product_slots   PASS    prove, k = 2 542      541
 atw_desc_store_product_data    TIMEOUT prove, k = 2 unknown  901
 ============================== ======= ============ ======== ========
 
@@ -3117,13 +3122,11 @@ latch_reset        262  pass   Passes in the CI run of commit 34e9b0b: the
 step_wrap          263  pass   Passes in the CI run of commit 34e9b0b: no sample
                                across 1, 15, 16, 17 and 32 steps, 6 normal pairs
                                equal to the model
-step_wrap_desc     271  fail   Known issue: 16 APB steps or 16 domain resets
-                               during a 100 Mb/s Sync leave it sampled (SAMPLES
-                               +1, LAST_OFFSET moved), 1 and 17 pass; the monitor
-                               cases pass. An Announce across 16 domain resets
-                               is taken (RX_ANNOUNCE +1, the grandmaster
-                               recorded, or port 0 slave with AUTO), 15 resets
-                               and the controls pass
+step_wrap_desc     271  pass   No sample across 1, 16 and 17 APB steps or
+                               domain resets during a 100 Mb/s Sync, 7 normal
+                               pairs equal to the model, the monitor cases pass.
+                               No Announce taken across 15 or 16 domain resets,
+                               the controls taken
 pdelay_negative    261  pass   Every check equal to the model: -47.52 ns kept
                                asCapable under thresholds of 0 and 30 ns and
                                +40.25 ns cleared it under 30 ns. ``OUTLIER``
