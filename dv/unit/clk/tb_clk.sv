@@ -33,6 +33,8 @@ module tb_clk;
     logic [TW-1:0]      local_time;
     logic [ND*TW-1:0]   dom_time;
     logic [ND*4-1:0]    dom_step_epoch;
+    logic [ND-1:0]      dom_stepped;
+    logic [ND-1:0]      dom_rst_rise;
     logic [ND*48-1:0]   tod_sec;
     logic [ND*30-1:0]   tod_ns;
     logic [ND*16-1:0]   tod_frac;
@@ -58,6 +60,8 @@ module tb_clk;
         .local_time    (local_time),
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
+        .dom_stepped   (dom_stepped),
+        .dom_rst_rise  (dom_rst_rise),
         .tod_sec       (tod_sec),
         .tod_ns        (tod_ns),
         .tod_frac      (tod_frac),
@@ -140,6 +144,10 @@ module tb_clk;
     int     apb_waited = 0;
     int     reset_ignored = 0;
     int     slew_clamped = 0;
+    int     rises_seen = 0;
+    int     stepped_seen = 0;
+    logic [ND*4-1:0] last_step_epoch = '0;
+    logic [ND-1:0]   last_dom_rst = '1;
     int     apb_gap = 0;
     bit     read_pending = 0;
     logic [31:0] read_expect;
@@ -679,6 +687,23 @@ module tb_clk;
             cmd_value = servo_value;
             model_step(apb, write, addr, wdata, servo, servo_dom, servo_op, servo_value);
 
+            // Check the advance pulses against the epochs and dom_rst
+            #1;
+            for (int k = 0; k < ND; k++) begin
+                if (dom_stepped[k] !== (dom_step_epoch[k*4+:4] != last_step_epoch[k*4+:4])) begin
+                    fail($sformatf("domain %0d: dom_stepped %b with step epoch %h after %h", k, dom_stepped[k],
+                                   dom_step_epoch[k*4+:4], last_step_epoch[k*4+:4]));
+                end
+                if (dom_rst_rise[k] !== (dom_rst[k] && !last_dom_rst[k])) begin
+                    fail($sformatf("domain %0d: dom_rst_rise %b with dom_rst %b after %b", k, dom_rst_rise[k], dom_rst[k],
+                                   last_dom_rst[k]));
+                end
+                if (dom_rst_rise[k]) rises_seen++;
+                if (dom_stepped[k]) stepped_seen++;
+            end
+            last_step_epoch = dom_step_epoch;
+            last_dom_rst = dom_rst;
+
             if (c % 10000 == 0) begin
                 $display("tb_clk: cycle %0d, %0d checks, %0d steps, %0d loads, %0d servo drops, %0d errors",
                          c, checks, steps_done, loads_done, drops_seen, errors);
@@ -686,12 +711,13 @@ module tb_clk;
             if (errors > 20) break;
         end
 
+        $display("tb_clk: %0d dom_rst rises, %0d step pulses", rises_seen, stepped_seen);
         $display("tb_clk: %0d same-cycle servo and APB steps, %0d APB steps behind a servo step, %0d servo commands in domain reset, %0d clamped slew cycles",
                  same_cycle, apb_waited, reset_ignored, slew_clamped);
         $display("tb_clk: %0d checks, %0d steps, %0d loads, %0d slews, %0d snapshots, %0d servo drops, %0d second rollovers",
                  checks, steps_done, loads_done, slews_done, snaps_done, drops_seen, rollovers);
         if (steps_done < 100 || loads_done < 50 || drops_seen < 10 || slews_done < 20 || snaps_done < 20 || rollovers < 20 ||
-            same_cycle < 5 || apb_waited < 10 || reset_ignored < 5 || slew_clamped < 10) begin
+            rises_seen < 5 || stepped_seen < 100 || same_cycle < 5 || apb_waited < 10 || reset_ignored < 5 || slew_clamped < 10) begin
             $display("ERROR: too little coverage");
             errors++;
         end

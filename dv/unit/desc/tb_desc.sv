@@ -33,6 +33,10 @@ module tb_desc;
     logic                    desc_word_last;
     logic                    desc_word_drop;
     logic                    epoch_drop;
+    logic                    desc_step_moved;
+    logic                    desc_dom_moved;
+    logic [EW-1:0]           desc_step_epoch;
+    logic [EW-1:0]           desc_dom_epoch;
 
     longint cycle = 0;
     int     errors = 0;
@@ -44,12 +48,17 @@ module tb_desc;
         .rst_n          (rst_n),
         .port_rst       (port_rst),
         .port_epoch     (port_epoch),
+        .dom_epoch      ('0),
+        .dom_step_epoch ('0),
+        .dom_stepped    ('0),
+        .dom_rst_rise   ('0),
         .class_room     (class_room),
         .s_open         (s_open),
         .s_open_accept  (s_open_accept),
         .s_word_valid   (s_word_valid),
         .s_word_index   (s_word_index),
         .s_word_data    (s_word_data),
+        .s_word_dom     ('0),
         .s_close        (s_close),
         .s_keep         (s_keep),
         .s_class        (s_class),
@@ -60,6 +69,10 @@ module tb_desc;
         .desc_word_data (desc_word_data),
         .desc_word_last (desc_word_last),
         .desc_word_drop (desc_word_drop),
+        .desc_step_moved(desc_step_moved),
+        .desc_dom_moved (desc_dom_moved),
+        .desc_step_epoch(desc_step_epoch),
+        .desc_dom_epoch (desc_dom_epoch),
         .epoch_drop     (epoch_drop)
     );
 
@@ -107,6 +120,9 @@ module tb_desc;
     always @(posedge clk) begin
         cycle <= cycle + 1;
         if (rst_n) begin
+            // Domain epochs never advance here, so no descriptor is marked
+            if (desc_step_moved || desc_dom_moved) error("descriptor marked stale without an epoch advance");
+
             // Classes visible to the engines
             for (int c = 0; c < NC; c++) begin
                 if (desc_valid[c] != (expected[c].size() > 0))
