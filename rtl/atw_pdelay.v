@@ -108,6 +108,7 @@ module atw_pdelay #(
     wire [           2:0] cfg_select_window;
     wire [        NP-1:0] cfg_one_step;
     wire                  interval_write;
+    wire                  disable_write;
     wire                  select_write;
 
     // Front end to sequencer
@@ -176,6 +177,7 @@ module atw_pdelay #(
         .cfg_select_window(cfg_select_window),
         .cfg_one_step     (cfg_one_step),
         .interval_write   (interval_write),
+        .disable_write    (disable_write),
         .select_write     (select_write)
     );
 
@@ -230,6 +232,7 @@ module atw_pdelay #(
         .cfg_delay_thresh    (cfg_delay_thresh),
         .cfg_one_step        (cfg_one_step),
         .interval_write      (interval_write),
+        .disable_write       (disable_write),
         .s_item_valid        (item_valid),
         .s_item_kind         (item_kind),
         .s_item_port         (item_port),

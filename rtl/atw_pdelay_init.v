@@ -22,6 +22,7 @@ module atw_pdelay_init #(
     input wire [31:0] cfg_pause,
     input wire [31:0] cfg_delay_thresh,
     input wire        interval_write,
+    input wire        disable_write,
 
     // Decoded item
     input  wire [ PORT_INDEX_W-1:0] item_port,
@@ -376,6 +377,19 @@ module atw_pdelay_init #(
             // Restart the request timers when the interval is rewritten
             if (interval_write) begin
                 req_at_next[p] = now_reg + 32'd1;
+            end
+
+            // Withdraw a request not yet taken when ENABLE is cleared, with the
+            // cycle of the write, so none is taken while ENABLE is clear. The
+            // withdrawn request was never sent and gives back its sequenceId
+            // and slot.
+            if (disable_write || !cfg_enable) begin
+                ex_open_next[p] = 1'b0;
+                if (req_valid_next[p]) begin
+                    req_valid_next[p] = 1'b0;
+                    ex_seq_next[p]    = ex_seq_next[p] - 16'd1;
+                    ex_slot_next[p]   = ex_slot_next[p] - 4'd1;
+                end
             end
 
             // Clear a port held in reset

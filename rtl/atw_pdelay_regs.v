@@ -35,6 +35,7 @@ module atw_pdelay_regs #(
     output wire [          2:0] cfg_select_window,
     output wire [NUM_PORTS-1:0] cfg_one_step,
     output wire                 interval_write,
+    output wire                 disable_write,
     output wire                 select_write
 );
 
@@ -122,6 +123,9 @@ module atw_pdelay_regs #(
     // Restart the request timers when the interval or enable is written
     assign interval_write = global_write && ((reg_addr[9:0] == R_INTERVAL) || (reg_addr[9:0] == R_CFG));
     assign select_write = global_write && (reg_addr[9:0] == R_SELECT);
+
+    // Flag a write that clears ENABLE in the cycle before it takes effect
+    assign disable_write = global_write && (reg_addr[9:0] == R_CFG) && !reg_wdata[0];
 
     // Write configuration
     always @(*) begin : config_next

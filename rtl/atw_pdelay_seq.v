@@ -24,6 +24,7 @@ module atw_pdelay_seq #(
     input wire [         31:0] cfg_delay_thresh,
     input wire [NUM_PORTS-1:0] cfg_one_step,
     input wire                 interval_write,
+    input wire                 disable_write,
 
     // Items from the engine front end
     input  wire                    s_item_valid,
@@ -186,6 +187,7 @@ module atw_pdelay_seq #(
         .cfg_pause           (cfg_pause),
         .cfg_delay_thresh    (cfg_delay_thresh),
         .interval_write      (interval_write),
+        .disable_write       (disable_write),
         .item_port           (s_item_port),
         .timer_item          (timer_item),
         .timer_req           (timer_req),

@@ -8,6 +8,7 @@ module atw_pdelay_chk #(
     input logic                                  clk,
     input logic                                  rst_n,
     input logic [NUM_PORTS-1:0]                  port_rst,
+    input logic                                  cfg_enable,
     input logic [NUM_PORTS-1:0]                  desc_valid,
     input logic [NUM_PORTS-1:0]                  desc_grant,
     input logic [NUM_PORTS-1:0]                  rec_valid,
@@ -103,13 +104,16 @@ module atw_pdelay_chk #(
         end
     end
 
-    // TX requests hold until taken, a port reset withdraws them
+    // TX requests hold until taken, a port reset withdraws them, and clearing
+    // ENABLE withdraws a Pdelay_Req
     genvar p;
     generate
         for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
             assert property ((req_valid[p] && !req_ready[p] && !port_rst[p])
-                             |=> port_rst[p] || (req_valid[p] && req_same[p]))
+                             |=> port_rst[p] || !cfg_enable || (req_valid[p] && req_same[p]))
                 else $error("atw_pdelay: Pdelay_Req request on port %0d changed before ready", p);
+            assert property (!cfg_enable |-> !req_valid[p])
+                else $error("atw_pdelay: Pdelay_Req request on port %0d while ENABLE is clear", p);
             assert property ((resp_valid[p] && !resp_ready[p] && !port_rst[p])
                              |=> port_rst[p] || (resp_valid[p] && resp_same[p]))
                 else $error("atw_pdelay: Pdelay_Resp request on port %0d changed before ready", p);
@@ -164,6 +168,7 @@ bind atw_pdelay atw_pdelay_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .port_rst     (port_rst_reg),
+    .cfg_enable   (cfg_enable),
     .desc_valid   (desc_valid),
     .desc_grant   (desc_grant),
     .rec_valid    (rec_valid),

@@ -70,12 +70,17 @@ module atw_port_tx_chk (
         end
     end
 
-    // Request handshakes hold their payload
+    // Request handshakes hold their payload. The peer delay engine withdraws a
+    // waiting Pdelay_Req when its ENABLE is cleared, and its own checker
+    // holds that line otherwise.
     genvar q;
     generate
         for (q = 0; q < `ATW_NUM_TXQ; q = q + 1) begin : g_line
+            localparam bit MAY_WITHDRAW = (q == `ATW_TXQ_PD_REQ);
+
             a_txq_hold: assert property (@(posedge clk) disable iff (!rst_n || port_rst)
-                txq_valid[q] && !txq_ready[q] |=> txq_valid[q] && txq_same[q])
+                txq_valid[q] && !txq_ready[q] |=> (txq_valid[q] && txq_same[q]) ||
+                                                   (MAY_WITHDRAW && !txq_valid[q]))
                 else $error("atw_port_tx: TX request line %0d changed before it was taken", q);
         end
     endgenerate
