@@ -1763,6 +1763,18 @@ pdelay class is still dropped by the ingress checks and counted in
 ``RX_DROP_PDELAY``, which an 8-port build can see under a flood as it can with
 ``ENABLE`` set.
 
+Clearing ``ENABLE`` withdraws every Pdelay_Req that its port has not yet
+taken, from the cycle in which the write takes effect, and abandons each open
+exchange without counting it in ``LOST``. This includes the request that each
+port posts when its reset ends after a core reset, which waits for
+``CLOCK_ID`` while ``PD_CFG`` still holds its reset value. No Pdelay_Req is
+posted while ``ENABLE`` is clear. A withdrawn request was never sent and uses
+no sequenceId, so the first request after ``ENABLE`` is set again carries the
+sequenceId that follows the last one sent. That request falls due at once, as
+after any write to ``PD_CFG``. A Pdelay_Resp that was posted before ``ENABLE``
+was cleared is not withdrawn, and it is sent with its
+Pdelay_Resp_Follow_Up.
+
 Initiator. Each port sends a Pdelay_Req every ``PD_INTERVAL`` cycles, the first
 one when ``CLOCK_ID`` is set after the core reset, after its port reset, and
 after a write to ``PD_CFG`` or ``PD_INTERVAL``. A request sent early after such
@@ -2639,7 +2651,8 @@ Egress requests and frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An engine posts a message to a port in two parts. The TX request is held by
-the engine on its line until the port takes it, and carries what the builder
+the engine on its line until the port takes it, or until a port reset or, for a
+Pdelay_Req, a clear of ``PD_CFG.ENABLE`` withdraws it. It carries what the builder
 and the editor need in the header and for the edit. The correctionField and the
 body are written, when the request is posted, into a slot of the port's TX body
 memory, and nothing changes them until the builder has sent the frame. A frame

@@ -3133,10 +3133,10 @@ trace_port_reset   262  pass   Passes in the CI run of commit 34e9b0b: six port
                                resets inside a 12-entry pathTrace Announce, no
                                cut trace relayed, the next Announce relayed with
                                13 entries
-tsu_core_reset     263  fail   Known issue: ports 0 and 1 send a Pdelay_Req
-                               after each reset while ``PD_CFG`` is off. The peer
-                               delay results and all 386 relayed Follow_Ups
-                               match the models
+tsu_core_reset     263  pass   No Pdelay_Req left either port while ``PD_CFG``
+                               was off, after power-up and after each of the 24
+                               core resets. The peer delay registers and all 381
+                               relayed Follow_Ups match the models, 328 s of CPU
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

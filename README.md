@@ -550,10 +550,6 @@ not measured with threads.
   come straight from flops and the minimum output delay of -0.6 ns with the
   0.35 ns repair margin holds each of them to about 0.95 ns after the clock
   edge.
-- `tsu_core_reset` fails on the present design and is listed. After each core
-  reset ports 0 and 1 send a Pdelay_Req although `PD_CFG` was written 0 before
-  `CLOCK_ID`, while the peer delay results and the relayed Follow_Ups match the
-  models.
 - A received frame's descriptor carries the domain reset epoch and step
   epoch taken at its start, and the descriptor path (port RX and the
   descriptor store) learns of no advance while the frame is received or its
