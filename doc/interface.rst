@@ -1770,8 +1770,9 @@ port posts when its reset ends after a core reset, which waits for
 ``CLOCK_ID`` while ``PD_CFG`` still holds its reset value. No Pdelay_Req is
 posted while ``ENABLE`` is clear. A withdrawn request was never sent and uses
 no sequenceId, so the first request after ``ENABLE`` is set again carries the
-sequenceId that follows the last one sent. That request falls due at once, as
-after any write to ``PD_CFG``. A Pdelay_Resp that was posted before ``ENABLE``
+sequenceId that follows the last one sent, or 1 when none has been sent since
+the core reset. That request falls due at once, as after any write to
+``PD_CFG``. A Pdelay_Resp that was posted before ``ENABLE``
 was cleared is not withdrawn, and it is sent with its
 Pdelay_Resp_Follow_Up.
 
