@@ -262,7 +262,7 @@ Each figure is from one seed.
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | met: port resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up and 16 and 17 resets in a row, and core resets 6 cycles after a Pdelay_Resp_Follow_Up and 30 cycles after a Follow_Up, 36 published exchanges and 16 first relayed Follow_Ups equal to the model, seed 241. The earlier failure was the testbench's APB master, which let one read return with another process's completion | `make test TEST=records_reset` |
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
-| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 34e9b0b, the present RTL (later commits change documents only): 405,725 standard cells and 7.32 mm2, every control output known in the 256 cycles after an 8-cycle reset with PHY TX ready high, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 912 s and 4.8 GB, run 22 s), about 37 min of wall time with JOBS=2 on a shared machine | `make gate` |
+| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 1161d6e, the present RTL (later commits change documents and tests only): 406,548 standard cells and 7.34 mm2, every control output known in the 256 cycles after an 8-cycle reset with PHY TX ready high, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 784 s and 4.8 GB, run 21 s), about 26 min of wall time with JOBS=2 on a shared machine | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of commit 34e9b0b. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +1.674 ns on the clock (0 of 83,564 endpoints failing, total negative slack 0 ns) / 695,316 standard cells, 45,316 (7.0 %) over the budget, with 73,223 flip-flops and 61 SRAM macros / 9.05 mm2 standard cells and 4.49 mm2 macros, on commit 1161d6e (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
