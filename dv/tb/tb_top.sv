@@ -941,6 +941,7 @@ module tb_top;
   `include "tests/pdelay_negative_test.sv"
   `include "tests/trace_port_reset_test.sv"
   `include "tests/tsu_core_reset_test.sv"
+  `include "tests/pdelay_enable_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -970,6 +971,7 @@ module tb_top;
   `ATW_RUN_TEST("gate", test_gate)
   `ATW_RUN_TEST("same_cycle_sof", test_same_cycle_sof)
   `ATW_RUN_TEST("tx_gap", test_tx_gap)
+  `ATW_RUN_TEST("pdelay_enable", test_pdelay_enable)
 
   // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
   // so that their code is not compiled
