@@ -1116,6 +1116,39 @@ of +40 to -220 ns. Every exchange is checked, and ``OUTLIER`` must move by
 the model's count in each round. The negative delay comes back last, with a
 window of 5, the minimum and thresholds of 0 and 800 ns.
 
+pdelay_enable
+~~~~~~~~~~~~~
+
+The grandmaster model answers port 0 on a 120 ns link at +30 ppm, and the link
+partner answers port 1 on a 250 ns link at -40 ppm. Peer delay runs every
+10,000 cycles with a timeout of 5,000. The test records each Pdelay_Req that
+leaves PHY TX of ports 0 and 1 with its ``sof`` cycle and sequenceId, and
+clears ``PD_CFG.ENABLE`` in five cases:
+
+1. From the power-up reset, with ``PD_CFG`` written 0 before ``CLOCK_ID``.
+2. Between exchanges, about 1,500 cycles after the last request.
+3. With a Pdelay_Req waiting, on port 0 and then on port 1. PHY TX is held
+   inside a 1,500-byte MAC frame from about 2,800 cycles before the request
+   falls due. A Pdelay_Req of the test's own requester is answered first, so
+   its Pdelay_Resp is the request that the port takes behind the frame.
+   ``TX_REQ`` must not have moved 2,000 cycles after the due cycle. The test
+   then clears ``ENABLE`` and releases PHY TX.
+4. While a Pdelay_Req of port 1 is on PHY TX, so that its exchange is open.
+   That request must end without ``err``.
+5. After a core reset, as in the first case.
+
+``ENABLE`` stays clear for five intervals. In that time no Pdelay_Req may
+start on either port, ``TX_REQ`` and ``LOST`` must not move, and asCapable
+must be clear. The model drops every exchange that it opens in that time,
+as the engine drops the answers. When ``ENABLE`` is set again, the first
+Pdelay_Req of each port must start within 1,000 cycles of the write, because
+it falls due at once. It must carry the sequenceId after the last one seen
+on that port, or 1 in the first and last cases. After cases 1, 2, 4 and 5,
+once the model has published five exchanges of each port, ``MEAN_LINK_DELAY``
+and ``NRR`` must match the model and ``LOST`` must not have moved. A
+Pdelay_Resp posted before the clear may leave, and the test does not look at
+it. The test also runs on two ports (``pdelay_enable_small``).
+
 trace_port_reset
 ~~~~~~~~~~~~~~~~
 
@@ -3140,6 +3173,19 @@ tsu_core_reset     263  pass   No Pdelay_Req left either port while ``PD_CFG``
                                was off, after power-up and after each of the 24
                                core resets. The peer delay registers and all 381
                                relayed Follow_Ups match the models, 328 s of CPU
+pdelay_enable      281  pass   In all five cases no Pdelay_Req left or was taken
+                               while ``ENABLE`` was clear, and ``LOST`` stayed
+                               0. The first request after the set started 28
+                               (port 0) and 30 (port 1) cycles after the write.
+                               On port 0 it carried sequenceId 1, 7, 13, 16, 18
+                               and 1 in the six clears, 13 following the 12
+                               sent before the withdrawn request. The peer
+                               delay registers matched the model after each
+                               case, 42 s of CPU
+pdelay_enable      281  pass   At 2 ports (``pdelay_enable_small``) the same
+                               sequenceIds and start times, the peer delay
+                               registers equal to the model after each case,
+                               77 s of CPU
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
