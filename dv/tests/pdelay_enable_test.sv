@@ -229,8 +229,9 @@ endtask
 
 // A Pdelay_Req of port p falls due while PHY TX of the port is held inside a
 // 1,500-byte MAC frame, and ENABLE is cleared before the port can take it.
-// The port takes one request behind the held frame, so a Pdelay_Req of the
-// test's own requester is answered first and its Pdelay_Resp takes that place.
+// The port can take a request while the frame is held, so a Pdelay_Req of
+// the test's own requester is answered first and its Pdelay_Resp is taken in
+// that place. TX_REQ shows whether the Pdelay_Req still waits.
 task automatic pden_waiting(string label, int p);
   logic [15:0] expected[2];
   logic [31:0] lost_before[2];
