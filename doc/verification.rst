@@ -363,6 +363,11 @@ cumulativeScaledRateOffset are taken from the received frames. Because the
 interface specification fixes every floor, the only allowance is one LSB
 (2^-16 ns, ``TOLERANCE_LSB``) on a correction or delay.
 
+The model ranks signed values by its own compares and never with the
+``sort()`` method of a queue. Verilator 5.052 orders a queue of ``longint``
+(and of other signed integer types) as unsigned, so a negative delay would
+rank above every positive one.
+
 The ``refmodel`` unit test checks the package against facts that do not come
 from it: the CRC-32 check value and the 802.3 residue, an IPv4 header checksum
 worked by hand, build and parse round trips of every message in every
