@@ -3157,28 +3157,32 @@ apb_reset          261  pass   Passes in the CI run of commit 34e9b0b: 36
 latch_reset        262  pass   Passes in the CI run of commit 34e9b0b: the
                                latched words and every register read their reset
                                values after a core reset, 6 s of CPU
-step_wrap          263  pass   Passes in the CI run of commit 34e9b0b: no sample
+step_wrap          263  pass   Passes in the CI run of commit 4af9b7d: no sample
                                across 1, 15, 16, 17 and 32 steps, 6 normal pairs
                                equal to the model
-step_wrap_desc     271  pass   No sample across 1, 16 and 17 APB steps or
-                               domain resets during a 100 Mb/s Sync, 7 normal
-                               pairs equal to the model, the monitor cases pass.
-                               No Announce taken across 15 or 16 domain resets,
-                               the controls taken
-pdelay_negative    261  pass   Every check equal to the model: -47.52 ns kept
+step_wrap_desc     271  pass   Passes in the CI run of commit 4af9b7d: no
+                               sample across 1, 16 and 17 APB steps or domain
+                               resets during a 100 Mb/s Sync, 7 normal pairs
+                               equal to the model, the monitor cases pass. No
+                               Announce taken across 15 or 16 domain resets,
+                               the controls taken, 17 s of CPU
+pdelay_negative    261  pass   Passes in the CI run of commit 4af9b7d, every
+                               check equal to the model: -47.52 ns kept
                                asCapable under thresholds of 0 and 30 ns and
                                +40.25 ns cleared it under 30 ns. ``OUTLIER``
-                               moved by 1, 12, 1 and 13 in the four rounds. 49 s
+                               moved by 1, 12, 1 and 13 in the four rounds. 48 s
                                of CPU
 trace_port_reset   262  pass   Passes in the CI run of commit 34e9b0b: six port
                                resets inside a 12-entry pathTrace Announce, no
                                cut trace relayed, the next Announce relayed with
                                13 entries
-tsu_core_reset     263  pass   No Pdelay_Req left either port while ``PD_CFG``
-                               was off, after power-up and after each of the 24
-                               core resets. The peer delay registers and all 381
-                               relayed Follow_Ups match the models, 328 s of CPU
-pdelay_enable      281  pass   In all five cases no Pdelay_Req left or was taken
+tsu_core_reset     263  pass   Passes in the CI run of commit 4af9b7d: no
+                               Pdelay_Req left either port while ``PD_CFG`` was
+                               off, after power-up and after each of the 24 core
+                               resets. The peer delay registers and all 381
+                               relayed Follow_Ups match the models, 324 s of CPU
+pdelay_enable      281  pass   Passes in the CI run of commit 4af9b7d. In all
+                               five cases no Pdelay_Req left or was taken
                                while ``ENABLE`` was clear, and ``LOST`` stayed
                                0. The first request after the set started 28
                                (port 0) and 30 (port 1) cycles after the write.
@@ -3186,11 +3190,12 @@ pdelay_enable      281  pass   In all five cases no Pdelay_Req left or was taken
                                and 1 in the six clears, 13 following the 12
                                sent before the withdrawn request. The peer
                                delay registers matched the model after each
-                               case, 42 s of CPU
-pdelay_enable      281  pass   At 2 ports (``pdelay_enable_small``) the same
+                               case, 55 s of CPU
+pdelay_enable      281  pass   Passes in the CI run of commit 4af9b7d at 2
+                               ports (``pdelay_enable_small``) with the same
                                sequenceIds and start times, the peer delay
                                registers equal to the model after each case,
-                               77 s of CPU
+                               81 s of CPU
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

@@ -264,9 +264,9 @@ Each figure is from one seed.
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 1161d6e, the present RTL (later commits change documents and tests only): 406,548 standard cells and 7.34 mm2, every control output known in the 256 cycles after an 8-cycle reset with PHY TX ready high, the check without a reset failing as it must, and `passthrough` seed 1 passing on the netlist (Verilator build 784 s and 4.8 GB, run 21 s), about 26 min of wall time with JOBS=2 on a shared machine | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
-| mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of commit 34e9b0b. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
+| mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of commit 4af9b7d. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +1.674 ns on the clock (0 of 83,564 endpoints failing, total negative slack 0 ns) / 695,316 standard cells, 45,316 (7.0 %) over the budget, with 73,223 flip-flops and 61 SRAM macros / 9.05 mm2 standard cells and 4.49 mm2 macros, on commit 1161d6e (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
-| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 168 s of CPU with JOBS=6; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 259 s of CPU with JOBS=4 in the CI run of commit 4af9b7d; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 542 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
