@@ -272,7 +272,7 @@ Each figure is from one seed.
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | not met on 8 cores, not measured on 2. One `.ci/run` of commit 34e9b0b (clean clone, empty HOME, JOBS=4, on a machine that also ran a layout, a synthesis and a gate-level run) took 48 min 49 s and 10,670 s of CPU: lint 47 s, elab 21 s, formal 154 s (307 s of CPU), test 2,485 s (9,418 s of CPU, 94 passed, 1 known, and `pdelay_negative` and `tsu_core_reset` failing, listed as known issues right after the run), mutants 222 s (889 s of CPU). At that CPU figure a two-core run would take about 90 min, at the edge of the 90-minute aim (see known issues) | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | met on 2 cores, not met on 8. Two `.ci/run` of commit 4af9b7d (clean clones, empty HOME) ran side by side. Held to two cores of the eight-core machine with `taskset` and JOBS=2, one took 87 min 56 s and 10,196 s of CPU: lint 32 s, elab 18 s, formal 124 s, test 4,670 s (95 passed, 1 known), mutants 432 s (173 killed, 2 proved). The other, on four cores with JOBS=4, took 49 min 40 s and 10,561 s of CPU (test 2,597 s, mutants 240 s). The two-core run leaves 2 min of the 90-minute aim (see known issues) | `.ci/run` |
 
 Lines and branches hit per unit, from `make coverage` on the RTL before the
 release-form changes (65 of the 71 runs of the suite, see known issues). The
@@ -436,14 +436,11 @@ not measured with threads.
   the previous two-step Sync still waits for its Follow_Up, not the arrival
   of the late Follow_Up itself.
 
-- CI time. The present tree has not been timed on two cores. Its one
-  `.ci/run` (JOBS=4, on a machine shared with a layout, a synthesis and a
-  gate-level run) took 48 min 49 s and 10,670 s of CPU, about 500 s more
-  than the tree before, from the twelve new top-level lines. At that CPU
-  figure a two-core run would take about 90 min, at the edge of the
-  90-minute aim, so nothing more can be added to CI without removing
-  something. The 20-minute aim on eight cores has not been shown: the
-  default testbench build and the longest runs set a floor of about 15 min.
+- CI time. A `.ci/run` of the present tree held to two cores of an eight-core machine took
+  87 min 56 s, 2 min inside the 90-minute aim, so nothing more can be
+  added to CI without removing something. The 20-minute aim on eight cores
+  has not been shown: the default testbench build and the longest runs set a
+  floor of about 15 min, and a four-core run took 49 min 40 s.
 - The pathTrace store of each port has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
