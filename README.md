@@ -436,11 +436,12 @@ not measured with threads.
   the previous two-step Sync still waits for its Follow_Up, not the arrival
   of the late Follow_Up itself.
 
-- CI time. A `.ci/run` of the present tree held to two cores of an eight-core machine took
-  87 min 56 s, 2 min inside the 90-minute aim, so nothing more can be
-  added to CI without removing something. The 20-minute aim on eight cores
-  has not been shown: the default testbench build and the longest runs set a
-  floor of about 15 min, and a four-core run took 49 min 40 s.
+- CI time. A `.ci/run` of the present tree held to two cores of an
+  eight-core machine took 87 min 56 s, 2 min inside the 90-minute aim, so
+  nothing more can be added to CI without removing something. The 20-minute
+  aim on eight cores has not been shown: the default testbench build and the
+  longest runs set a floor of about 15 min, and a four-core run took
+  49 min 40 s.
 - The pathTrace store of each port has 7 + `NUM_DOMAINS` + 2 x
   `NUM_PORTS` slots (19 at 4 ports, 1,216 x 64), one for every holder,
   because the slot of a posted Announce request is held until the builder
