@@ -436,6 +436,12 @@ not measured with threads.
   the previous two-step Sync still waits for its Follow_Up, not the arrival
   of the late Follow_Up itself.
 
+- Clearing `PD_CFG.ENABLE` withdraws a waiting Pdelay_Req but not a
+  Pdelay_Resp that was posted before the clear: it still leaves with its
+  Pdelay_Resp_Follow_Up, as the interface specification states. After a core
+  reset a Pdelay_Req that arrives before software clears `ENABLE` is
+  therefore answered once `CLOCK_ID` is set. Withdrawing a response would
+  need port TX to free its body slot, and no test covers this case.
 - CI time. A `.ci/run` of the present tree held to two cores of an
   eight-core machine took 87 min 56 s, 2 min inside the 90-minute aim, so
   nothing more can be added to CI without removing something. The 20-minute
