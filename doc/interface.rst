@@ -74,12 +74,14 @@ during the close gets no egress timestamp.
 
 A core reset also closes MAC RX. If a MAC RX frame is open after the beat of the
 first reset cycle, MAC RX shows one ``eof`` beat with ``err`` (data 0) in the
-next cycle. Beats in the 6-cycle delay line are lost, and the rest of the PHY RX
-frame that is open when the reset begins, up to and including its ``eof``, is
-not passed to MAC RX. The next PHY RX ``sof`` starts a frame normally. The
-closing beats need the stream state of the last frame, which has no defined
-value at power-up. Hold ``rst_n`` low with ``m_phy_tx_ready`` high for at least
-4 cycles at power-up, and drop any beat PHY TX or MAC RX shows during that reset.
+next cycle. Beats in the 6-cycle delay line and PHY RX beats in reset cycles are
+lost. After every core reset, the power-up reset included, PHY RX beats are not
+passed to MAC RX up to the next ``sof``, which starts a frame normally, or the
+next ``eof``, which is dropped too. The rest of a PHY RX frame that is open
+during the reset therefore never reaches MAC RX. The closing beats need the
+stream state of the last frame, which has no defined value at power-up. Hold
+``rst_n`` low with ``m_phy_tx_ready`` high for at least 4 cycles at power-up,
+and drop any beat PHY TX or MAC RX shows during that reset.
 
 Each port and each domain has a 4-bit reset epoch that advances when its reset
 is asserted. Every item that waits in a shared unit on behalf of a port or

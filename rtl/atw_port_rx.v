@@ -108,8 +108,7 @@ module atw_port_rx #(
     localparam CNT_TRACE_DROP = 14;
     localparam CNT_DROP_EPOCH = 15;
 
-    // Frame flags that outlast a core reset
-    reg rx_open_reg;
+    // Stream flags
     reg rx_drop_reg;
     reg mac_open_reg;
 
@@ -214,19 +213,20 @@ module atw_port_rx #(
     wire [5:0] word = reg_addr[7:2];
     wire decoded = sel && (reg_addr[1:0] == 2'b00) && (word < NUM_COUNTERS);
 
-    wire rx_open_next = s_phy_rx_valid ? (s_phy_rx_sof || rx_open_reg) && !s_phy_rx_eof : rx_open_reg;
     wire mac_open_next = m_mac_rx_valid ? (m_mac_rx_sof || mac_open_reg) && !m_mac_rx_eof : mac_open_reg;
     wire [STAGE_W-1:0] close_beat = {mac_open_next, 5'b01010, {`ATW_BEAT_W{1'b0}}};
 
-    // Follow the frames on both sides. A core reset drops the rest of the PHY RX frame up to
-    // its eof, and a sof always starts a frame, so the flags need no reset of their own.
+    // Drop PHY RX after every core reset up to the next sof or eof. The block cannot tell
+    // whether a frame is open at power-up, so the drop does not depend on the PHY RX history.
     always @(posedge clk) begin
-        rx_open_reg  <= rx_open_next;
-        mac_open_reg <= rst_n && mac_open_next;
         if (!rst_n) begin
-            rx_drop_reg <= rx_open_next;
-        end else if (s_phy_rx_valid && (s_phy_rx_sof || s_phy_rx_eof)) begin
-            rx_drop_reg <= 1'b0;
+            rx_drop_reg  <= 1'b1;
+            mac_open_reg <= 1'b0;
+        end else begin
+            mac_open_reg <= mac_open_next;
+            if (s_phy_rx_valid && (s_phy_rx_sof || s_phy_rx_eof)) begin
+                rx_drop_reg <= 1'b0;
+            end
         end
     end
 

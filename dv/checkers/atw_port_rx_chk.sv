@@ -73,26 +73,22 @@ module atw_port_rx_chk #(
     assign mac_beat = {m_mac_rx_valid, m_mac_rx_sof, m_mac_rx_eof, m_mac_rx_odd, m_mac_rx_err,
                        m_mac_rx_data};
 
-    // Follow both streams across core resets, from the first reset release on. A core reset
-    // cuts the PHY RX frame it meets, and MAC RX leaves out the rest of it up to its eof.
+    // Follow both streams across core resets, from the first reset release on. After every
+    // core reset, power-up included, MAC RX leaves out PHY RX up to the next sof or eof.
     bit   released = 1'b0;
-    logic rx_open = 1'b0;
-    logic rx_cut = 1'b0;
+    logic rx_cut = 1'b1;
     logic mac_open = 1'b0;
-    logic rx_open_after;
     logic mac_open_after;
     logic [20:0] rx_expect /*verilator public_flat_rd*/;
 
-    assign rx_open_after = s_phy_rx_valid ? (s_phy_rx_sof || rx_open) && !s_phy_rx_eof : rx_open;
     assign mac_open_after = m_mac_rx_valid ? (m_mac_rx_sof || mac_open) && !m_mac_rx_eof : mac_open;
     assign rx_expect = {s_phy_rx_valid && (!rx_cut || s_phy_rx_sof), phy_beat[19:0]};
 
     always @(posedge clk) begin
         if (rst_n) released <= 1'b1;
-        rx_open  <= rx_open_after;
         mac_open <= mac_open_after;
         if (!rst_n) begin
-            rx_cut <= rx_open_after;
+            rx_cut <= 1'b1;
         end else if (s_phy_rx_valid && (s_phy_rx_sof || s_phy_rx_eof)) begin
             rx_cut <= 1'b0;
         end
@@ -106,9 +102,10 @@ module atw_port_rx_chk #(
                      mac_beat == $past(rx_expect, DELAY))
         else $error("atw_port_rx: MAC RX beat differs from PHY RX six cycles earlier");
 
-    // MAC RX frames run from sof to eof, and a core reset closes an open one with eof and err
-    assert property (disable iff (!released) m_mac_rx_valid |-> m_mac_rx_sof == !mac_open)
-        else $error("atw_port_rx: MAC RX %s", mac_open ? "sof inside a frame" : "beat outside a frame");
+    // MAC RX frames start with sof, and a core reset closes an open one with eof and err. A sof
+    // inside a frame is allowed because PHY RX can cut a frame with the next sof.
+    assert property (disable iff (!released) m_mac_rx_valid && !m_mac_rx_sof |-> mac_open)
+        else $error("atw_port_rx: MAC RX beat without sof outside a frame");
     assert property (disable iff (!released) !rst_n && mac_open_after |=>
                      m_mac_rx_valid && m_mac_rx_eof && m_mac_rx_err)
         else $error("atw_port_rx: core reset did not close the open MAC RX frame with eof and err");
