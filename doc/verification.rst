@@ -2634,22 +2634,32 @@ includes syn/config.mk, passes the three sizes to the top as
 ``VERILOG_TOP_PARAMS`` and lists the SRAM macros that the RAM wrappers choose
 at this size (single-port 512, 256 and 64 x 64, two-port 256 and 64 x 32).
 The flow output is kept in ``$(BUILD)/gate/synth``, and no layout is run.
-scripts/run_gate.sh then runs the two simulations below on
+scripts/run_gate.sh then runs the simulations below on
 ``1_2_yosys.v``. The SRAM macros are the models of dv/models in both.
 
 ============================ ==================================================
 Run                          Pass criterion
 ============================ ==================================================
 ``gate_reset`` (Icarus)      dv/gate/tb_gate_reset.v holds ``rst_n`` low for
-                             8 cycles from unknown flip-flop and macro state,
-                             with every input at a known idle value, then
-                             checks on each of the next 256 cycles that the
-                             control outputs are 0 or 1. These are ``valid``,
-                             ``sof`` and ``eof`` of MAC RX and PHY TX,
-                             ``s_mac_tx_ready``, ``s_apb_pready``,
+                             8 cycles from unknown flip-flop and macro state
+                             while the neighbours send, as described below,
+                             then checks every cycle after release until its
+                             register reads end (at least 256 cycles). The
+                             control outputs must be 0 or 1. These are
+                             ``valid``, ``sof`` and ``eof`` of MAC RX and PHY
+                             TX, ``s_mac_tx_ready``, ``s_apb_pready``,
                              ``s_apb_pslverr``, ``irq``, ``periodic_out`` and
-                             ``gate_start``. It then reads ID and PARAMS, which
-                             must be ``0x41545750`` and ``0x00000812``
+                             ``gate_start``. MAC RX must stay idle until the
+                             first frame that starts after release, and must
+                             repeat that frame beat for beat 6 cycles after
+                             PHY RX, with a known ``m_mac_rx_ts``. PHY TX must
+                             stay idle. The MAC TX tail must be taken up to
+                             its ``eof``, and ``HEADLESS_DROP`` of each port
+                             must equal the tail beats taken after release.
+                             ID and PARAMS must read ``0x41545750`` and
+                             ``0x00000812``
+``gate_reset_min`` (Icarus)  The same check with the shortest power-up reset,
+                             4 cycles (``+RESET_CYCLES=4``)
 ``gate_reset_unreset``       The same simulation without a reset
 (Icarus)                     (``+RESET_CYCLES=0``) must fail and name an
                              unknown output bit, to show that the check can
@@ -2659,10 +2669,38 @@ Run                          Pass criterion
                              PASSED``
 ============================ ==================================================
 
+The check starts the streams inside frames, as for a bridge that powers up
+while its neighbours send. Every port runs at 1 Gb/s with ``port_link_up``
+and ``m_phy_tx_ready`` high. Cycle 0 is the first clock cycle.
+
+============ ===================================================================
+Stream       Traffic
+============ ===================================================================
+PHY RX       From cycle 0, beats of a frame whose ``sof`` came before (``sof``
+             and ``eof`` low), through the reset and for 20 cycles after
+             release on port 0 and 43 on port 1, then its ``eof`` beat. After
+             12 idle cycles, one whole frame of 64 bytes on port 0 and 63
+             bytes on port 1 (any bytes, the last beat ``odd`` on port 1)
+MAC TX       From cycle 0, beats of a frame without its ``sof``, through the
+             reset. The first beat offered 30 or more cycles after release
+             is the ``eof`` beat, and every beat waits for ``s_mac_tx_ready``
+============ ===================================================================
+
+The expected behaviour comes from the section on resets of the interface
+specification. A core reset holds every port in reset, so the MAC TX tail is
+accepted and dropped as after a port reset and counts in ``HEADLESS_DROP``.
+The rest of the PHY RX frame that is open when the reset begins is not passed
+to MAC RX, and no message is sent before ``CLOCK_ID`` is written.
+
 Icarus reads the cells from the PDK Verilog models with ``-gno-specify``, so
 every flip-flop starts at X. A failing bit is reported with a ``FAILED`` line
-that names the port, the bit and the cycle after release. Data outputs are
-not checked, because a never-written macro word reads as X by design.
+that names the port, the bit and the cycle after release, and a MAC RX or PHY
+TX beat against the rules with a line that gives the beat, its cycle and the
+expected PHY RX beat. The run closes with a line per port that counts the
+repeated beats and the cycles in which MAC RX or PHY TX showed a beat or an
+unknown ``valid`` where none was due, and a line per control output that was
+unknown. The other data outputs are not checked, because a never-written
+macro word reads as X by design.
 
 Verilator cannot read the PDK cell models, so dv/gate/flatten.tcl reads the
 cell functions from the typical Liberty file (``read_liberty
@@ -2682,17 +2720,20 @@ own size when it configures the instance.
 The figures below were taken with JOBS=2 on a shared machine under heavy load,
 for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
 That netlist is of the RTL before the engine records, counters, shared
-datapaths and register bus of the release form. On the present RTL
-(413,833 cells) the whole target passes: the reset check, the check without a
-reset failing as it must, and ``passthrough`` on the netlist (Verilator build
-1,157 s and 4.9 GB, run 31 s).
+datapaths and register bus of the release form. A netlist of 413,833 cells
+passed ``passthrough`` (Verilator build 1,157 s and 4.9 GB, run 31 s). On the
+present RTL (406,548 cells) ``gate_reset`` and ``gate_reset_min`` fail. In
+both, ``m_mac_rx_valid`` is X in every cycle that would repeat the rest of the
+PHY RX frame open at power-up, on both ports (21 cycles on port 0 and 44 on
+port 1, from 6 to 49 cycles after release), and every other check holds.
+The run without a reset fails as it must.
 
 ============================ ============== ================ ===========
 Step                         Wall (s)       CPU (s)          Peak memory
 ============================ ============== ================ ===========
 Yosys synthesis              582            505              2.4 GB
-Icarus build                 30 to 42       25 to 28         4.3 GB
-Icarus reset check           29 to 38       27 to 31         1.5 GB
+Icarus build                 30 to 44       25 to 38         4.3 GB
+Icarus reset check, each run 27 to 41       26 to 39         1.5 GB
 Yosys flatten                139 to 154     125 to 137       4.2 GB
 Verilator build              882 to 1,378   1,298 to 1,502   5.1 GB
 ``passthrough`` run          33 to 39       33 to 38         30 MB

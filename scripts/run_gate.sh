@@ -67,6 +67,16 @@ if timed icarus_build iverilog -g2012 -gno-specify -Irtl -s tb_gate_reset -o "$w
     status=$?
     verdict gate_reset $status "$log"
 
+    # Run it again at the shortest power-up reset of the specification
+    log=$work/reset/reset_min.log
+    echo "gate: Icarus reset check with a 4-cycle reset (log $log)"
+    timed icarus_run_min vvp -n "$work/reset/sim" +RESET_CYCLES=4 > "$log" 2>&1
+    status=$?
+    show_time icarus_run_min
+    grep "^FAILED" "$log" | head -n 20
+    (( status == 0 )) && grep -q "^gate: PASSED" "$log" && ! grep -q "FAILED" "$log"
+    verdict gate_reset_min $? "$log"
+
     # Run it again without a reset, where it must name unknown outputs and fail
     log=$work/reset/no_reset.log
     echo "gate: Icarus reset check without a reset, expected to fail (log $log)"

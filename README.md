@@ -147,7 +147,7 @@ make lint elab formal test mutants
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
 | `make pnr UNIT=<module>` | Layout of one unit of atw_ptp with the OpenROAD-flow-scripts flow for IHP SG13G2 (syn/pnr.mk, syn/unit.sdc; `SIZE=small` for the 2/1/8 size), then scripts/pnr_report.py prints its row: routed and unrouted nets, router violations, setup and hold slack at the slow and fast corners, cells, area, utilization and wall time; it fails on a missing report or a violation. Budgets and flow settings are in doc/layout.rst. Not part of CI |
-| `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles from unknown state and fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) in the 256 cycles after release, and the same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 40 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
+| `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles, and in a second run for 4, from unknown state while PHY RX and MAC TX of every port are inside a frame. It fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) after release, on a MAC RX beat of the frame open at power-up, on a wrong repeat of the next PHY RX frame, on any PHY TX beat, and on a MAC TX tail that is not taken and counted in HEADLESS_DROP. The same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 40 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
 | `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
 The tools are Verilator 5.052, Icarus Verilog 13 (for `make gate`), slang, Yosys with read_slang, Verible, ccache,
