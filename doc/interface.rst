@@ -59,7 +59,9 @@ its PHY RX stream are still passed to the MAC RX stream but produce no
 descriptor. A port reset that begins inside a PHY TX frame ends that frame at
 once with an ``eof`` beat carrying ``err``. After a port reset, MAC TX beats that
 arrive without a preceding ``sof`` (the tail of a frame cut by the reset) are
-accepted and dropped.
+accepted and dropped. ``s_mac_tx_ready`` is driven from a register, so in the
+first cycle of a core reset it still shows its value from before the reset. A
+beat taken in that cycle is lost with the rest of its frame.
 
 A port reset or a core reset closes the PHY TX stream in the same way. Take the
 first cycle in which the reset is in force. If a beat inside a frame is offered
@@ -81,7 +83,8 @@ next ``eof``, which is dropped too. The rest of a PHY RX frame that is open
 during the reset therefore never reaches MAC RX. The closing beats need the
 stream state of the last frame, which has no defined value at power-up. Hold
 ``rst_n`` low with ``m_phy_tx_ready`` high for at least 4 cycles at power-up,
-and drop any beat PHY TX or MAC RX shows during that reset.
+and drop any beat PHY TX or MAC RX shows during that reset. In its first cycle
+``s_mac_tx_ready`` has no defined value either.
 
 Each port and each domain has a 4-bit reset epoch that advances when its reset
 is asserted. Every item that waits in a shared unit on behalf of a port or
