@@ -310,6 +310,16 @@ module atw_bmca_cmp #(
                 auto_gm_next[d]    = 1'b1;
             end
         end
+
+        // Disable every entry whose port or domain is in reset. A reset shorter than a sweep
+        // would otherwise leave the role of an unvisited entry in force after it ends.
+        for (d = 0; d < ND; d = d + 1) begin
+            for (p = 0; p < NP; p = p + 1) begin
+                if (port_rst[p] || dom_rst[d]) begin
+                    auto_role_next[(d*NP+p)*RW+:RW] = `ATW_ROLE_DISABLED;
+                end
+            end
+        end
     end
 
     // Demote the slave port of a domain whose timing signal fails. The port is restored only
