@@ -514,11 +514,15 @@ module atw_bmca_rx #(
                 (dom_rst[d] && (gm_valid[d] || trace_held[d]))) begin
                 age_next[d] = 1'b1;
             end
+            // Clear what a domain reset drops. The receipt timeouts stop here and not
+            // at the next visit of the scanner, which a short reset can miss.
             if (dom_rst[d]) begin
                 gm_valid_next[d] = 1'b0;
                 for (p = 0; p < NP; p = p + 1) begin
                     nbr_gptp_next[d*NP+p]     = 1'b0;
                     nbr_one_step_next[d*NP+p] = 1'b0;
+                    rx_armed_next[d*NP+p]     = 1'b0;
+                    rx_expired_next[d*NP+p]   = 1'b0;
                 end
             end
         end
@@ -529,6 +533,8 @@ module atw_bmca_rx #(
                 for (d = 0; d < ND; d = d + 1) begin
                     nbr_gptp_next[d*NP+p]     = 1'b0;
                     nbr_one_step_next[d*NP+p] = 1'b0;
+                    rx_armed_next[d*NP+p]     = 1'b0;
+                    rx_expired_next[d*NP+p]   = 1'b0;
                     if (gm_port[d*PW+:PW] == p[PW-1:0]) begin
                         gm_valid_next[d] = 1'b0;
                     end
