@@ -300,9 +300,10 @@ servo-steered domain clock.
 
 Sequence rules. A Sync whose sequenceId is not newer than the last accepted
 one (in 16-bit sequence order) from the same sourcePortIdentity is discarded and
-counted. The stored sequenceId is cleared on a sync receipt timeout and when the
-accepted sourcePortIdentity changes, so a restarted neighbour is accepted again
-within one interval. Discarded Syncs do not restart the receipt timeout. A new
+counted. The stored sequenceId is marked invalid on a sync receipt timeout and
+when the accepted sourcePortIdentity changes, so a restarted neighbour is
+accepted again within one interval. ``LAST_SEQ`` then reads with its valid bit
+clear and keeps the old sequenceId in [15:0]. Discarded Syncs do not restart the receipt timeout. A new
 Sync replaces a pending one whose Follow_Up has not come. A Follow_Up that
 matches no pending Sync is discarded and counted.
 
