@@ -187,7 +187,10 @@ The rows below are the output of ``scripts/pnr_report.py`` at the end of
 ``make pnr`` on the present RTL and the constraints above (setup uncertainty,
 the hold skew budget and the bound on the asynchronous inputs). Each run used
 two or three cores on a machine shared with other layouts and test builds. Slack is in ns, and
-the wall time is the sum of the flow's steps in h:mm.
+the wall time is the sum of the flow's steps in h:mm. The rows were recorded
+in commit c1d6b9d, and the ``atw_mon`` row again in commit cd86dc8. The RTL
+these units read, their headers and the layout constraints are unchanged
+from those commits to commit a3587e4, so the rows hold for it.
 
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     Cells  Util.   Wall

@@ -2722,11 +2722,9 @@ for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
 That netlist is of the RTL before the engine records, counters, shared
 datapaths and register bus of the release form. A netlist of 413,833 cells
 passed ``passthrough`` (Verilator build 1,157 s and 4.9 GB, run 31 s). On the
-present RTL (406,548 cells) ``gate_reset`` and ``gate_reset_min`` fail. In
-both, ``m_mac_rx_valid`` is X in every cycle that would repeat the rest of the
-PHY RX frame open at power-up, on both ports (21 cycles on port 0 and 44 on
-port 1, from 6 to 49 cycles after release), and every other check holds.
-The run without a reset fails as it must.
+present RTL (commit a3587e4, 407,282 cells and 7.34 mm2) every run of the
+table passed, with a Verilator build of 1,071 s and 4.8 GB and a
+``passthrough`` run of 35 s.
 
 ============================ ============== ================ ===========
 Step                         Wall (s)       CPU (s)          Peak memory
