@@ -1005,6 +1005,39 @@ frame open at the reset must end with an ``eof`` beat carrying ``err``. No
 beat of the cut PHY RX frame may follow on MAC RX. Two MAC TX frames and two
 PHY RX frames of every port after each reset must pass intact.
 
+powerup_streams
+~~~~~~~~~~~~~~~
+
+The test powers every instance up inside two frames on each port, with all
+ports up at 1 Gb/s. From cycle 0, before the first clock edge, PHY RX shows
+one beat per cycle of a frame whose ``sof`` came before the clock started,
+and MAC TX offers the tail of a frame without its ``sof``. ``rst_n`` is low in
+cycles 0 to 6 with PHY TX ``ready`` high. The PHY RX frame ends with ``eof``
+10 to 60 beats after the reset, and MAC TX holds its tail until every beat is
+taken. In cycle 200 the test puts a Pdelay_Req on PHY RX and a MAC frame on
+MAC TX of every port and writes ``CLOCK_ID``. The ``powerup_streams`` line
+runs four instances (16 ports), and ``powerup_streams_small`` and
+``powerup_streams_large`` run one instance of 2 and 8 ports.
+
+From cycle 7 on, no beat of the PHY RX frame open at power-up may reach MAC
+RX, and the Pdelay_Req must be the only MAC RX frame. It must count once in
+``RX_FRAMES``, ``RX_PTP``, ``RX_GOOD`` and ``RX_REQ``, with every other RX
+counter at 0, and be answered by a two-step Pdelay_Resp and
+Pdelay_Resp_Follow_Up whose t2 and t3 follow the timestamp rule.
+``s_mac_tx_ready`` must be low in cycles 1 to 7. Cycle 0 is not checked
+because the ready register has no defined value before the first edge.
+``HEADLESS_DROP`` must equal the tail beats taken after the reset. PHY TX
+must stay idle from cycle 7 until cycle 200 and then send the MAC frame, the
+first Pdelay_Req of the port and the answer once each, none with ``err``.
+Until the first APB access, ``PREADY`` and ``PSLVERR`` must be low and every
+domain must show 0 s, at most (cycle - 5) x 13 ns and step epoch 0.
+``irq``, ``periodic_out`` and ``gate_start`` must stay low throughout.
+
+The initial flop values come from ``+verilator+rand+reset+2``, so each line
+gives a fixed ``+verilator+seed+<n>`` that repeats its run. Each line also
+sets ``+verilator+error+limit+10000``, so that a failing assertion of a bound
+checker does not stop the run before the test has reported every port.
+
 apb_reset
 ~~~~~~~~~
 
@@ -3235,6 +3268,14 @@ pdelay_enable      281  pass   Passes in the CI run of commit 4af9b7d at 2
                                sequenceIds and start times, the peer delay
                                registers equal to the model after each case,
                                81 s of CPU
+powerup_streams    291  pass   At 16 ports (4 instances), no beat of the 10 to
+                               59 beat PHY RX tails on MAC RX, the Pdelay_Req
+                               passed and answered on every port, every MAC
+                               TX tail beat taken after the reset counted in
+                               ``HEADLESS_DROP``, 2 s of CPU
+powerup_streams    291  pass   At 2 ports (``powerup_streams_small``) and 8
+                               ports (``powerup_streams_large``), the same
+                               checks met, under 2 s of CPU each
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step

@@ -356,6 +356,11 @@ package atw_bfm_pkg;
     int mac_frames_sent[NP];
     int mac_frames_checked[NP];
     int mac_frames_cut[NP];
+    // Tail of a MAC TX frame whose sof came before the clock started. It is
+    // offered through a core reset and never expected on PHY TX, and
+    // mac_tail_taken counts its beats taken at edges outside reset.
+    bit mac_tail[NP];
+    int mac_tail_taken[NP];
     atw_bytes_t mac_rx_bytes[NP];
     atw_fine_t mac_rx_ts_fine[NP];
     bit mac_rx_in_frame[NP];
@@ -512,6 +517,8 @@ package atw_bfm_pkg;
         mac_frames_sent[p] = 0;
         mac_frames_checked[p] = 0;
         mac_frames_cut[p] = 0;
+        mac_tail[p] = 0;
+        mac_tail_taken[p] = 0;
         mac_rx_in_frame[p] = 0;
         mac_rx_frames[p] = 0;
         ts_checked[p] = 0;
@@ -1109,14 +1116,16 @@ package atw_bfm_pkg;
       // Account for the beat offered in the last cycle
       if (mac_drove[p] && mac_ready_seen[p]) begin
         mac_beat[p]++;
+        if (mac_tail[p] && !core_reset_edge) mac_tail_taken[p]++;
         if (2 * mac_beat[p] >= mac_active[p].data.size()) begin
+          if (!mac_tail[p]) mac_frames_sent[p]++;
           mac_active[p] = null;
-          mac_frames_sent[p]++;
+          mac_tail[p] = 0;
         end
       end
       mac_drove[p] = 0;
 
-      if (!rst_n && mac_active[p] != null) begin
+      if (!rst_n && mac_active[p] != null && !mac_tail[p]) begin
         mac_active[p] = null;
         mac_ready_seen[p] = 0;
       end
@@ -1160,6 +1169,28 @@ package atw_bfm_pkg;
         if (i >= last_offered[p].data.size() || frame[i] != last_offered[p].data[i]) return i;
       end
       return frame.size();
+    endfunction
+
+    // Power-up inside frames: PHY RX of port p shows rx_data from beat
+    // rx_first on, one beat per cycle, and MAC TX offers tx_data from beat
+    // tx_first on, neither with its sof. Call it before the clock starts and
+    // then tick() once to drive cycle 0.
+    function void start_tails(int p, atw_bytes_t rx_data, int rx_first, atw_bytes_t tx_data, int tx_first);
+      atw_wire_frame f;
+      f = new();
+      f.data = rx_data;
+      f.done = 1;
+      f.id = -1;
+      rx_frame[p] = f;
+      rx_beat[p] = rx_first;
+      rx_phase[p] = 0;
+      rx_start_ns[p] = -1.0e9;
+      mac_active[p] = new();
+      mac_active[p].data = tx_data;
+      last_offered[p] = mac_active[p];
+      mac_beat[p] = tx_first;
+      mac_tail[p] = 1;
+      mac_tail_taken[p] = 0;
     endfunction
 
     function void mac_send(int p, atw_mac_frame f);

@@ -942,6 +942,7 @@ module tb_top;
   `include "tests/trace_port_reset_test.sv"
   `include "tests/tsu_core_reset_test.sv"
   `include "tests/pdelay_enable_test.sv"
+  `include "tests/powerup_streams_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -972,6 +973,7 @@ module tb_top;
   `ATW_RUN_TEST("same_cycle_sof", test_same_cycle_sof)
   `ATW_RUN_TEST("tx_gap", test_tx_gap)
   `ATW_RUN_TEST("pdelay_enable", test_pdelay_enable)
+  `ATW_RUN_TEST("powerup_streams", test_powerup_streams)
 
   // A build for the size tests alone (ATW_TB_SIZES) leaves the others out,
   // so that their code is not compiled
