@@ -2054,11 +2054,12 @@ BMCA tests
 ----------
 
 These tests run in the top-level testbench with ``AUTO`` set in domain 0,
-except ``bmca_external``. The expected roles and grandmaster information come
-from the data-set comparison of the reference model (dv/ref/atw_ref_bmca.svh).
-For a line of instances the model repeats the comparison of every instance,
-passing each master port's vector to its neighbour, until nothing changes. A
-test polls ``ROLE_STATUS``, ``GM_INFO``, ``GM_ID_LO``, ``GM_ID_HI`` and
+except ``bmca_external`` and the second case of ``bmca_short_reset``. The
+expected roles and grandmaster information come from the data-set comparison
+of the reference model (dv/ref/atw_ref_bmca.svh). For a line of instances
+the model repeats the comparison of every instance, passing each master
+port's vector to its neighbour, until nothing changes. A test polls
+``ROLE_STATUS``, ``GM_INFO``, ``GM_ID_LO``, ``GM_ID_HI`` and
 ``GM_STEPS_REMOVED`` of every instance until they match the model or the limit
 passes. The Sync receipt timeout is raised to 40 Announce intervals, so the
 roles follow the Announces alone and PTSF-lossSync does not demote a port
@@ -2087,6 +2088,11 @@ bmca_external    Two instances with ``AUTO`` clear. Eight ``PORT_ROLE``       ``
                  gPTP-capable timeout of 80000 cycles. The first instance     and ``SIG_RECEIPT_TIMEOUT`` after the stop
                  stops and restarts its Signaling                             (6 us margin), the role of port 0 is then
                                                                               disabled and returns after the restart
+bmca_short_reset A better grandmaster on port 1 makes it slave. Two           No read shows a slave or passive port before
+                 back-to-back writes then set and clear ``DOM_RESET`` of      the next Announce is stored, and the roles
+                 domain 0, or ``PORT_RESET`` of port 1, once at each of the   match the model after it
+                 16 phases of the comparison sweep, and ``ROLE_STATUS`` is
+                 read in the 12 accesses that follow
 ================ ============================================================ =============================================
 
 The ``bmca`` unit test (``make test TEST=bmca``) repeats the grandmaster change
@@ -2122,6 +2128,31 @@ vector of that port, with the port passive when its vector is lower than the
 one this instance would send there. Here port 0 is slave and port 3 passive.
 Both vectors then time out, and ``NBR_STATUS`` must read 0.
 
+The pulse of ``bmca_short_reset`` holds the reset for 7 cycles, less than the
+sweep of 16 cycles at the default size, so the sweep can miss an entry of
+the domain or port in reset. The test times each pulse from the sweep pointer
+of atw_bmca_cmp, because every stored Announce holds the sweep for one cycle,
+and it is left out of a netlist build for that reason. A port reset also
+clears asCapable, so port 1 reads as disabled until its peer delay runs
+again, and a stale role of port 1 cannot show in the port reset trials.
+
+The second case clears ``AUTO``, configures port 0 as slave with
+``ANN_RECEIPT_TIMEOUT`` 2000 and sends no Announce. After the first timeout,
+the same pulse of ``DOM_RESET`` is written at each of 32 consecutive cycles,
+which covers the receipt scan. Each pulse must be followed by exactly one
+count of ``ANN_TIMEOUT`` and a rise of ``irq`` (IRQ bit 10) between 2000 and
+2057 cycles after the setup cycle of the clearing write. The window is the
+41 cycles of the receipt scan with 16 cycles for the reset and the interrupt
+path. In four more rounds an Announce arrives on port 0 and the pulse follows
+its ``eof`` by 1500 to 1527 cycles, so a timer that kept its deadline through
+the reset would expire about 500 cycles after it.
+
+Before the automatic role and the receipt timeout of every entry in reset
+were cleared in each reset cycle, the test failed in 4 of the 16 domain reset
+phases of the first case (port 1 read as slave), in 18 of the 32 phases of
+the second (no timeout followed) and in all four Announce rounds (the timeout
+came 491 to 521 cycles after the reset).
+
 Results
 ~~~~~~~
 
@@ -2129,26 +2160,30 @@ The table gives the runs of ``make test TEST=<name>`` with the seed of
 dv/tests.list. ``bmca_line`` was run with ``HOPS=2`` (its line) and with
 ``HOPS=1``.
 
-============= ==== ====== =====================================================
-Test          Seed Result Figures
-============= ==== ====== =====================================================
-bmca_line     71   PASS   With ``HOPS=2`` the head grandmaster matched after
-                          1.96 ms and the better one at the tail after
-                          3.93 ms (limit 7.81 ms). When the head stopped the
-                          model matched after 0.12 ms with ``ANN_TIMEOUT``
-                          moved by 1 and 0, and with no grandmaster left
-                          after 5.77 ms (limit 17.58 ms). With ``HOPS=1`` the
-                          tail grandmaster matched after 1.96 ms
-bmca_rogue    72   PASS   ``DISCARD_STEPS`` 6, ``DISCARD_OWN`` 4,
-                          ``DISCARD_LOOP`` 6 as the model, ``RX_ANNOUNCE`` 16,
-                          roles unchanged. The qualified source took port 1
-                          within 0.98 ms, and 0.12 ms after the wait of four
-                          intervals the head grandmaster was back with
-                          ``ANN_TIMEOUT`` moved by 1
-bmca_external 73   PASS   All eight ``PORT_ROLE`` values matched within 50
-                          cycles. gPTP-capable lost 1001.1 us after the stop
-                          (window 744.0 to 1006.0 us), ``RX_SIGNALING`` 9
-============= ==== ====== =====================================================
+================ ==== ====== =====================================================
+Test             Seed Result Figures
+================ ==== ====== =====================================================
+bmca_line        71   PASS   With ``HOPS=2`` the head grandmaster matched after
+                             1.96 ms and the better one at the tail after
+                             3.93 ms (limit 7.81 ms). When the head stopped the
+                             model matched after 0.12 ms with ``ANN_TIMEOUT``
+                             moved by 1 and 0, and with no grandmaster left
+                             after 5.77 ms (limit 17.58 ms). With ``HOPS=1`` the
+                             tail grandmaster matched after 1.96 ms
+bmca_rogue       72   PASS   ``DISCARD_STEPS`` 6, ``DISCARD_OWN`` 4,
+                             ``DISCARD_LOOP`` 6 as the model, ``RX_ANNOUNCE`` 16,
+                             roles unchanged. The qualified source took port 1
+                             within 0.98 ms, and 0.12 ms after the wait of four
+                             intervals the head grandmaster was back with
+                             ``ANN_TIMEOUT`` moved by 1
+bmca_external    73   PASS   All eight ``PORT_ROLE`` values matched within 50
+                             cycles. gPTP-capable lost 1001.1 us after the stop
+                             (window 744.0 to 1006.0 us), ``RX_SIGNALING`` 9
+bmca_short_reset 74   PASS   No slave or passive port after any of the 32 pulses
+                             of the first case. Every timeout of the second case
+                             came 2007 to 2022 cycles after the clearing write
+                             (window 2000 to 2057), 15 s of CPU
+================ ==== ====== =====================================================
 
 Mutants
 -------

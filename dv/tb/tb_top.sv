@@ -942,6 +942,10 @@ module tb_top;
   `include "tests/trace_port_reset_test.sv"
   `include "tests/tsu_core_reset_test.sv"
   `include "tests/pdelay_enable_test.sv"
+  // Probes design internals, which a netlist does not have
+`ifndef ATW_TB_GATE
+  `include "tests/bmca_short_reset_test.sv"
+`endif
 
   // ------------------------------------------------------------------
   // Test selection
@@ -1012,6 +1016,9 @@ module tb_top;
   `ATW_RUN_TEST("bmca_line", test_bmca_line)
   `ATW_RUN_TEST("bmca_rogue", test_bmca_rogue)
   `ATW_RUN_TEST("bmca_external", test_bmca_external)
+`ifndef ATW_TB_GATE
+  `ATW_RUN_TEST("bmca_short_reset", test_bmca_short_reset)
+`endif
   `ATW_RUN_TEST("service_flood", test_service_flood)
   `ATW_RUN_TEST("pdelay_resp_timing", test_pdelay_resp_timing)
   `ATW_RUN_TEST("tx_body_hold", test_tx_body_hold)
