@@ -2769,8 +2769,9 @@ cell functions from the typical Liberty file (``read_liberty
 -ignore_miss_func``, which drops only the clock-gate cells), flattens the
 netlist and writes it as plain logic. Yosys stops if a cell of the netlist
 has no function. The build defines ``ATW_TB_GATE``, which instantiates
-``atw_ptp`` without parameters and leaves out the two tests that probe design
-internals (``reset_sweep`` and ``bmca_short_reset``), and it reads dv/gate/files.f, which holds the testbench without
+``atw_ptp`` without parameters and leaves out the three tests that probe design
+internals (``one_step_sync``, ``reset_sweep`` and ``bmca_short_reset``),
+and it reads dv/gate/files.f, which holds the testbench without
 the bound checkers of dv/checkers (they bind into RTL modules that a netlist
 does not have). Only the headers of rtl/ are on the include path, and the
 build fails if an RTL file was read. The run starts from random flip-flop
