@@ -102,12 +102,17 @@ Link partner                 Peer delay responder and initiator at the tail;
 (``atw_partner``)            counts what the line relays
 PHY adapter                  RX: starts a frame in the first cycle at or after
                              its arrival and gives the phase of the arrival
-                             within that cycle; TX: paces ``ready`` at 1 Gb/s
-                             or 100 Mb/s, holds a ``sof`` until the last
-                             frame, its preamble and its gap have left, draws
-                             the departure inside the accepted ``sof`` cycle
-                             and after that time, and returns its phase two
-                             cycles later. Pacing goes on through a core
+                             within that cycle, paced by the wire's byte
+                             time or, with ``dense`` set, one beat a cycle.
+                             A frame with ``stop_beats`` set ends after that
+                             many beats without its ``eof``, and the next
+                             frame starts ``stop_idle`` cycles later, so its
+                             ``sof`` cuts the open frame. TX: paces ``ready``
+                             at 1 Gb/s or 100 Mb/s, holds a ``sof`` until the
+                             last frame, its preamble and its gap have left,
+                             draws the departure inside the accepted ``sof``
+                             cycle and after that time, and returns its phase
+                             two cycles later. Pacing goes on through a core
                              reset. With ``tx_ready_held`` the test drives
                              ``ready`` instead: high but for random stalls
                              (``tx_stall_pct``) and one hold of
@@ -182,8 +187,10 @@ Check                    Rule
 MAC RX                   Every MAC RX beat equals the PHY RX beat of 6 cycles
                          earlier, idle cycles included, except that the
                          rest of a PHY RX frame cut by a core reset is not
-                         passed. No beat outside a frame and no ``sof``
-                         inside one, in reset too. A frame that a core reset
+                         passed. No beat outside a frame, in reset too, and
+                         no ``sof`` inside one unless PHY RX cut its frame
+                         with that ``sof`` 6 cycles earlier and no core
+                         reset met the frame. A frame that a core reset
                          meets must end with its next beat, the ``eof`` beat
                          with ``err``, at the latest 8 cycles after the reset
                          ends
@@ -1005,6 +1012,33 @@ frame open at the reset must end with an ``eof`` beat carrying ``err``. No
 beat of the cut PHY RX frame may follow on MAC RX. Two MAC TX frames and two
 PHY RX frames of every port after each reset must pass intact.
 
+rx_sof_cut
+~~~~~~~~~~
+
+Every port receives at 1 Gb/s a 64-byte Sync whose ``sof`` is followed by
+*k* beats and then, with no ``eof``, by the ``sof`` of the next frame, which
+runs to its ``eof``. The second frame is a Pdelay_Req on half of the ports and
+a Sync on the others, swapped from trial to trial, and the sequenceId of the
+cut Sync is one above that of the second frame. *k* goes from 0, a ``sof``
+right after a ``sof``, to 30, every beat but the ``eof`` beat. Six more trials
+leave 1 to 40 idle cycles before the cutting ``sof``, and four repeat the cut
+at 100 Mb/s. A whole non-PTP frame on every port comes first, so that the
+LocalClock model is aligned on a frame that nothing cuts.
+
+MAC RX must repeat every beat of both frames, and the cutting ``sof`` must
+appear inside the open MAC RX frame once per trial and port. After each
+trial the 16 RX counters of every port must equal the totals of the ingress
+check model, which takes the cut frame as the bytes that arrived with
+``err`` set. A cut Sync of 18 bytes or more is a PTP frame and counts in
+RX_ERR_FCS, and a shorter one counts in RX_FRAMES only, because its headers
+do not end before its last four bytes. Every Pdelay_Req must get exactly one
+Pdelay_Resp with its sequenceId, its sourcePortIdentity and its ingress time
+as t2, counted in ``RX_REQ`` and ``TX_RESP``, and no Sync may be answered.
+``RX_SYNC`` of domain 0 must count the whole Syncs only. It is read 1,200
+cycles after the last ``eof``, once every descriptor has been taken. No
+port is asCapable, so every port is disabled in the domain and a Sync has no
+effect beyond that count.
+
 apb_reset
 ~~~~~~~~~
 
@@ -1460,9 +1494,10 @@ asserts that a record is written only inside a frame and with that frame's
 handle, and that it is committed exactly at an ``eof`` of the same frame
 without ``err`` and outside port reset. It also asserts that the shared adder
 grants one sum a cycle, the lowest waiting requester first, that the two
-egress sums never wait, that the MAC RX sum leaves the adder by five cycles
-after the ingress ``sof`` and that ``rx_ts_valid`` comes 4 to 6 cycles after
-``rx_meta_valid``.
+egress sums never wait, that the MAC RX sum of every ingress ``sof`` leaves
+the adder by five cycles after it and that ``rx_ts_valid`` comes 4 to 6 cycles
+after ``rx_meta_valid``. Each ``sof`` is followed on its own, because a
+``sof`` that cuts a frame can come in the cycle after the frame's ``sof``.
 
 servo (unit)
 ~~~~~~~~~~~~

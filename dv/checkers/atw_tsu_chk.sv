@@ -113,26 +113,38 @@ module atw_tsu_chk #(
         else $error("atw_tsu: egress LocalClock sum waited");
 
     // MAC RX takes the sof timestamp five cycles after rx_sof, so its sum
-    // leaves the adder by then
-    int rx_sof_age;
+    // leaves the adder by then. Follow every sof on its own, because a sof
+    // that cuts a frame can come in the cycle after the frame's sof. Bit a
+    // of rx_sof_ages marks a sof a cycles old whose sum has not left.
+    logic [RX_SOF_LATENCY+1:0] rx_sof_ages;
     int rx_meta_age;
     always @(posedge clk) begin
         if (!rst_n) begin
-            rx_sof_age  <= -1;
+            rx_sof_ages <= '0;
             rx_meta_age <= -1;
         end else begin
-            if (rx_sof) rx_sof_age <= 1;
-            else if (sum_valid[ADD_RX_SOF]) rx_sof_age <= -1;
-            else if (rx_sof_age >= 0) rx_sof_age <= rx_sof_age + 1;
+            logic [RX_SOF_LATENCY+1:0] ages;
+            bit taken;
+            ages  = rx_sof_ages;
+            taken = 1'b0;
+            for (int a = RX_SOF_LATENCY + 1; a >= 0; a--) begin
+                if (sum_valid[ADD_RX_SOF] && ages[a] && !taken) begin
+                    ages[a] = 1'b0;
+                    taken   = 1'b1;
+                end
+            end
+            ages = ages << 1;
+            if (rx_sof) ages[1] = 1'b1;
+            rx_sof_ages <= ages;
             if (rx_meta_valid) rx_meta_age <= 1;
             else if (rx_ts_valid) rx_meta_age <= -1;
             else if (rx_meta_age >= 0) rx_meta_age <= rx_meta_age + 1;
         end
     end
 
-    assert property (rx_sof_age <= RX_SOF_LATENCY)
+    assert property (!rx_sof_ages[RX_SOF_LATENCY+1])
         else $error("atw_tsu: sof sum not out %0d cycles after rx_sof", RX_SOF_LATENCY);
-    assert property (sum_valid[ADD_RX_SOF] |-> rx_sof_age >= 0)
+    assert property (sum_valid[ADD_RX_SOF] |-> rx_sof_ages != '0)
         else $error("atw_tsu: sof sum without an rx_sof");
     assert property (rx_ts_valid |-> rx_meta_age >= RX_LEAST && rx_meta_age <= RX_MOST)
         else $error("atw_tsu: rx_ts_valid %0d cycles after rx_meta_valid", rx_meta_age);

@@ -189,6 +189,7 @@ package atw_bfm_pkg;
     int phase;
     longint cycle;
     bit cut;
+    bit cuts;
   } atw_beat_t;
 
   // Peer delay state seen by the relay check
@@ -302,6 +303,11 @@ package atw_bfm_pkg;
     // A core reset met the PHY RX frame, so its remaining beats must not reach MAC RX
     bit rx_cut[NP];
 
+    // A PHY RX frame was left without its eof, and the idle cycles still to
+    // go before the sof that cuts it
+    bit rx_unended[NP];
+    int rx_idle_hold[NP];
+
     // PHY TX adapter
     atw_wire tx_wire[NP];
     atw_wire_frame tx_frame[NP];
@@ -367,6 +373,7 @@ package atw_bfm_pkg;
     longint mac_rx_cut_cycle[NP];
     bit mac_rx_stray[NP];
     int mac_rx_cut_closed[NP];
+    int mac_rx_sof_cuts[NP];
     int ts_checked[NP];
     int ready_changes;
 
@@ -491,10 +498,13 @@ package atw_bfm_pkg;
         tx_hold_left[p] = 0;
         tx_hold_cycle[p] = -1;
         rx_cut[p] = 0;
+        rx_unended[p] = 0;
+        rx_idle_hold[p] = 0;
         mac_rx_open[p] = 0;
         mac_rx_cut_cycle[p] = -1;
         mac_rx_stray[p] = 0;
         mac_rx_cut_closed[p] = 0;
+        mac_rx_sof_cuts[p] = 0;
         tx_link_rst[p] = 0;
         tx_link_low[p] = 0;
         tx_cut_cycle[p] = -1;
@@ -680,8 +690,11 @@ package atw_bfm_pkg;
       // Cut the frame in progress when the design takes a core reset
       if (core_reset_edge && rx_frame[p] != null) rx_cut[p] = 1;
 
-      // Start a frame in the first cycle at or after its arrival
-      if (rx_frame[p] == null && rx_wire[p] != null) begin
+      // Start a frame in the first cycle at or after its arrival, or after
+      // the idle cycles that follow a frame left without its eof
+      if (rx_frame[p] == null && rx_idle_hold[p] > 0) begin
+        rx_idle_hold[p]--;
+      end else if (rx_frame[p] == null && rx_wire[p] != null) begin
         while (rx_wire[p].stream.size() > 0 &&
                rx_wire[p].stream[0].arrive_ns + fine_to_ns(atw_ivl_to_fine(rx_lat[p])) <= edge_ns) begin
           atw_wire_frame f;
@@ -728,7 +741,7 @@ package atw_bfm_pkg;
         int first;
         f = rx_frame[p];
         first = 2 * rx_beat[p];
-        if (edge_ns >= rx_start_ns[p] + real'(first) * rx_wire[p].byte_ns() &&
+        if ((f.dense || edge_ns >= rx_start_ns[p] + real'(first) * rx_wire[p].byte_ns()) &&
             (f.data.size() >= first + 3 || (f.done && f.data.size() > first))) begin
           beat.valid = 1;
           beat.sof = (rx_beat[p] == 0);
@@ -738,7 +751,11 @@ package atw_bfm_pkg;
           beat.odd = beat.eof && (first + 1 == f.data.size());
           beat.err = beat.eof && f.err;
           beat.phase = beat.sof ? rx_phase[p] : 0;
-          if (beat.sof) rx_cut[p] = 0;
+          if (beat.sof) begin
+            rx_cut[p] = 0;
+            beat.cuts = rx_unended[p];
+            rx_unended[p] = 0;
+          end
           beat.cut = rx_cut[p];
           rx_beat[p]++;
           if (beat.eof) begin
@@ -754,6 +771,13 @@ package atw_bfm_pkg;
               rx_records[p].push_back(rx_open[p]);
               rx_open[p] = null;
             end
+          end else if (f.stop_beats > 0 && rx_beat[p] == f.stop_beats) begin
+            // Leave the frame open for the next sof to cut
+            rx_frame[p] = null;
+            rx_frames[p]++;
+            rx_open[p] = null;
+            rx_unended[p] = 1;
+            rx_idle_hold[p] = f.stop_idle;
           end
         end
       end
@@ -775,6 +799,7 @@ package atw_bfm_pkg;
 
     function void mac_rx_tick(int p);
       atw_beat_t expected;
+      bit cutting;
       bit valid;
       bit sof;
       bit eof;
@@ -787,7 +812,8 @@ package atw_bfm_pkg;
       odd = vif.mac_rx_odd[p];
       err = vif.mac_rx_err[p];
       data = vif.mac_rx_data[16*p+:16];
-      mac_rx_rules(p, valid === 1'b1, sof === 1'b1, eof === 1'b1, err === 1'b1);
+      cutting = rx_history[p].size() >= MAC_DELAY + 1 && rx_history[p][0].cuts;
+      mac_rx_rules(p, valid === 1'b1, sof === 1'b1, eof === 1'b1, err === 1'b1, cutting);
       if (core_reset_edge) mac_rx_in_frame[p] = 0;
       if (!rst_n || cycle - release_cycle < MAC_DELAY + 2) return;
       if (rx_history[p].size() < MAC_DELAY + 1) return;
@@ -827,16 +853,19 @@ package atw_bfm_pkg;
     endfunction
 
     // Check the frame rules of MAC RX in every cycle, in reset too: no beat
-    // outside a frame, and a frame that a core reset meets ends with an eof
-    // beat carrying err as its next beat, by the cycle in which the delay
-    // check above resumes
-    function void mac_rx_rules(int p, bit valid, bit sof, bit eof, bit err);
+    // outside a frame, no sof inside one unless PHY RX cut its frame with
+    // that sof 6 cycles earlier, and a frame that a core reset meets ends
+    // with an eof beat carrying err as its next beat, by the cycle in which
+    // the delay check above resumes
+    function void mac_rx_rules(int p, bit valid, bit sof, bit eof, bit err, bit cutting);
       // Leave out the power-up reset, in which MAC RX may close a frame that never was
       if (!released_once) return;
       if (core_reset_edge && mac_rx_open[p] && mac_rx_cut_cycle[p] < 0) mac_rx_cut_cycle[p] = cycle;
       if (valid) begin
         if (sof) begin
-          if (mac_rx_open[p]) begin
+          if (mac_rx_open[p] && cutting && mac_rx_cut_cycle[p] < 0) begin
+            mac_rx_sof_cuts[p]++;
+          end else if (mac_rx_open[p]) begin
             error($sformatf("port %0d MAC RX sof in cycle %0d inside a frame%s", p, cycle,
                             (mac_rx_cut_cycle[p] >= 0) ? $sformatf(" that a core reset met in cycle %0d", mac_rx_cut_cycle[p]) : ""));
           end

@@ -143,11 +143,24 @@ package atw_model_pkg;
     real start_byte_ns;
     int id;
 
+    // A PHY RX adapter leaves the frame without its eof after stop_beats
+    // beats (0 for the whole frame) and waits stop_idle cycles before the
+    // next frame, whose sof then cuts it
+    int stop_beats;
+    int stop_idle;
+
+    // The adapter gives the frame one beat in every cycle, as the interface
+    // specification has PHY RX at 1 Gb/s, in place of the wire's byte time
+    bit dense;
+
     function new();
       done = 0;
       err = 0;
       bad = 0;
       extra_ns = 0.0;
+      stop_beats = 0;
+      stop_idle = 0;
+      dense = 0;
     endfunction
   endclass
 

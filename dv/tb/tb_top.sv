@@ -942,6 +942,7 @@ module tb_top;
   `include "tests/trace_port_reset_test.sv"
   `include "tests/tsu_core_reset_test.sv"
   `include "tests/pdelay_enable_test.sv"
+  `include "tests/rx_sof_cut_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -1031,6 +1032,7 @@ module tb_top;
   `ATW_RUN_TEST("pdelay_negative", test_pdelay_negative)
   `ATW_RUN_TEST("trace_port_reset", test_trace_port_reset)
   `ATW_RUN_TEST("tsu_core_reset", test_tsu_core_reset)
+  `ATW_RUN_TEST("rx_sof_cut", test_rx_sof_cut)
 `endif
 
 
