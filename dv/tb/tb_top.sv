@@ -947,6 +947,7 @@ module tb_top;
 `ifndef ATW_TB_GATE
   `include "tests/bmca_short_reset_test.sv"
 `endif
+  `include "tests/rx_sof_cut_test.sv"
 
   // ------------------------------------------------------------------
   // Test selection
@@ -1040,6 +1041,7 @@ module tb_top;
   `ATW_RUN_TEST("pdelay_negative", test_pdelay_negative)
   `ATW_RUN_TEST("trace_port_reset", test_trace_port_reset)
   `ATW_RUN_TEST("tsu_core_reset", test_tsu_core_reset)
+  `ATW_RUN_TEST("rx_sof_cut", test_rx_sof_cut)
 `endif
 
 
