@@ -2389,7 +2389,8 @@ BODY         269:102   Bits 167 to 0 of the message body, ``ATW_B_UTC_OFFSET``
 ============ ========= =========================================================
 
 DOM is 0 for a CMLDS message, which has no domain fields in its descriptor.
-TS_LOCAL and TS_DOM follow the timestamp rule. Body fields that lie beyond
+TS_LOCAL and TS_DOM follow the timestamp rule for the frame's own ``sof`` beat,
+also when that beat cuts the frame before it. Body fields that lie beyond
 messageLength read as zero. For Signaling, SIG_SUBTYPE is the last byte of
 organizationSubType. With the gPTP-capable TLV (subtype 4) SIG_INT0 holds
 logGptpCapableMessageInterval and SIG_FLAGS its flags. With any other subtype

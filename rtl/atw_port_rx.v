@@ -177,6 +177,12 @@ module atw_port_rx #(
     reg [DW-1:0] desc;
     reg [1:0] class_index;
     reg [7:0] reason;
+    reg ts_wait_reg;
+    reg ts_wait_next;
+    reg ts_stale_reg;
+    reg ts_stale_next;
+
+    wire frame_start = first_valid && first_sof;
 
     // A sof inside an open frame closes that frame as a bad one
     wire abort = first_valid && first_sof && frame_open;
@@ -319,6 +325,32 @@ module atw_port_rx #(
         end
     end
 
+    // Pair each TSU answer with its meta_valid. The answer comes a few cycles
+    // after meta_valid, so the one for a frame cut by a sof can arrive after
+    // the next frame has started, and that frame must skip it.
+    always @(*) begin
+        ts_wait_next  = meta_valid || (ts_wait_reg && !ts_valid);
+        ts_stale_next = ts_stale_reg && !ts_valid;
+        if (frame_start) begin
+            ts_stale_next = ts_wait_next;
+        end
+    end
+
+    // Leave out an answer in the sof cycle, which belongs to the frame before
+    wire ts_take = ts_valid && !ts_stale_reg && !frame_start;
+
+    // Keep both flags through a port reset, because the TSU still answers a
+    // meta_valid given before it
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ts_wait_reg  <= 1'b0;
+            ts_stale_reg <= 1'b0;
+        end else begin
+            ts_wait_reg  <= ts_wait_next;
+            ts_stale_reg <= ts_stale_next;
+        end
+    end
+
     // Keep the TSU result and the domain epochs of the frame
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -327,7 +359,7 @@ module atw_port_rx #(
             ts_epoch_reg  <= {EW{1'b0}};
             dom_epoch_reg <= {(NUM_DOMAINS * EW) {1'b0}};
         end else begin
-            if (ts_valid) begin
+            if (ts_take) begin
                 ts_local_reg <= ts_local;
                 ts_dom_reg   <= ts_dom;
                 ts_epoch_reg <= ts_step_epoch;
@@ -574,8 +606,6 @@ module atw_port_rx #(
     reg     [  16:0] beat_bytes;
     integer          w;
 
-    wire             frame_start = first_valid && first_sof;
-
     always @(*) begin
         write_class = spill_reg ? spill_class_reg : class_index;
 
@@ -675,7 +705,7 @@ module atw_port_rx #(
             end
             if (frame_start) begin
                 ts_seen_reg <= 1'b0;
-            end else if (ts_valid) begin
+            end else if (ts_take) begin
                 ts_seen_reg <= 1'b1;
             end
         end

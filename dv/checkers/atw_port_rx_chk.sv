@@ -24,6 +24,9 @@ module atw_port_rx_chk #(
     input logic                                    m_mac_rx_eof,
     input logic                                    m_mac_rx_odd,
     input logic                                    m_mac_rx_err,
+    input logic                                    meta_valid,
+    input logic                                    ts_valid,
+    input logic                                    ts_wait,
     input logic                                    pushed,
     input logic                                    fire,
     input logic                                    own,
@@ -235,6 +238,13 @@ module atw_port_rx_chk #(
         end
     end
 
+    // The TSU answers every meta_valid once, before the next one. A frame skips
+    // one answer at most, the one still owed at its sof.
+    assert property (ts_valid |-> ts_wait)
+        else $error("atw_port_rx: ts_valid with no meta_valid waiting for it");
+    assert property (meta_valid |-> !ts_wait || ts_valid)
+        else $error("atw_port_rx: meta_valid while the last one is still unanswered");
+
     // A descriptor only comes from an acceptable layer-2 frame
     assert property (pushed |-> last_frame_ok && last_frame_l2)
         else $error("atw_port_rx: descriptor pushed for a frame that failed a check");
@@ -342,6 +352,9 @@ bind atw_port_rx atw_port_rx_chk #(
     .m_mac_rx_eof     (m_mac_rx_eof),
     .m_mac_rx_odd     (m_mac_rx_odd),
     .m_mac_rx_err     (m_mac_rx_err),
+    .meta_valid       (meta_valid),
+    .ts_valid         (ts_valid),
+    .ts_wait          (ts_wait_reg),
     .pushed           (pushed),
     .fire             (fire),
     .own              (own_reg),
