@@ -2573,8 +2573,11 @@ Ingress message, message domain  *M* + 2        2        *M* + 4 to *M* + 6
 the ingress ``sof`` and *M* the cycle of ``meta_valid``, which comes after
 domainNumber, at least 10 cycles after *S*. The egress sums of one frame take
 two consecutive cycles and the next egress frame starts at least 8 cycles
-later, so an ingress sum waits at most two cycles. The two ingress sums of a
-message cannot meet the MAC RX sum of the same frame or of the next one.
+later, so an ingress sum waits at most two cycles. For the MAC RX sums this
+holds as long as PHY RX does not start a frame in four consecutive cycles, and
+every ingress ``sof`` gets a sum of its own, also one that cuts a frame in the
+cycle after the frame's ``sof``. The two ingress sums of a message cannot meet
+the MAC RX sum of the same frame or of the next one.
 
 On egress the TSU uses the first ``m_phy_tx_phase_valid`` strobe in the cycle in
 which the ``sof`` beat is accepted or in the three cycles after it. The egress

@@ -48,6 +48,7 @@ module atw_tsu_rx #(
     localparam TW = `ATW_TIME_W;
     localparam SW = `ATW_TS_W;
     localparam EW = `ATW_EPOCH_W;
+    localparam LOAD_AGE = 5;
 
     // Capture at sof, held for the message
     reg         [            SW-1:0] cap_local_reg;
@@ -55,9 +56,25 @@ module atw_tsu_rx #(
     reg         [NUM_DOMAINS*EW-1:0] cap_epoch_reg;
     reg signed  [         ADJ_W-1:0] cap_adjust_reg;
 
-    // LocalClock sum for MAC RX
-    reg                              sof_req_reg;
-    reg         [            SW-1:0] sof_ts_reg;
+    // Captures of the two sofs before the latest
+    reg         [          2*SW-1:0] older_local_reg;
+    reg         [       2*ADJ_W-1:0] older_adjust_reg;
+
+    // LocalClock sums for MAC RX
+    reg         [               1:0] sof_wait_reg;
+    reg         [               1:0] sof_wait_next;
+    reg         [            SW-1:0] sof_local;
+    reg         [         ADJ_W-1:0] sof_adjust;
+    reg         [      LOAD_AGE-1:0] sof_age_reg;
+    reg         [            SW-1:0] sof_sum_reg;
+    reg         [            SW-1:0] sof_later_reg;
+    reg         [               1:0] sof_held_reg;
+    reg         [               1:0] sof_held_next;
+    wire                             sof_load;
+    wire                             sof_quiet;
+    wire                             sof_bypass;
+    wire                             sof_push;
+    wire                             sof_first_free;
 
     // Message sums
     reg                              local_req_reg;
@@ -105,32 +122,114 @@ module atw_tsu_rx #(
         end
     end
 
-    // Request the sof sum, which waits at most for the two egress sums
+    // Shift the earlier captures. An entry is read only after the sofs since
+    // reset have filled it, so these registers have no reset.
     always @(posedge clk) begin
-        if (!rst_n) begin
-            sof_req_reg <= 1'b0;
-        end else if (rx_sof) begin
-            sof_req_reg <= 1'b1;
-        end else if (add_sof_grant) begin
-            sof_req_reg <= 1'b0;
+        if (rx_sof) begin
+            older_local_reg  <= {older_local_reg[0+:SW], cap_local_reg};
+            older_adjust_reg <= {older_adjust_reg[0+:ADJ_W], cap_adjust_reg};
         end
     end
 
-    assign add_sof_valid  = sof_req_reg;
-    assign add_sof_ts     = cap_local_reg;
-    assign add_sof_adjust = cap_adjust_reg;
-
-    // MAC RX loads the timestamp 5 cycles after sof, so pass a sum on in the
-    // cycle it leaves the adder
+    // Age the sofs for the MAC RX load
     always @(posedge clk) begin
         if (!rst_n) begin
-            sof_ts_reg <= {SW{1'b0}};
-        end else if (sum_sof_valid) begin
-            sof_ts_reg <= sum_ts;
+            sof_age_reg <= {LOAD_AGE{1'b0}};
+        end else begin
+            sof_age_reg <= {sof_age_reg[LOAD_AGE-2:0], rx_sof};
         end
     end
 
-    assign rx_sof_ts = sum_sof_valid ? sum_ts : sof_ts_reg;
+    assign sof_load  = sof_age_reg[LOAD_AGE-1];
+    assign sof_quiet = (sof_age_reg == {LOAD_AGE{1'b0}});
+
+    // Count the sofs waiting for the adder. The egress sums hold a sof for at
+    // most two cycles, so the waiting sofs are the latest three at most. With
+    // no sof in the last LOAD_AGE cycles nothing can be due, so clear what a
+    // sof burst that overran the adder left, and the next sof gets its own sum.
+    always @(*) begin
+        sof_wait_next = sof_wait_reg - {1'b0, add_sof_grant};
+        if (sof_quiet) begin
+            sof_wait_next = 2'd0;
+        end
+        if (rx_sof && sof_wait_next != 2'd3) begin
+            sof_wait_next = sof_wait_next + 2'd1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sof_wait_reg <= 2'd0;
+        end else begin
+            sof_wait_reg <= sof_wait_next;
+        end
+    end
+
+    // Offer the oldest waiting capture
+    always @(*) begin
+        case (sof_wait_reg)
+            2'd2: begin
+                sof_local  = older_local_reg[0+:SW];
+                sof_adjust = older_adjust_reg[0+:ADJ_W];
+            end
+            2'd3: begin
+                sof_local  = older_local_reg[SW+:SW];
+                sof_adjust = older_adjust_reg[ADJ_W+:ADJ_W];
+            end
+            default: begin
+                sof_local  = cap_local_reg;
+                sof_adjust = cap_adjust_reg;
+            end
+        endcase
+    end
+
+    assign add_sof_valid  = (sof_wait_reg != 2'd0);
+    assign add_sof_ts     = sof_local;
+    assign add_sof_adjust = sof_adjust;
+
+    // Hold the sums until MAC RX loads them. A sum leaves 3 to 5 cycles after
+    // its sof, so two can be held, and one that leaves in its load cycle goes
+    // straight on.
+    assign sof_bypass     = sum_sof_valid && !sof_held_reg[0];
+    assign sof_push       = sum_sof_valid && !(sof_load && !sof_held_reg[0]);
+    assign rx_sof_ts      = sof_bypass ? sum_ts : sof_sum_reg;
+
+    // The first entry is free once its sum is loaded and none is behind it
+    assign sof_first_free = sof_load ? !sof_held_reg[1] : !sof_held_reg[0];
+
+    always @(*) begin
+        sof_held_next = sof_held_reg;
+        if (sof_load) begin
+            sof_held_next = {1'b0, sof_held_reg[1]};
+        end
+        if (sof_push) begin
+            sof_held_next = {sof_held_next[0], 1'b1};
+        end
+        if (sof_quiet) begin
+            sof_held_next = 2'b00;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sof_held_reg <= 2'b00;
+            sof_sum_reg  <= {SW{1'b0}};
+        end else begin
+            sof_held_reg <= sof_held_next;
+            if (sum_sof_valid && sof_first_free) begin
+                sof_sum_reg <= sum_ts;
+            end else if (sof_load && sof_held_reg[1]) begin
+                sof_sum_reg <= sof_later_reg;
+            end
+        end
+    end
+
+    // Take every sum into the later entry, which is read only while held
+    always @(posedge clk) begin
+        if (sum_sof_valid) begin
+            sof_later_reg <= sum_ts;
+        end
+    end
 
     // Select the message's domain
     always @(*) begin
