@@ -1044,6 +1044,7 @@ The initial flop values come from ``+verilator+rand+reset+2``, so each line
 gives a fixed ``+verilator+seed+<n>`` that repeats its run. Each line also
 sets ``+verilator+error+limit+10000``, so that a failing assertion of a bound
 checker does not stop the run before the test has reported every port.
+
 rx_sof_cut
 ~~~~~~~~~~
 
