@@ -2578,7 +2578,12 @@ later, so an ingress sum waits at most two cycles. For the MAC RX sums this
 holds as long as PHY RX does not start a frame in four consecutive cycles, and
 every ingress ``sof`` gets a sum of its own, also one that cuts a frame in the
 cycle after the frame's ``sof``. The two ingress sums of a message cannot meet
-the MAC RX sum of the same frame or of the next one.
+the MAC RX sum of the same frame. A ``sof`` that cuts the frame in or after the
+cycle of ``meta_valid``, before ``ts_valid``, puts its MAC RX sum ahead of the
+message sums, so each such ``sof`` delays ``ts_valid`` of the cut frame by up
+to one more cycle. The port receive path drops a ``ts_valid`` that comes
+after the next ``sof``, because the cut frame builds no descriptor, and never
+uses it for the frame that cuts it.
 
 On egress the TSU uses the first ``m_phy_tx_phase_valid`` strobe in the cycle in
 which the ``sof`` beat is accepted or in the three cycles after it. The egress

@@ -1529,8 +1529,9 @@ without ``err`` and outside port reset. It also asserts that the shared adder
 grants one sum a cycle, the lowest waiting requester first, that the two
 egress sums never wait, that the MAC RX sum of every ingress ``sof`` leaves
 the adder by five cycles after it and that ``rx_ts_valid`` comes 4 to 6 cycles
-after ``rx_meta_valid``. Each ``sof`` is followed on its own, because a
-``sof`` that cuts a frame can come in the cycle after the frame's ``sof``.
+after ``rx_meta_valid``, one cycle later for each ``sof`` since
+``rx_meta_valid``. Each ``sof`` is followed on its own, because a ``sof`` that
+cuts a frame can come in the cycle after the frame's ``sof``.
 
 servo (unit)
 ~~~~~~~~~~~~

@@ -118,10 +118,15 @@ module atw_tsu_chk #(
     // of rx_sof_ages marks a sof a cycles old whose sum has not left.
     logic [RX_SOF_LATENCY+1:0] rx_sof_ages;
     int rx_meta_age;
+
+    // A sof that cuts the frame after its meta_valid puts its sum ahead of
+    // the message sums, so each one widens the message window by a cycle
+    int rx_meta_sofs;
     always @(posedge clk) begin
         if (!rst_n) begin
             rx_sof_ages <= '0;
             rx_meta_age <= -1;
+            rx_meta_sofs <= 0;
         end else begin
             logic [RX_SOF_LATENCY+1:0] ages;
             bit taken;
@@ -136,6 +141,8 @@ module atw_tsu_chk #(
             ages = ages << 1;
             if (rx_sof) ages[1] = 1'b1;
             rx_sof_ages <= ages;
+            if (rx_meta_valid) rx_meta_sofs <= int'(rx_sof);
+            else if (rx_sof) rx_meta_sofs <= rx_meta_sofs + 1;
             if (rx_meta_valid) rx_meta_age <= 1;
             else if (rx_ts_valid) rx_meta_age <= -1;
             else if (rx_meta_age >= 0) rx_meta_age <= rx_meta_age + 1;
@@ -146,10 +153,12 @@ module atw_tsu_chk #(
         else $error("atw_tsu: sof sum not out %0d cycles after rx_sof", RX_SOF_LATENCY);
     assert property (sum_valid[ADD_RX_SOF] |-> rx_sof_ages != '0)
         else $error("atw_tsu: sof sum without an rx_sof");
-    assert property (rx_ts_valid |-> rx_meta_age >= RX_LEAST && rx_meta_age <= RX_MOST)
-        else $error("atw_tsu: rx_ts_valid %0d cycles after rx_meta_valid", rx_meta_age);
-    assert property (rx_meta_age <= RX_MOST)
-        else $error("atw_tsu: rx_ts_valid missing %0d cycles after rx_meta_valid", RX_MOST);
+    assert property (rx_ts_valid |-> rx_meta_age >= RX_LEAST && rx_meta_age <= RX_MOST + rx_meta_sofs)
+        else $error("atw_tsu: rx_ts_valid %0d cycles after rx_meta_valid, %0d sofs since", rx_meta_age,
+                    rx_meta_sofs);
+    assert property (rx_meta_age <= RX_MOST + rx_meta_sofs)
+        else $error("atw_tsu: rx_ts_valid missing %0d cycles after rx_meta_valid, %0d sofs since",
+                    RX_MOST + rx_meta_sofs, rx_meta_sofs);
     assert property (rx_meta_valid |-> rx_meta_age < 0)
         else $error("atw_tsu: rx_meta_valid while a message sum is pending");
 
