@@ -568,6 +568,16 @@ not measured with threads.
   specification. Only the units laid out below have been timed with their
   port budgets, and the tests at the 2/1/8 and 8/4/64 sizes that ran after
   the cuts are those of the CI run.
+- The TSU of each port has one shared adder, and the egress sums go first.
+  A PHY RX stream that starts a frame in every cycle (a run of one-beat
+  frames, or of frames each cut by the next `sof`) asks for one MAC RX sum a
+  cycle, so an egress frame in the run puts the sums behind, and from about
+  8 such cycles on a sum misses its MAC RX load 5 cycles after its `sof`.
+  Those frames then carry another frame's `m_mac_rx_ts`, and the TSU checker
+  reports the late sum. The interface specification gives the limit (no
+  frame start in four consecutive cycles), and the TSU drops the waiting
+  sums once PHY RX has started no frame for 5 cycles. Only a bench of the
+  TSU alone, not committed, drove such runs; no test of the project does.
 - The include files (rtl/*.vh) are not checked by Verible, because it removes
   the column alignment of their `` `define `` values.
 - No mutant row shifts a Sync or Announce receipt timeout by one cycle. The
