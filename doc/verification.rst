@@ -1059,7 +1059,9 @@ at 100 Mb/s. A whole non-PTP frame on every port comes first, so that the
 LocalClock model is aligned on a frame that nothing cuts.
 
 MAC RX must repeat every beat of both frames, and the cutting ``sof`` must
-appear inside the open MAC RX frame once per trial and port. After each
+appear inside the open MAC RX frame once per trial and port. The
+``m_mac_rx_ts`` of both frames, the cut one too, must be the ingress time of
+the frame's own ``sof`` by the timestamp rule. After each
 trial the 16 RX counters of every port must equal the totals of the ingress
 check model, which takes the cut frame as the bytes that arrived with
 ``err`` set. A cut Sync of 18 bytes or more is a PTP frame and counts in
