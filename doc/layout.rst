@@ -190,7 +190,7 @@ two or three cores on a machine shared with other layouts and test builds. Slack
 the wall time is the sum of the flow's steps in h:mm. The rows were recorded
 in commit c1d6b9d, and the ``atw_mon`` row again in commit cd86dc8. The RTL
 these units read, their headers and the layout constraints are unchanged
-from those commits to commit a3587e4, so the rows hold for it.
+from those commits to commit 5c4e93a, so the rows hold for it.
 
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     Cells  Util.   Wall

@@ -2823,9 +2823,9 @@ for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
 That netlist is of the RTL before the engine records, counters, shared
 datapaths and register bus of the release form. A netlist of 413,833 cells
 passed ``passthrough`` (Verilator build 1,157 s and 4.9 GB, run 31 s). On the
-present RTL (commit a3587e4, 407,282 cells and 7.34 mm2) every run of the
-table passed, with a Verilator build of 1,071 s and 4.8 GB and a
-``passthrough`` run of 35 s.
+present RTL (commit 5c4e93a, 410,871 cells and 7.40 mm2) every run of the
+table passed, with a Verilator build of 946 s and 4.9 GB and a
+``passthrough`` run of 28 s.
 
 ============================ ============== ================ ===========
 Step                         Wall (s)       CPU (s)          Peak memory

@@ -262,10 +262,10 @@ Each figure is from one seed.
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | met: port resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up and 16 and 17 resets in a row, and core resets 6 cycles after a Pdelay_Resp_Follow_Up and 30 cycles after a Follow_Up, 36 published exchanges and 16 first relayed Follow_Ups equal to the model, seed 241. The earlier failure was the testbench's APB master, which let one read return with another process's completion | `make test TEST=records_reset` |
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
-| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit a3587e4, the present RTL (later commits change documents and tests only): 407,282 standard cells and 7.34 mm2. After an 8-cycle and a 4-cycle reset with PHY TX ready high and PHY RX and MAC TX inside a frame, every control output was known in the 256 cycles after release, MAC RX showed nothing of the frame open at power-up and repeated the next frame (32 of 32 beats on each port), PHY TX stayed idle and each port took its 29-beat MAC TX tail and counted it in HEADLESS_DROP. The check without a reset failed as it must, and `passthrough` seed 1 passed on the netlist (Verilator build 1,071 s and 4.8 GB, run 35 s), in 33 min of wall time with JOBS=2 beside a `make synth` | `make gate` |
+| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 5c4e93a, the present RTL (later commits change documents and tests only): 410,871 standard cells and 7.40 mm2. After an 8-cycle and a 4-cycle reset with PHY TX ready high and PHY RX and MAC TX inside a frame, every control output was known in the 256 cycles after release, MAC RX showed nothing of the frame open at power-up and repeated the next frame (32 of 32 beats on each port), PHY TX stayed idle and each port took its 29-beat MAC TX tail and counted it in HEADLESS_DROP. The check without a reset failed as it must, and `passthrough` seed 1 passed on the netlist (Verilator build 946 s and 4.9 GB, run 28 s), in 31 min of wall time with JOBS=2 beside a `make synth` and a `.ci/run` | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of commit 4af9b7d. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
-| synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +1.722 ns on the clock (0 of 83,562 endpoints failing, total negative slack 0 ns) / 695,566 standard cells, 45,566 (7.0 %) over the budget, with 73,219 flip-flops and 61 SRAM macros / 9.06 mm2 standard cells and 4.49 mm2 macros, on commit a3587e4 (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
+| synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +1.708 ns on the clock (0 of 85,049 endpoints failing, total negative slack 0 ns) / 704,043 standard cells, 54,043 (8.3 %) over the budget, with 74,707 flip-flops and 61 SRAM macros / 9.19 mm2 standard cells and 4.49 mm2 macros, on commit 5c4e93a (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 259 s of CPU with JOBS=4 in the CI run of commit 4af9b7d; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 542 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
@@ -303,19 +303,21 @@ summed. Both pairs of columns come from syn/units.py on the mapped netlist of
 `make synth`. Before is the RTL with the peer delay and sync records and the
 peer delay, sync and BMCA counters in SRAM, one edge-time datapath in the
 timing I/O, one step and slew unit in the clocks, one adder per TSU and the
-registered register bus (754,078 cells). After is the present RTL (commit a3587e4), which adds
+registered register bus (754,078 cells). After is the present RTL (commit 5c4e93a), which adds
 the smaller editor rate unit, the shared BMCA receipt, comparison and interval
-datapath, the registers that cut the same-cycle paths between units and the
-epoch flags of the descriptor stores (82 flip-flops per port).
+datapath, the registers that cut the same-cycle paths between units, the
+epoch flags of the descriptor stores (82 flip-flops per port) and the TSU
+captures and sums that give every ingress `sof` its own MAC RX timestamp
+(about 370 flip-flops per port).
 
 | Unit | Cells, before | Flip-flops, before | Cells, after | Flip-flops, after | SRAM macros, after |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| editor, 4 ports (`atw_edit`) | 111,794 | 7,912 | 91,983 | 7,584 | 0 |
+| editor, 4 ports (`atw_edit`) | 111,794 | 7,912 | 91,881 | 7,584 | 0 |
 | peer delay (`atw_pdelay`) | 77,094 | 6,200 | 79,197 | 6,669 | 5 |
-| port RX, 4 ports (`atw_port_rx`) | 67,447 | 8,220 | 70,138 | 8,580 | 8 |
+| port RX, 4 ports (`atw_port_rx`) | 67,447 | 8,220 | 70,659 | 8,588 | 8 |
 | sync engine (`atw_sync`) | 64,801 | 7,053 | 66,052 | 7,557 | 3 |
-| port TX, 4 ports (`atw_port_tx`) | 65,495 | 6,864 | 64,992 | 6,948 | 8 |
-| TSU, 4 ports (`atw_tsu`) | 58,624 | 7,916 | 57,803 | 7,916 | 24 |
+| port TX, 4 ports (`atw_port_tx`) | 65,495 | 6,864 | 64,942 | 6,948 | 8 |
+| TSU, 4 ports (`atw_tsu`) | 58,624 | 7,916 | 65,911 | 9,396 | 24 |
 | servo (`atw_servo`) | 56,797 | 6,821 | 56,964 | 6,810 | 0 |
 | timing I/O (`atw_io`) | 55,996 | 6,211 | 55,322 | 6,206 | 0 |
 | BMCA (`atw_bmca`) | 96,628 | 7,079 | 53,473 | 6,457 | 5 |
@@ -324,11 +326,11 @@ epoch flags of the descriptor stores (82 flip-flops per port).
 | pathTrace store (`atw_trace`) | 21,533 | 1,392 | 21,418 | 1,448 | 8 |
 | monitor (`atw_mon`) | 13,614 | 1,271 | 13,463 | 1,283 | 0 |
 | register bus (`atw_regs`) and top level | 5,458 | 864 | 5,474 | 884 | 0 |
-| total | 754,078 | 72,676 | 695,566 | 73,219 | 61 |
+| total | 754,078 | 72,676 | 704,043 | 74,707 | 61 |
 
 The worst clock path after synthesis runs from the registered unit address
 of the register bus through 81 levels of logic into a port TX counter, with
-+1.722 ns of slack after the 0.3 ns setup uncertainty. The BMCA comparison,
++1.708 ns of slack after the 0.3 ns setup uncertainty. The BMCA comparison,
 from a vector SRAM macro into its comparison register, follows with
 +2.284 ns.
 
@@ -478,13 +480,15 @@ not measured with threads.
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
 - The synthesis cell budget is missed after two attempts. `make synth` gives
-  695,566 standard cells against 650,000, which is 45,566 (7.0 %) over, with
-  73,219 flip-flops against 90,000 and +1.722 ns of setup slack on the clock. The second
+  704,043 standard cells against 650,000, which is 54,043 (8.3 %) over, with
+  74,707 flip-flops against 90,000 and +1.708 ns of setup slack on the clock. The second
   attempt cut the editor rate unit (22,348 cells for four ports: one phase
   multiple, the run counted in 2^11 units, no product registers) and shared
   the BMCA receipt, comparison and interval logic (43,365 cells), and the
   registers that cut the same-cycle unit paths took about 4,000 back, and
-  the epoch flags of the four descriptor stores about 4,700 more. The
+  the epoch flags of the four descriptor stores about 4,700 more, and the
+  TSU captures and sums that give every ingress `sof` its own MAC RX
+  timestamp about 8,100 more. The
   editor rate unit stays in each port: on an untagged layer-2 Sync the
   correctionField reaches the edit stage 10 cycles after the `sof` leaves,
   and a multiply shared across ports would answer too late. The largest
