@@ -264,15 +264,15 @@ Each figure is from one seed.
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 5c4e93a, the present RTL (later commits change documents and tests only): 410,871 standard cells and 7.40 mm2. After an 8-cycle and a 4-cycle reset with PHY TX ready high and PHY RX and MAC TX inside a frame, every control output was known in the 256 cycles after release, MAC RX showed nothing of the frame open at power-up and repeated the next frame (32 of 32 beats on each port), PHY TX stayed idle and each port took its 29-beat MAC TX tail and counted it in HEADLESS_DROP. The check without a reset failed as it must, and `passthrough` seed 1 passed on the netlist (Verilator build 946 s and 4.9 GB, run 28 s), in 31 min of wall time with JOBS=2 beside a `make synth` and a `.ci/run` | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
-| mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI run of commit 4af9b7d. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
+| mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI runs of commits 4af9b7d and 5c4e93a. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +1.708 ns on the clock (0 of 85,049 endpoints failing, total negative slack 0 ns) / 704,043 standard cells, 54,043 (8.3 %) over the budget, with 74,707 flip-flops and 61 SRAM macros / 9.19 mm2 standard cells and 4.49 mm2 macros, on commit 5c4e93a (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
-| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 259 s of CPU with JOBS=4 in the CI run of commit 4af9b7d; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
+| unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 259 s of CPU with JOBS=4 in the CI run of commit 4af9b7d, and 25 of 25 in that of commit 5c4e93a; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 542 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | met on 2 cores, not met on 8. Two `.ci/run` of commit 4af9b7d (clean clones, empty HOME) ran side by side. Held to two cores of the eight-core machine with `taskset` and JOBS=2, one took 87 min 56 s and 10,196 s of CPU: lint 32 s, elab 18 s, formal 124 s, test 4,670 s (95 passed, 1 known), mutants 432 s (173 killed, 2 proved). The other, on four cores with JOBS=4, took 49 min 40 s and 10,561 s of CPU (test 2,597 s, mutants 240 s). The two-core run leaves 2 min of the 90-minute aim (see known issues) | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | met on 2 cores for commit 4af9b7d, not shown for the present tree, and not met on 8. Two `.ci/run` of commit 4af9b7d (clean clones, empty HOME) ran side by side. Held to two cores of the eight-core machine with `taskset` and JOBS=2, one took 87 min 56 s and 10,196 s of CPU: lint 32 s, elab 18 s, formal 124 s, test 4,670 s (95 passed, 1 known), mutants 432 s (173 killed, 2 proved). The other, on four cores with JOBS=4, took 49 min 40 s and 10,561 s of CPU (test 2,597 s, mutants 240 s). A `.ci/run` of commit 5c4e93a (clean clone, empty HOME), held to four cores with JOBS=4 while `make synth` and `make gate` ran on the other four, took 55 min 39 s and 11,730 s of CPU: lint 29 s, elab 20 s, formal 142 s, test 2,849 s (100 passed, 1 known), mutants 299 s (173 killed, 2 proved). Its five new test lines took about 25 s of CPU, so most of the 1,169 s more CPU than the four-core run of 4af9b7d is the load of the other runs; the two-core run of the present tree has not been timed and may pass the 90-minute aim (see known issues) | `.ci/run` |
 
 Lines and branches hit per unit, from `make coverage` on the RTL before the
 release-form changes (65 of the 71 runs of the suite, see known issues). The
@@ -444,9 +444,11 @@ not measured with threads.
   reset a Pdelay_Req that arrives before software clears `ENABLE` is
   therefore answered once `CLOCK_ID` is set. Withdrawing a response would
   need port TX to free its body slot, and no test covers this case.
-- CI time. A `.ci/run` of the present tree held to two cores of an
-  eight-core machine took 87 min 56 s, 2 min inside the 90-minute aim, so
-  nothing more can be added to CI without removing something. The 20-minute
+- CI time. A `.ci/run` of commit 4af9b7d held to two cores of an
+  eight-core machine took 87 min 56 s, 2 min inside the 90-minute aim. The
+  present tree adds five short test lines (about 25 s of CPU) and has not
+  been timed on two cores, so it may pass the aim, and nothing more can be
+  added to CI without removing something. The 20-minute
   aim on eight cores has not been shown: the default testbench build and the
   longest runs set a floor of about 15 min, and a four-core run took
   49 min 40 s.
