@@ -3336,7 +3336,8 @@ pdelay_enable      281  pass   Passes in the CI run of commit 4af9b7d at 2
                                sequenceIds and start times, the peer delay
                                registers equal to the model after each case,
                                81 s of CPU
-powerup_streams    291  pass   At 16 ports (4 instances), no beat of the 10 to
+powerup_streams    291  pass   Passes in the CI run of commit 5c4e93a. At 16
+                               ports (4 instances), no beat of the 10 to
                                59 beat PHY RX tails on MAC RX, the Pdelay_Req
                                passed and answered on every port, every MAC
                                TX tail beat taken after the reset counted in
@@ -3344,6 +3345,13 @@ powerup_streams    291  pass   At 16 ports (4 instances), no beat of the 10 to
 powerup_streams    291  pass   At 2 ports (``powerup_streams_small``) and 8
                                ports (``powerup_streams_large``), the same
                                checks met, under 2 s of CPU each
+rx_sof_cut         291  pass   Passes in the CI run of commit 5c4e93a: in all
+                               41 trials on 4 ports every beat repeated, one
+                               cutting ``sof`` per trial and port, both
+                               frames' MAC RX timestamps and every Pdelay_Resp
+                               t2 equal to the model, the RX counters, RX_REQ,
+                               TX_RESP and RX_SYNC equal to the totals, 6 s of
+                               CPU
 ================== ==== ====== ==================================================
 
 ``pdelay_one_step`` (seed 62) passes: the link partner checked 8 one-step
