@@ -359,20 +359,21 @@ module atw_trace #(
             for (b = 0; b < NP; b = b + 1) begin
                 if (offer_valid_reg[q] && (offer_reader_reg[q*PW+:PW] == b[PW-1:0])) begin
                     rd_ready[b] = 1'b1;
+                    ram_addr[q*ADDR_W+:ADDR_W] = {
+                        rd_slot[b*SLOT_W+:SLOT_W], rd_index[b*INDEX_W+:INDEX_W]
+                    };
                     if (store_req[q*NP+b]) begin
                         store_accept[q] = 1'b1;
                         store_take[q] = offer_new_reg[q];
-                        ram_addr[q*ADDR_W+:ADDR_W] = {
-                            rd_slot[b*SLOT_W+:SLOT_W], rd_index[b*INDEX_W+:INDEX_W]
-                        };
                     end
                 end
             end
+            // Read for the offered builder even if it has moved on, so rd_port stays off the macro pins
             if (wbuf_valid[q]) begin
                 ram_en[q]                  = 1'b1;
                 ram_we[q]                  = 1'b1;
                 ram_addr[q*ADDR_W+:ADDR_W] = wbuf_data[q*WBUF_W+ENTRY_W+:ADDR_W];
-            end else if (store_accept[q]) begin
+            end else if (offer_valid_reg[q]) begin
                 ram_en[q] = 1'b1;
             end
         end
