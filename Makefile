@@ -123,17 +123,45 @@ synth:
 	@cat $(SYNTH_REPORTS)/units.txt
 	@grep "^sta: worst setup slack" $(SYNTH_REPORTS)/sta.log
 
-# Lay out one unit (UNIT=<module>, SIZE=default or small) and report it (not in CI)
+# Lay out every unit of atw_ptp, or one (UNIT=<module>, SIZE=default, small or
+# large), and report each (not in CI). A unit of more than 40,000 cells at the
+# default size is laid out at the small size.
 UNIT ?=
 SIZE ?= default
+PNR_UNITS = atw_regs atw_mon atw_arith atw_trace atw_clk atw_servo atw_io atw_bmca atw_sync \
+  atw_pdelay atw_port
+PNR_SMALL = atw_servo atw_io atw_bmca atw_sync atw_pdelay atw_port
+PNR_AT_ONCE ?= 1
+PNR_CORES = $(shell echo $$(( $(JOBS) / $(PNR_AT_ONCE) > 0 ? $(JOBS) / $(PNR_AT_ONCE) : 1 )))
 PNR_WORK = $(abspath $(BUILD)/pnr)
+pnr_size = $(if $(filter $(1),$(PNR_SMALL)),small,default)
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(1) SIZE=$(2) \
+  WORK_HOME=$(PNR_WORK) NUM_CORES=$(3) finish
+
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: give UNIT=<module>, for example UNIT=atw_mon"; exit 1; }
 	@mkdir -p $(PNR_WORK)
+ifneq ($(strip $(UNIT)),)
 	@echo "pnr: $(UNIT) at size $(SIZE) on $(JOBS) cores, logs in $(PNR_WORK)/logs/ihp-sg13g2/$(UNIT)/$(SIZE)"
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) SIZE=$(SIZE) \
-	  WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
-	scripts/pnr_report.py --work $(PNR_WORK) --size $(SIZE) $(UNIT)
+	$(call pnr_flow,$(UNIT),$(SIZE),$(JOBS))
+	scripts/pnr_report.py --work $(PNR_WORK) $(UNIT):$(SIZE)
+else
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_AT_ONCE) at once on $(PNR_CORES) cores each"
+	@$(MAKE) --no-print-directory -k -j $(PNR_AT_ONCE) $(addprefix pnr-unit-,$(PNR_UNITS)); \
+	  flows=$$?; \
+	  scripts/pnr_report.py --work $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(call pnr_size,$(u))); \
+	  report=$$?; \
+	  if [ $$flows -ne 0 ]; then echo "pnr: FAILED, the flow stopped on a unit (see above)"; fi; \
+	  [ $$flows -eq 0 ] && [ $$report -eq 0 ]
+endif
+
+# Run the flow of one unit into its own log
+pnr-unit-%:
+	@echo "pnr: $* at size $(call pnr_size,$*) started, log in $(PNR_WORK)/$*.log"
+	@started=$$(date +%s); \
+	  $(call pnr_flow,$*,$(call pnr_size,$*),$(PNR_CORES)) > $(PNR_WORK)/$*.log 2>&1; status=$$?; \
+	  echo "pnr: $* flow ended with status $$status after $$(( ($$(date +%s) - started) / 60 )) min"; \
+	  if [ $$status -ne 0 ]; then tail -n 20 $(PNR_WORK)/$*.log; fi; \
+	  exit $$status
 
 # Synthesize the small build (2 ports, 1 domain, FIFO depth 8) and simulate
 # its netlist: the reset check in Icarus, then one tb_top test in Verilator

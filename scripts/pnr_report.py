@@ -125,22 +125,30 @@ def print_table(rows):
 def main():
     parser = argparse.ArgumentParser(description="Print the layout results of Atwater-PTP units")
     parser.add_argument("--work", required=True, type=Path, help="flow work folder, $(BUILD)/pnr")
-    parser.add_argument("--size", default="default", help="flow variant (default, small or large)")
-    parser.add_argument("units", nargs="+", help="unit modules, for example atw_mon")
+    parser.add_argument("--size", default="default", help="size of a unit named without one")
+    parser.add_argument("units", nargs="+", help="unit modules with an optional size, atw_port:small")
     args = parser.parse_args()
 
+    # Read every unit, so that one missing report does not hide the others
     rows = []
-    for unit in args.units:
-        print(f"pnr_report: reading {unit} at size {args.size}", file=sys.stderr)
+    missing = []
+    for name in args.units:
+        unit, _, size = name.partition(":")
+        size = size or args.size
+        print(f"pnr_report: reading {unit} at size {size}", file=sys.stderr)
         try:
-            rows.append(unit_row(args.work, unit, args.size))
+            rows.append(unit_row(args.work, unit, size))
         except (ReportError, ValueError) as error:
             print(f"pnr_report: {unit}: {error}", file=sys.stderr)
-            return 2
-    print_table(rows)
+            missing.append(unit)
+    if rows:
+        print_table(rows)
     failed = [row["unit"] for row in rows if not row["passed"]]
     if failed:
         print(f"pnr_report: FAILED: {' '.join(failed)}", file=sys.stderr)
+    if missing:
+        print(f"pnr_report: FAILED, no complete reports: {' '.join(missing)}", file=sys.stderr)
+    if failed or missing:
         return 1
     print("pnr_report: every unit routed without violations and met timing at every corner",
           file=sys.stderr)

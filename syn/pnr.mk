@@ -110,6 +110,18 @@ ifeq ($(UNIT),atw_regs)
   export POST_CTS_TCL = $(SYN_DIR)/pnr_regs_hold.tcl
 endif
 
+# Clock the request flop of each client from the first clock buffer
+# (syn/pnr_request_clock.tcl)
+REQUEST_PORTS_atw_port = mul_req_valid
+REQUEST_PORTS_atw_pdelay = mul_req_valid div_req_valid
+REQUEST_PORTS_atw_sync = mul_req_valid
+REQUEST_PORTS_atw_servo = mul_req_valid
+REQUEST_PORTS_atw_io = div_req_valid
+ifneq ($(REQUEST_PORTS_$(UNIT)),)
+  export REQUEST_PORTS = $(REQUEST_PORTS_$(UNIT))
+  export POST_CTS_TCL = $(SYN_DIR)/pnr_request_clock.tcl
+endif
+
 # Time the reset net once placement has buffered it
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/pnr_post_floorplan.tcl
 
