@@ -25,7 +25,6 @@ module atw_clk #(
     output wire [   NUM_DOMAINS*`ATW_TIME_W-1:0] dom_time,
     output wire [  NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
     output wire [               NUM_DOMAINS-1:0] dom_stepped,
-    output wire [               NUM_DOMAINS-1:0] dom_rst_rise,
     output wire [    NUM_DOMAINS*`ATW_SEC_W-1:0] tod_sec,
     output wire [     NUM_DOMAINS*`ATW_NS_W-1:0] tod_ns,
     output wire [NUM_DOMAINS*`ATW_TS_FRAC_W-1:0] tod_frac,
@@ -97,7 +96,6 @@ module atw_clk #(
     reg              read_hit;
 
     wire [ND*DW-1:0] dom_rdata;
-    reg  [   ND-1:0] dom_rst_last_reg;
 
     // Decode the clock window
     wire             window = (reg_addr & `ATW_WIN_MASK) == `ATW_WIN_CLK;
@@ -273,16 +271,6 @@ module atw_clk #(
         end
     endgenerate
 
-    // Mark the first cycle of each new reset epoch, which is the cycle in which dom_rst rises
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            dom_rst_last_reg <= {ND{1'b1}};
-        end else begin
-            dom_rst_last_reg <= dom_rst;
-        end
-    end
-
-    assign dom_rst_rise = dom_rst & ~dom_rst_last_reg;
     assign local_time = local_reg;
     assign irq_event = {
         {(`ATW_IRQ_W - 1 - `ATW_IRQ_STEP) {1'b0}}, |dom_stepped, {`ATW_IRQ_STEP{1'b0}}

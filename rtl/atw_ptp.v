@@ -332,6 +332,7 @@ module atw_ptp #(
         .cfg_dom_minor_sdo(cfg_dom_minor_sdo),
         .port_rst         (port_rst),
         .dom_rst          (dom_rst),
+        .dom_rst_rise     (dom_rst_rise),
         .port_epoch       (port_epoch),
         .dom_epoch        (dom_epoch)
     );
@@ -356,7 +357,6 @@ module atw_ptp #(
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
         .dom_stepped   (dom_stepped),
-        .dom_rst_rise  (dom_rst_rise),
         .tod_sec       (tod_sec),
         .tod_ns        (tod_ns),
         .tod_frac      (tod_frac),

@@ -44,6 +44,7 @@ module atw_regs #(
     output wire [           NUM_DOMAINS*8-1:0] cfg_dom_minor_sdo,
     output wire [               NUM_PORTS-1:0] port_rst,
     output wire [             NUM_DOMAINS-1:0] dom_rst,
+    output wire [             NUM_DOMAINS-1:0] dom_rst_rise,
     output wire [  NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch,
     output wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch
 );
@@ -115,6 +116,7 @@ module atw_regs #(
     reg     [          NP-1:0] port_rst_next;
     reg     [          ND-1:0] dom_rst_reg;
     reg     [          ND-1:0] dom_rst_next;
+    reg     [          ND-1:0] dom_rst_rise_reg;
     reg     [       NP*EW-1:0] port_epoch_reg;
     reg     [       ND*EW-1:0] dom_epoch_reg;
 
@@ -391,13 +393,15 @@ module atw_regs #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            port_rst_reg   <= {NP{1'b1}};
-            dom_rst_reg    <= {ND{1'b1}};
-            port_epoch_reg <= {(NP * EW) {1'b0}};
-            dom_epoch_reg  <= {(ND * EW) {1'b0}};
+            port_rst_reg     <= {NP{1'b1}};
+            dom_rst_reg      <= {ND{1'b1}};
+            dom_rst_rise_reg <= {ND{1'b0}};
+            port_epoch_reg   <= {(NP * EW) {1'b0}};
+            dom_epoch_reg    <= {(ND * EW) {1'b0}};
         end else begin
-            port_rst_reg <= port_rst_next;
-            dom_rst_reg  <= dom_rst_next;
+            port_rst_reg     <= port_rst_next;
+            dom_rst_reg      <= dom_rst_next;
+            dom_rst_rise_reg <= dom_rst_next & ~dom_rst_reg;
             for (p = 0; p < NP; p = p + 1) begin
                 if (port_rst_next[p] && !port_rst_reg[p]) begin
                     port_epoch_reg[p*EW+:EW] <= port_epoch_reg[p*EW+:EW] + 1'b1;
@@ -420,6 +424,7 @@ module atw_regs #(
     assign cfg_dom_minor_sdo = dom_minor_reg;
     assign port_rst          = port_rst_reg;
     assign dom_rst           = dom_rst_reg;
+    assign dom_rst_rise      = dom_rst_rise_reg;
     assign port_epoch        = port_epoch_reg;
     assign dom_epoch         = dom_epoch_reg;
 

@@ -34,7 +34,6 @@ module tb_clk;
     logic [ND*TW-1:0]   dom_time;
     logic [ND*4-1:0]    dom_step_epoch;
     logic [ND-1:0]      dom_stepped;
-    logic [ND-1:0]      dom_rst_rise;
     logic [ND*48-1:0]   tod_sec;
     logic [ND*30-1:0]   tod_ns;
     logic [ND*16-1:0]   tod_frac;
@@ -61,7 +60,6 @@ module tb_clk;
         .dom_time      (dom_time),
         .dom_step_epoch(dom_step_epoch),
         .dom_stepped   (dom_stepped),
-        .dom_rst_rise  (dom_rst_rise),
         .tod_sec       (tod_sec),
         .tod_ns        (tod_ns),
         .tod_frac      (tod_frac),
@@ -687,18 +685,14 @@ module tb_clk;
             cmd_value = servo_value;
             model_step(apb, write, addr, wdata, servo, servo_dom, servo_op, servo_value);
 
-            // Check the advance pulses against the epochs and dom_rst
+            // Check the advance pulses against the epochs and count the dom_rst rises
             #1;
             for (int k = 0; k < ND; k++) begin
                 if (dom_stepped[k] !== (dom_step_epoch[k*4+:4] != last_step_epoch[k*4+:4])) begin
                     fail($sformatf("domain %0d: dom_stepped %b with step epoch %h after %h", k, dom_stepped[k],
                                    dom_step_epoch[k*4+:4], last_step_epoch[k*4+:4]));
                 end
-                if (dom_rst_rise[k] !== (dom_rst[k] && !last_dom_rst[k])) begin
-                    fail($sformatf("domain %0d: dom_rst_rise %b with dom_rst %b after %b", k, dom_rst_rise[k], dom_rst[k],
-                                   last_dom_rst[k]));
-                end
-                if (dom_rst_rise[k]) rises_seen++;
+                if (dom_rst[k] && !last_dom_rst[k]) rises_seen++;
                 if (dom_stepped[k]) stepped_seen++;
             end
             last_step_epoch = dom_step_epoch;

@@ -111,6 +111,7 @@ module tb_regs;
     logic [ND*8-1:0]  dom_minor;
     logic [NP-1:0]    port_rst;
     logic [ND-1:0]    dom_rst;
+    logic [ND-1:0]    dom_rst_rise;
     logic [NP*4-1:0]  port_epoch;
     logic [ND*4-1:0]  dom_epoch;
 
@@ -263,6 +264,7 @@ module tb_regs;
         .cfg_dom_minor_sdo(dom_minor),
         .port_rst         (port_rst),
         .dom_rst          (dom_rst),
+        .dom_rst_rise     (dom_rst_rise),
         .port_epoch       (port_epoch),
         .dom_epoch        (dom_epoch)
     );
@@ -272,6 +274,7 @@ module tb_regs;
     int checks = 0;
     int accesses = 0;
     int slverr_seen = 0;
+    int dom_rises = 0;
     int clock_id_ignored = 0;
 
     // Register model
@@ -287,6 +290,7 @@ module tb_regs;
     logic [31:0] m_dom_cfg[ND];
     logic [NP-1:0] m_port_rst;
     logic [ND-1:0] m_dom_rst;
+    logic [ND-1:0] m_dom_rise;
     logic [3:0]  m_port_epoch[NP];
     logic [3:0]  m_dom_epoch[ND];
 
@@ -369,6 +373,9 @@ module tb_regs;
             checks++;
             if (port_rst !== m_port_rst || dom_rst !== m_dom_rst)
                 fail($sformatf("resets %b %b, model %b %b", port_rst, dom_rst, m_port_rst, m_dom_rst));
+            if (dom_rst_rise !== m_dom_rise)
+                fail($sformatf("dom_rst_rise %b, model %b", dom_rst_rise, m_dom_rise));
+            dom_rises += $countones(m_dom_rise);
             for (int p = 0; p < NP; p++) begin
                 if (port_epoch[4*p +: 4] !== m_port_epoch[p]) fail($sformatf("port %0d epoch %0d, model %0d", p, port_epoch[4*p +: 4], m_port_epoch[p]));
             end
@@ -389,6 +396,7 @@ module tb_regs;
             for (int d = 0; d < ND; d++) if (dom_next[d] && !m_dom_rst[d]) m_dom_epoch[d]++;
             m_port_rst <= port_next;
             m_dom_rst <= dom_next;
+            m_dom_rise <= dom_next & ~m_dom_rst;
         end
     end
 
@@ -550,6 +558,7 @@ module tb_regs;
         m_dom_reset = '0;
         m_port_rst = '1;
         m_dom_rst = '1;
+        m_dom_rise = '0;
         for (int d = 0; d < ND; d++) begin
             m_dom_cfg[d] = {4'd0, 8'd0, 4'd1, 8'(d), 8'd0};
             m_dom_epoch[d] = '0;
@@ -610,6 +619,7 @@ module tb_regs;
         #1;
         checks++;
         if (port_rst !== '1 || dom_rst !== '1) fail("port or domain reset low during core reset");
+        if (dom_rst_rise !== '0) fail("dom_rst_rise high during core reset");
         if (clock_id_set !== 1'b0) fail("cfg_clock_id_set high during core reset");
         @(negedge clk);
         rst_n = 1;
@@ -700,8 +710,8 @@ module tb_regs;
         end
 
         $display("tb_regs: %0d accesses, %0d with PSLVERR, %0d checks, %0d errors", accesses, slverr_seen, checks, errors);
-        $display("tb_regs: %0d CLOCK_ID writes ignored after the lock", clock_id_ignored);
-        if (slverr_seen < 100 || accesses < ROUNDS || clock_id_ignored < 2) begin
+        $display("tb_regs: %0d CLOCK_ID writes ignored after the lock, %0d domain reset rises", clock_id_ignored, dom_rises);
+        if (slverr_seen < 100 || accesses < ROUNDS || clock_id_ignored < 2 || dom_rises < 5) begin
             $display("ERROR: too little coverage");
             errors++;
         end
