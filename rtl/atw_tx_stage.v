@@ -46,10 +46,11 @@ module atw_tx_stage #(
     reg  [          XW-1:0] index_next;
     reg  [          XW-1:0] last_reg;
     reg  [          XW-1:0] last_next;
+    reg  [            63:0] word_reg;
+    reg  [            63:0] word_next;
 
     reg  [             2:0] layout;
     reg  [ `ATW_BODY_W-1:0] fields;
-    reg  [            63:0] word;
 
     wire                    fire = m_valid && m_ready;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,7 +62,7 @@ module atw_tx_stage #(
     assign busy    = busy_reg;
     assign m_valid = busy_reg && !target_rst;
     assign m_port  = port_reg;
-    assign m_data  = {index_reg == last_reg, line_reg, index_reg, word};
+    assign m_data  = {index_reg == last_reg, line_reg, index_reg, word_reg};
 
     // Words of a body, the last one is the index below
     function [XW-1:0] last_index;
@@ -189,16 +190,6 @@ module atw_tx_stage #(
         end
     end
 
-    // Form the current word
-    always @(*) begin : form
-        integer k;
-
-        for (k = 0; k < 4; k = k + 1) begin
-            word[(3-k)*BW+:BW] =
-                image_word({index_reg, 2'b00} + k[4:0], layout_reg, fields_reg, corr_reg);
-        end
-    end
-
     // Copy the body on a post, then write one word a cycle
     always @(*) begin
         busy_next   = busy_reg;
@@ -234,6 +225,16 @@ module atw_tx_stage #(
         end
     end
 
+    // Form the word of the next cycle, so that m_data leaves the unit from flops
+    always @(*) begin : form
+        integer k;
+
+        for (k = 0; k < 4; k = k + 1) begin
+            word_next[(3-k)*BW+:BW] =
+                image_word({index_next, 2'b00} + k[4:0], layout_next, fields_next, corr_next);
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             busy_reg <= 1'b0;
@@ -251,6 +252,7 @@ module atw_tx_stage #(
         corr_reg   <= corr_next;
         index_reg  <= index_next;
         last_reg   <= last_next;
+        word_reg   <= word_next;
     end
 
 endmodule
