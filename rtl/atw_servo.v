@@ -239,8 +239,8 @@ module atw_servo #(
     wire eng_dom_present = ({30'd0, eng_dom_reg} < ND);
 
     // Split the sample
-    wire signed [SEC_W-1:0] eng_sec = eng_full_reg[`ATW_TIME_SEC];
     wire [NS_W-1:0] eng_ns = eng_full_reg[`ATW_TIME_NS];
+    wire signed [SEC_W-1:0] eng_sec_next = eng_full_next[`ATW_TIME_SEC];
     wire [15:0] eng_frac_high = eng_full_reg[31:16];
 
     // Register the multiplier response before any arithmetic on it, because
@@ -350,34 +350,37 @@ module atw_servo #(
                                          (adjust_raw < -adjust_limit) ? (~{1'b0, cur_clamp} + 1'b1) :
                                          adjust_raw[31:0];
 
-    // Multiplier requests, valid from a flop because a request has only a
-    // small share of the cycle before the multiplier grants it
+    // Multiplier requests from flops, because a request has only a small
+    // share of the cycle before the multiplier grants it
     reg req_valid_reg;
-    reg [AW-1:0] req_a;
-    reg [`ATW_MUL_B_W-1:0] req_b;
-    reg [1:0] req_kind;
+    reg [AW-1:0] req_a_reg;
+    reg [AW-1:0] req_a_next;
+    reg [`ATW_MUL_B_W-1:0] req_b_reg;
+    reg [`ATW_MUL_B_W-1:0] req_b_next;
+    reg [TW-1:0] req_tag_reg;
+    reg [1:0] req_kind_next;
     always @(*) begin
-        req_a    = {AW{1'b0}};
-        req_b    = {`ATW_MUL_B_W{1'b0}};
-        req_kind = KIND_SEC;
-        case (eng_state_reg)
+        req_a_next    = {AW{1'b0}};
+        req_b_next    = {`ATW_MUL_B_W{1'b0}};
+        req_kind_next = KIND_SEC;
+        case (eng_state_next)
             ENG_MUL_SEC: begin
-                req_a    = eng_sec;
-                req_b    = ONE_SECOND_NS;
-                req_kind = KIND_SEC;
+                req_a_next    = eng_sec_next;
+                req_b_next    = ONE_SECOND_NS;
+                req_kind_next = KIND_SEC;
             end
             ENG_MUL_P: begin
-                req_a    = eng_operand_reg;
-                req_b    = eng_gain_reg;
-                req_kind = KIND_PROP;
+                req_a_next    = eng_operand_next;
+                req_b_next    = eng_gain_next;
+                req_kind_next = KIND_PROP;
             end
             ENG_MUL_I: begin
-                req_a    = eng_operand_reg;
-                req_b    = eng_gain_reg;
-                req_kind = KIND_INT;
+                req_a_next    = eng_operand_next;
+                req_b_next    = eng_gain_next;
+                req_kind_next = KIND_INT;
             end
             default: begin
-                req_kind = KIND_SEC;
+                req_kind_next = KIND_SEC;
             end
         endcase
     end
@@ -385,16 +388,22 @@ module atw_servo #(
     always @(posedge clk) begin
         if (!rst_n) begin
             req_valid_reg <= 1'b0;
+            req_a_reg     <= {AW{1'b0}};
+            req_b_reg     <= {`ATW_MUL_B_W{1'b0}};
+            req_tag_reg   <= {TW{1'b0}};
         end else begin
             req_valid_reg <= (eng_state_next == ENG_MUL_SEC) || (eng_state_next == ENG_MUL_P) ||
                              (eng_state_next == ENG_MUL_I);
+            req_a_reg <= req_a_next;
+            req_b_reg <= req_b_next;
+            req_tag_reg <= {{(TW - 4) {1'b0}}, eng_job_next, req_kind_next};
         end
     end
 
     assign mul_req_valid = req_valid_reg;
-    assign mul_req_a     = req_a;
-    assign mul_req_b     = req_b;
-    assign mul_req_tag   = {{(TW - 4) {1'b0}}, eng_job_reg, req_kind};
+    assign mul_req_a     = req_a_reg;
+    assign mul_req_b     = req_b_reg;
+    assign mul_req_tag   = req_tag_reg;
 
     wire rsp_ours = rsp_valid_reg && (rsp_tag_reg[TW-1:2] == {{(TW - 4) {1'b0}}, eng_job_reg});
     wire rsp_sec = rsp_ours && (rsp_tag_reg[1:0] == KIND_SEC);
