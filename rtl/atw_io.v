@@ -105,6 +105,8 @@ module atw_io #(
     localparam [3:0] ENG_FALL = 4'd8;
     localparam [3:0] ENG_FALL_WAIT = 4'd9;
     localparam [3:0] ENG_ARM = 4'd10;
+    localparam [3:0] ENG_NUM = 4'd11;
+    localparam [3:0] ENG_GAP = 4'd12;
 
     // Register decode
     wire reg_in_window = ((reg_addr & `ATW_WIN_MASK) == `ATW_WIN_IO);
@@ -181,6 +183,7 @@ module atw_io #(
     reg [35:0] eng_gap_next;
     reg [31:0] realigns_reg;
     reg eng_arm;
+    reg div_valid_reg;
 
     // Shared edge-time datapath
     wire eng_taken;
@@ -294,8 +297,14 @@ module atw_io #(
                 eng_acc_next = acc_doubled + (ONE_SECOND_NS[eng_bit_reg] ? dsec_wide : {NUMW{1'b0}});
                 eng_bit_next = eng_bit_reg - 5'd1;
                 if (eng_bit_reg == 5'd0) begin
-                    eng_state_next = ENG_DIV;
+                    eng_state_next = ENG_NUM;
                 end
+            end
+
+            // Add the nanoseconds once the product is complete
+            ENG_NUM: begin
+                eng_acc_next   = eng_acc_reg + dns_wide;
+                eng_state_next = ENG_DIV;
             end
 
             ENG_DIV: begin
@@ -306,10 +315,16 @@ module atw_io #(
 
             ENG_WAIT: begin
                 if (div_rsp_valid && (div_rsp_tag == {{(TAGW - GW) {1'b0}}, eng_gen_reg})) begin
-                    eng_gap_next   = (div_rsp_rem[33:0] == 34'd0) ? {2'b00, eng_period_reg} :
-                                     ({2'b00, eng_period_reg} - {2'b00, div_rsp_rem[33:0]});
-                    eng_state_next = ENG_MARGIN;
+                    eng_gap_next   = {2'b00, div_rsp_rem[33:0]};
+                    eng_state_next = ENG_GAP;
                 end
+            end
+
+            // Take the remainder from its register, so no input feeds the subtraction
+            ENG_GAP: begin
+                eng_gap_next   = (eng_gap_reg[33:0] == 34'd0) ? {2'b00, eng_period_reg} :
+                                 ({2'b00, eng_period_reg} - eng_gap_reg);
+                eng_state_next = ENG_MARGIN;
             end
 
             // Keep the first start clear of the time spent here
@@ -362,11 +377,8 @@ module atw_io #(
         endcase
     end
 
-    // Add the nanoseconds once the product is complete
-    wire [NUMW-1:0] div_numerator = eng_acc_reg + dns_wide;
-
-    assign div_req_valid = (eng_state_reg == ENG_DIV);
-    assign div_req_num   = div_numerator;
+    assign div_req_valid = div_valid_reg;
+    assign div_req_num   = eng_acc_reg;
     assign div_req_den   = {{(`ATW_DIV_D_W - 34) {1'b0}}, eng_period_reg};
     assign div_req_tag   = {{(TAGW - GW) {1'b0}}, eng_gen_reg};
 
@@ -392,6 +404,7 @@ module atw_io #(
             eng_moved_reg <= 1'b0;
             dirty_reg     <= {NGEN{1'b0}};
             realigns_reg  <= 32'd0;
+            div_valid_reg <= 1'b0;
         end else begin
             eng_state_reg <= eng_state_next;
             eng_gen_reg   <= eng_gen_next;
@@ -400,6 +413,7 @@ module atw_io #(
             dirty_reg     <= dirty_next;
             realigns_reg  <= realigns_next;
             eng_moved_reg <= eng_moved_next;
+            div_valid_reg <= (eng_state_next == ENG_DIV);
         end
     end
 
