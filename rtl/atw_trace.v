@@ -24,7 +24,7 @@ module atw_trace #(
 
     // Builder side, per port
     input  wire [                  NUM_PORTS-1:0] rd_valid,
-    output reg  [                  NUM_PORTS-1:0] rd_ready,
+    output wire [                  NUM_PORTS-1:0] rd_ready,
     input  wire [      NUM_PORTS*`ATW_PORT_W-1:0] rd_port,
     input  wire [NUM_PORTS*`ATW_TRACE_SLOT_W-1:0] rd_slot,
     input  wire [                NUM_PORTS*6-1:0] rd_index,
@@ -124,6 +124,8 @@ module atw_trace #(
     reg     [       NP-1:0] offer_new_next;
     reg     [    NP*PW-1:0] offer_reader_reg;
     reg     [    NP*PW-1:0] offer_reader_next;
+    reg     [       NP-1:0] rd_ready_reg;
+    reg     [       NP-1:0] rd_ready_next;
     reg     [    NP*PW-1:0] reader_reg;
     reg     [       NP-1:0] rsp_valid_next;
     reg     [    NP*64-1:0] rsp_data_next;
@@ -351,20 +353,18 @@ module atw_trace #(
         store_accept = {NP{1'b0}};
         store_take   = {NP{1'b0}};
         store_reader = offer_reader_reg;
-        rd_ready     = {NP{1'b0}};
         ram_en       = {NP{1'b0}};
         ram_we       = {NP{1'b0}};
         ram_addr     = {NP * ADDR_W{1'b0}};
         for (q = 0; q < NP; q = q + 1) begin
             for (b = 0; b < NP; b = b + 1) begin
                 if (offer_valid_reg[q] && (offer_reader_reg[q*PW+:PW] == b[PW-1:0])) begin
-                    rd_ready[b] = 1'b1;
                     ram_addr[q*ADDR_W+:ADDR_W] = {
                         rd_slot[b*SLOT_W+:SLOT_W], rd_index[b*INDEX_W+:INDEX_W]
                     };
                     if (store_req[q*NP+b]) begin
                         store_accept[q] = 1'b1;
-                        store_take[q] = offer_new_reg[q];
+                        store_take[q]   = offer_new_reg[q];
                     end
                 end
             end
@@ -423,6 +423,18 @@ module atw_trace #(
         end
     end
 
+    // Tell each builder from a register whether a store is offered to it in the next cycle
+    always @(*) begin
+        rd_ready_next = {NP{1'b0}};
+        for (q = 0; q < NP; q = q + 1) begin
+            for (b = 0; b < NP; b = b + 1) begin
+                if (offer_valid_next[q] && (offer_reader_next[q*PW+:PW] == b[PW-1:0])) begin
+                    rd_ready_next[b] = 1'b1;
+                end
+            end
+        end
+    end
+
     // Steer read data to the builders
     always @(*) begin
         rsp_valid_next = {NP{1'b0}};
@@ -453,6 +465,7 @@ module atw_trace #(
             offer_valid_reg  <= {NP{1'b0}};
             offer_new_reg    <= {NP{1'b0}};
             offer_reader_reg <= {NP * PW{1'b0}};
+            rd_ready_reg     <= {NP{1'b0}};
             owner_valid_reg  <= {NP{1'b0}};
             owner_reg        <= {NP * PW{1'b0}};
             read_reg         <= {NP{1'b0}};
@@ -474,6 +487,7 @@ module atw_trace #(
             offer_valid_reg  <= offer_valid_next;
             offer_new_reg    <= offer_new_next;
             offer_reader_reg <= offer_reader_next;
+            rd_ready_reg     <= rd_ready_next;
             owner_valid_reg  <= owner_valid_next;
             owner_reg        <= owner_next;
             read_reg         <= store_accept;
@@ -483,6 +497,7 @@ module atw_trace #(
         end
     end
 
+    assign rd_ready    = rd_ready_reg;
     assign alloc_grant = alloc_grant_reg;
     assign alloc_slot  = alloc_slot_reg;
 
