@@ -2137,7 +2137,7 @@ base is at least 8192 ns ahead of *T*\ :sub:`0`, the first start is the base
 itself. A base less than 8192 ns ahead is treated as a start already passed,
 so the first start is the first one of the grid at least 8192 ns after
 *T*\ :sub:`0`. One alignment engine
-serves every generator in turn (lowest index first) and takes at most 80 cycles
+serves every generator in turn (lowest index first) and takes at most 82 cycles
 plus the divide, so a base of 0 on the PTP timescale (about 1.7 x 10^9 s) works
 with any cycle time. This includes its two waits for the edge-time datapath
 described below, one for the first start and one for the fall of the first
