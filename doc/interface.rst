@@ -1516,8 +1516,10 @@ exceptions:
 - only the lowest-numbered port configured as slave that the exceptions above
   leave enabled is slave, and any further slave port of the domain is passive.
 
-The sync engine therefore sends nothing on a disabled port. The PTSF flags do
-not change a configured role, so with external configuration you choose
+The sync engine therefore sends nothing on a disabled port. It takes the role
+in force through a register, so it follows a role change one cycle after
+``ROLE_STATUS``. The ``GM`` flag in force is not delayed. The PTSF flags do not
+change a configured role, so with external configuration you choose
 another slave port yourself. A change of any role in force sets IRQ bit 3.
 
 With ``AUTO`` set the domain chooses its roles and its grandmaster by the

@@ -167,6 +167,8 @@ Unit                     Crossing                           Cut
 ``atw_bmca``,                                               that uses them
 ``atw_trace``,
 ``atw_port``
+``atw_sync``             role in force (``role``)           Decoded into a register at the
+                                                            unit's input
 ``atw_trace``            slot allocation (``alloc_req`` to  The slot chosen in the request cycle
                          ``alloc_grant``, ``alloc_slot``)   is answered from a register in the
                                                             next, when the parser takes it

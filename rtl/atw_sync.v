@@ -107,8 +107,14 @@ module atw_sync #(
     localparam CNT_TX_FU = 6;
 
     // Role decode
-    reg  [           ND-1:0] slave_valid;
-    reg  [        ND*PW-1:0] slave_port;
+    reg  [           ND-1:0] slave_valid_reg;
+    reg  [           ND-1:0] slave_valid_next;
+    reg  [        ND*PW-1:0] slave_port_reg;
+    reg  [        ND*PW-1:0] slave_port_next;
+    reg  [          NDP-1:0] master_role_reg;
+    reg  [          NDP-1:0] master_role_next;
+    wire [           ND-1:0] slave_valid;
+    wire [        ND*PW-1:0] slave_port;
     reg  [          NDP-1:0] master_mask;
     wire [          NDP-1:0] one_step_oper;
 
@@ -251,22 +257,51 @@ module atw_sync #(
     wire [           NP-1:0] fu_busy_next;
     wire                     body_busy;
 
-    // Decode roles
+    // Decode roles into a register. The role input feeds the pairing and timer logic of
+    // every domain, too deep for the input's share of the cycle, so the engine follows a
+    // role change one cycle late.
     always @(*) begin : role_decode
         integer d;
         integer p;
 
-        slave_valid = {ND{1'b0}};
-        slave_port  = {ND * PW{1'b0}};
-        master_mask = {NDP{1'b0}};
+        slave_valid_next = {ND{1'b0}};
+        slave_port_next  = {ND * PW{1'b0}};
+        master_role_next = {NDP{1'b0}};
         for (d = 0; d < ND; d = d + 1) begin
             for (p = NP - 1; p >= 0; p = p - 1) begin
                 if (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_SLAVE) begin
-                    slave_valid[d]       = 1'b1;
-                    slave_port[d*PW+:PW] = p[PW-1:0];
+                    slave_valid_next[d]       = 1'b1;
+                    slave_port_next[d*PW+:PW] = p[PW-1:0];
                 end
-                master_mask[d*NP+p] = (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_MASTER)
-                                   && as_capable[p] && !port_rst_reg[p];
+                master_role_next[d*NP+p] =
+                    (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_MASTER);
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slave_valid_reg <= {ND{1'b0}};
+            slave_port_reg  <= {ND * PW{1'b0}};
+            master_role_reg <= {NDP{1'b0}};
+        end else begin
+            slave_valid_reg <= slave_valid_next;
+            slave_port_reg  <= slave_port_next;
+            master_role_reg <= master_role_next;
+        end
+    end
+
+    assign slave_valid = slave_valid_reg;
+    assign slave_port  = slave_port_reg;
+
+    // Master ports that may send
+    always @(*) begin : master_decode
+        integer d;
+        integer p;
+
+        for (d = 0; d < ND; d = d + 1) begin
+            for (p = 0; p < NP; p = p + 1) begin
+                master_mask[d*NP+p] = master_role_reg[d*NP+p] && as_capable[p] && !port_rst_reg[p];
             end
         end
     end
