@@ -642,7 +642,11 @@ a register of its own, so a port reset takes effect in those units two cycles
 after ``PORT_RESET[p]`` is set and ends two cycles after it is cleared, in
 all of them in the same cycle. ``dom_rst[d]`` follows ``DOM_RESET[d]`` or a clear
 ``DOM_CFG(d).ENABLE`` one cycle later. An epoch advances in the cycle in which
-its reset rises. ``IRQ_STATUS`` bits are sticky: an event sets its bit in the
+its reset rises. The sync engine also takes ``dom_rst`` and the domain epochs
+through a register, so it starts and ends a domain reset one cycle after the
+other units. Only its offset sample is checked against ``dom_rst`` and the
+domain epochs as they arrive, so the sample timing below is that of the other
+units. ``IRQ_STATUS`` bits are sticky: an event sets its bit in the
 cycle after the event, and if you clear a bit in the same cycle as a new event
 on it, the bit stays set.
 

@@ -167,6 +167,9 @@ Unit                     Crossing                           Cut
 ``atw_bmca``,                                               that uses them
 ``atw_trace``,
 ``atw_port``
+``atw_sync``             domain reset and domain epochs     Taken through a register at the
+                         (``dom_rst``, ``dom_epoch``)       unit's input. The offset sample
+                                                            checks the inputs unregistered
 ``atw_sync``             role in force (``role``)           Decoded into a register at the
                                                             unit's input
 ``atw_trace``            slot allocation (``alloc_req`` to  The slot chosen in the request cycle

@@ -83,17 +83,24 @@ module atw_sync #(
     localparam DOMW = `ATW_DOM_W;
     localparam TLV_W = 144;
 
-    // Take the port resets and epochs through a register, so that no path of the unit starts at them
-    reg [             NUM_PORTS-1:0] port_rst_reg;
-    reg [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+    // Take the port and domain resets and epochs through a register, so that no path of the
+    // unit starts at them. The offset sample alone checks the domain epochs as they come.
+    reg [               NUM_PORTS-1:0] port_rst_reg;
+    reg [  NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+    reg [             NUM_DOMAINS-1:0] dom_rst_reg;
+    reg [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             port_rst_reg   <= {NUM_PORTS{1'b1}};
             port_epoch_reg <= {NUM_PORTS * `ATW_EPOCH_W{1'b0}};
+            dom_rst_reg    <= {NUM_DOMAINS{1'b1}};
+            dom_epoch_reg  <= {NUM_DOMAINS * `ATW_EPOCH_W{1'b0}};
         end else begin
             port_rst_reg   <= port_rst;
             port_epoch_reg <= port_epoch;
+            dom_rst_reg    <= dom_rst;
+            dom_epoch_reg  <= dom_epoch;
         end
     end
 
@@ -355,7 +362,7 @@ module atw_sync #(
         .clk            (clk),
         .rst_n          (rst_n),
         .port_rst       (port_rst_reg),
-        .dom_rst        (dom_rst),
+        .dom_rst        (dom_rst_reg),
         .dom_step_epoch (dom_step_epoch),
         .is_gm          (is_gm),
         .slave_valid    (slave_valid),
@@ -395,7 +402,7 @@ module atw_sync #(
         .clk               (clk),
         .rst_n             (rst_n),
         .port_rst          (port_rst_reg),
-        .dom_rst           (dom_rst),
+        .dom_rst           (dom_rst_reg),
         .one_step_oper     (one_step_oper),
         .sync_busy_next    (sync_busy_next),
         .fu_busy_next      (fu_busy_next),
@@ -440,8 +447,10 @@ module atw_sync #(
         .rst_n             (rst_n),
         .port_rst          (port_rst_reg),
         .port_epoch        (port_epoch_reg),
-        .dom_rst           (dom_rst),
-        .dom_epoch         (dom_epoch),
+        .dom_rst           (dom_rst_reg),
+        .dom_epoch         (dom_epoch_reg),
+        .sample_dom_rst    (dom_rst),
+        .sample_dom_epoch  (dom_epoch),
         .dom_step_epoch    (dom_step_epoch),
         .cfg_relay         (cfg_relay),
         .cfg_sample        (cfg_sample),
@@ -567,8 +576,8 @@ module atw_sync #(
         .rst_n         (rst_n),
         .port_rst      (port_rst_reg),
         .port_epoch    (port_epoch_reg),
-        .dom_rst       (dom_rst),
-        .dom_epoch     (dom_epoch),
+        .dom_rst       (dom_rst_reg),
+        .dom_epoch     (dom_epoch_reg),
         .start         (st_start),
         .start_entry   (st_start_entry),
         .start_slave   (st_start_slave),
@@ -666,7 +675,7 @@ module atw_sync #(
         .rst_n            (rst_n),
         .port_rst         (port_rst_reg),
         .port_epoch       (port_epoch_reg),
-        .dom_epoch        (dom_epoch),
+        .dom_epoch        (dom_epoch_reg),
         .dom_step_epoch   (dom_step_epoch),
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),

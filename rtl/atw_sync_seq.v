@@ -18,6 +18,8 @@ module atw_sync_seq #(
     input wire [  NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch,
     input wire [             NUM_DOMAINS-1:0] dom_rst,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch,
+    input wire [             NUM_DOMAINS-1:0] sample_dom_rst,
+    input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] sample_dom_epoch,
     input wire [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_step_epoch,
     input wire [             NUM_DOMAINS-1:0] cfg_relay,
     input wire [             NUM_DOMAINS-1:0] cfg_sample,
@@ -247,6 +249,7 @@ module atw_sync_seq #(
     wire                     pair_start;
     wire                     relay_start;
     wire                     job_dom_live;
+    wire                     sample_dom_live;
     wire                     loaded_take;
     wire                     sync_sel_valid;
     wire [          DIW-1:0] sync_sel_dom;
@@ -293,6 +296,13 @@ module atw_sync_seq #(
         input [DIW-1:0] index;
         begin
             dom_epoch_of = dom_epoch[index*EW+:EW];
+        end
+    endfunction
+
+    function automatic [EW-1:0] sample_epoch_of;
+        input [DIW-1:0] index;
+        begin
+            sample_epoch_of = sample_dom_epoch[index*EW+:EW];
         end
     endfunction
 
@@ -396,6 +406,9 @@ module atw_sync_seq #(
     // A job lasts at most 3 x (NUM_PORTS + 2) + 24 cycles from its take, and sixteen domain
     // resets need sixteen APB writes that set a reset bit, at least 211 cycles
     assign job_dom_live = (job_epoch_reg == dom_epoch_of(job_dom_reg)) && !dom_rst[job_dom_reg];
+    assign sample_dom_live = (job_epoch_reg == sample_epoch_of(
+        job_dom_reg
+    )) && !sample_dom_rst[job_dom_reg];
 
     // Turn items and steps into commands
     always @(*) begin : dispatch
@@ -540,10 +553,12 @@ module atw_sync_seq #(
 
         // Publish the pair and send its sample unless the step epoch is already stale. The
         // fresh flag covers every step since the accept, the compare a step in this cycle.
+        // The sample also needs its domain live in the unregistered reset and epoch, which
+        // run one cycle ahead of the rest of the engine.
         if ((state_reg == S_PUBLISH) && job_dom_live) begin
             rly_publish = 1'b1;
             smp_post = cfg_sample[job_dom_reg] && offset_fit && !smp_valid_reg && slv_step_fresh
-                && (slv_pend_step == step_epoch_of(job_dom_reg));
+                && (slv_pend_step == step_epoch_of(job_dom_reg)) && sample_dom_live;
         end
 
         // Relayed Follow_Up with the accumulated correction
@@ -676,13 +691,13 @@ module atw_sync_seq #(
     assign job_dom = job_dom_reg;
     assign job_epoch = job_epoch_reg;
 
-    // Gate the sample in the cycle its step epoch goes stale, not one later. The compare
-    // runs in every cycle the sample waits, so the first advance withdraws it.
+    // Gate the sample in the cycle its step or domain epoch goes stale, not one later. The
+    // compare runs in every cycle the sample waits, so the first advance withdraws it.
     assign smp_fresh = (smp_data_reg[`ATW_S_STEP_EPOCH] == step_epoch_of(
         smp_di
-    )) && (smp_data_reg[`ATW_S_DOM_EPOCH] == dom_epoch_of(
+    )) && (smp_data_reg[`ATW_S_DOM_EPOCH] == sample_epoch_of(
         smp_di
-    )) && !dom_rst[smp_di];
+    )) && !sample_dom_rst[smp_di];
     assign smp_dom = smp_data_reg[`ATW_S_DOM];
     assign smp_di = smp_dom[DIW-1:0];
     assign smp_valid = smp_valid_reg;
