@@ -83,17 +83,24 @@ module atw_sync #(
     localparam DOMW = `ATW_DOM_W;
     localparam TLV_W = 144;
 
-    // Take the port resets and epochs through a register, so that no path of the unit starts at them
-    reg [             NUM_PORTS-1:0] port_rst_reg;
-    reg [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+    // Take the port and domain resets and epochs through a register, so that no path of the
+    // unit starts at them. The offset sample alone checks the domain epochs as they come.
+    reg [               NUM_PORTS-1:0] port_rst_reg;
+    reg [  NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
+    reg [             NUM_DOMAINS-1:0] dom_rst_reg;
+    reg [NUM_DOMAINS*`ATW_EPOCH_W-1:0] dom_epoch_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             port_rst_reg   <= {NUM_PORTS{1'b1}};
             port_epoch_reg <= {NUM_PORTS * `ATW_EPOCH_W{1'b0}};
+            dom_rst_reg    <= {NUM_DOMAINS{1'b1}};
+            dom_epoch_reg  <= {NUM_DOMAINS * `ATW_EPOCH_W{1'b0}};
         end else begin
             port_rst_reg   <= port_rst;
             port_epoch_reg <= port_epoch;
+            dom_rst_reg    <= dom_rst;
+            dom_epoch_reg  <= dom_epoch;
         end
     end
 
@@ -107,8 +114,14 @@ module atw_sync #(
     localparam CNT_TX_FU = 6;
 
     // Role decode
-    reg  [           ND-1:0] slave_valid;
-    reg  [        ND*PW-1:0] slave_port;
+    reg  [           ND-1:0] slave_valid_reg;
+    reg  [           ND-1:0] slave_valid_next;
+    reg  [        ND*PW-1:0] slave_port_reg;
+    reg  [        ND*PW-1:0] slave_port_next;
+    reg  [          NDP-1:0] master_role_reg;
+    reg  [          NDP-1:0] master_role_next;
+    wire [           ND-1:0] slave_valid;
+    wire [        ND*PW-1:0] slave_port;
     reg  [          NDP-1:0] master_mask;
     wire [          NDP-1:0] one_step_oper;
 
@@ -251,22 +264,51 @@ module atw_sync #(
     wire [           NP-1:0] fu_busy_next;
     wire                     body_busy;
 
-    // Decode roles
+    // Decode roles into a register. The role input feeds the pairing and timer logic of
+    // every domain, too deep for the input's share of the cycle, so the engine follows a
+    // role change one cycle late.
     always @(*) begin : role_decode
         integer d;
         integer p;
 
-        slave_valid = {ND{1'b0}};
-        slave_port  = {ND * PW{1'b0}};
-        master_mask = {NDP{1'b0}};
+        slave_valid_next = {ND{1'b0}};
+        slave_port_next  = {ND * PW{1'b0}};
+        master_role_next = {NDP{1'b0}};
         for (d = 0; d < ND; d = d + 1) begin
             for (p = NP - 1; p >= 0; p = p - 1) begin
                 if (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_SLAVE) begin
-                    slave_valid[d]       = 1'b1;
-                    slave_port[d*PW+:PW] = p[PW-1:0];
+                    slave_valid_next[d]       = 1'b1;
+                    slave_port_next[d*PW+:PW] = p[PW-1:0];
                 end
-                master_mask[d*NP+p] = (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_MASTER)
-                                   && as_capable[p] && !port_rst_reg[p];
+                master_role_next[d*NP+p] =
+                    (role[(d*NP+p)*`ATW_ROLE_W+:`ATW_ROLE_W] == `ATW_ROLE_MASTER);
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slave_valid_reg <= {ND{1'b0}};
+            slave_port_reg  <= {ND * PW{1'b0}};
+            master_role_reg <= {NDP{1'b0}};
+        end else begin
+            slave_valid_reg <= slave_valid_next;
+            slave_port_reg  <= slave_port_next;
+            master_role_reg <= master_role_next;
+        end
+    end
+
+    assign slave_valid = slave_valid_reg;
+    assign slave_port  = slave_port_reg;
+
+    // Master ports that may send
+    always @(*) begin : master_decode
+        integer d;
+        integer p;
+
+        for (d = 0; d < ND; d = d + 1) begin
+            for (p = 0; p < NP; p = p + 1) begin
+                master_mask[d*NP+p] = master_role_reg[d*NP+p] && as_capable[p] && !port_rst_reg[p];
             end
         end
     end
@@ -320,7 +362,7 @@ module atw_sync #(
         .clk            (clk),
         .rst_n          (rst_n),
         .port_rst       (port_rst_reg),
-        .dom_rst        (dom_rst),
+        .dom_rst        (dom_rst_reg),
         .dom_step_epoch (dom_step_epoch),
         .is_gm          (is_gm),
         .slave_valid    (slave_valid),
@@ -360,7 +402,7 @@ module atw_sync #(
         .clk               (clk),
         .rst_n             (rst_n),
         .port_rst          (port_rst_reg),
-        .dom_rst           (dom_rst),
+        .dom_rst           (dom_rst_reg),
         .one_step_oper     (one_step_oper),
         .sync_busy_next    (sync_busy_next),
         .fu_busy_next      (fu_busy_next),
@@ -405,8 +447,10 @@ module atw_sync #(
         .rst_n             (rst_n),
         .port_rst          (port_rst_reg),
         .port_epoch        (port_epoch_reg),
-        .dom_rst           (dom_rst),
-        .dom_epoch         (dom_epoch),
+        .dom_rst           (dom_rst_reg),
+        .dom_epoch         (dom_epoch_reg),
+        .sample_dom_rst    (dom_rst),
+        .sample_dom_epoch  (dom_epoch),
         .dom_step_epoch    (dom_step_epoch),
         .cfg_relay         (cfg_relay),
         .cfg_sample        (cfg_sample),
@@ -532,8 +576,8 @@ module atw_sync #(
         .rst_n         (rst_n),
         .port_rst      (port_rst_reg),
         .port_epoch    (port_epoch_reg),
-        .dom_rst       (dom_rst),
-        .dom_epoch     (dom_epoch),
+        .dom_rst       (dom_rst_reg),
+        .dom_epoch     (dom_epoch_reg),
         .start         (st_start),
         .start_entry   (st_start_entry),
         .start_slave   (st_start_slave),
@@ -631,7 +675,7 @@ module atw_sync #(
         .rst_n            (rst_n),
         .port_rst         (port_rst_reg),
         .port_epoch       (port_epoch_reg),
-        .dom_epoch        (dom_epoch),
+        .dom_epoch        (dom_epoch_reg),
         .dom_step_epoch   (dom_step_epoch),
         .cfg_dom_number   (cfg_dom_number),
         .cfg_dom_major_sdo(cfg_dom_major_sdo),
