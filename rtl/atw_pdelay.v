@@ -82,13 +82,19 @@ module atw_pdelay #(
     reg [             NUM_PORTS-1:0] port_rst_reg;
     reg [NUM_PORTS*`ATW_EPOCH_W-1:0] port_epoch_reg;
 
+    // Register the clockIdentity before the own-identity compare, which feeds
+    // the state memory. It is locked once set, so the cycle of lag is harmless.
+    reg [          `ATW_CLKID_W-1:0] clock_id_reg;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             port_rst_reg   <= {NUM_PORTS{1'b1}};
             port_epoch_reg <= {NUM_PORTS * `ATW_EPOCH_W{1'b0}};
+            clock_id_reg   <= {`ATW_CLKID_W{1'b0}};
         end else begin
             port_rst_reg   <= port_rst;
             port_epoch_reg <= port_epoch;
+            clock_id_reg   <= cfg_clock_id;
         end
     end
 
@@ -221,7 +227,7 @@ module atw_pdelay #(
         .rst_n               (rst_n),
         .port_rst            (port_rst_reg),
         .port_epoch          (port_epoch_reg),
-        .cfg_clock_id        (cfg_clock_id),
+        .cfg_clock_id        (clock_id_reg),
         .cfg_enable          (cfg_enable),
         .cfg_interval        (cfg_interval),
         .cfg_log_interval    (cfg_log_interval),
