@@ -130,6 +130,8 @@ module atw_pdelay_init #(
     // Deadlines per port
     reg  [            31:0] req_at_reg      [0:NP-1];
     reg  [            31:0] req_at_next     [0:NP-1];
+    reg  [            31:0] req_at_value    [0:NP-1];
+    reg                     restart_reg;
     reg  [            31:0] timeout_at_reg  [0:NP-1];
     reg  [            31:0] timeout_at_next [0:NP-1];
     reg  [            31:0] pause_at_reg    [0:NP-1];
@@ -188,6 +190,18 @@ module atw_pdelay_init #(
         end
     endfunction
 
+    // Restart the request timers in the cycle after a write of the interval
+    // or enable. The flag reads every request deadline as now_reg, the value
+    // the write would have stored, and keeps the register decode off the
+    // deadline logic.
+    always @(*) begin : deadline_restart
+        integer p;
+
+        for (p = 0; p < NP; p = p + 1) begin
+            req_at_value[p] = restart_reg ? now_reg : req_at_reg[p];
+        end
+    end
+
     // Scan the deadlines of every port
     always @(*) begin : timer_scan
         integer p;
@@ -202,7 +216,7 @@ module atw_pdelay_init #(
 
             // Hold a new request while the last exchange waits for the calculator
             req_due[p] = !rst_seen_reg[p] && cfg_enable && !paused_reg[p] && !pend_reg[p] &&
-                due(now_reg, req_at_reg[p]);
+                (restart_reg || due(now_reg, req_at_reg[p]));
         end
     end
 
@@ -263,7 +277,7 @@ module atw_pdelay_init #(
             resp_id_next[p]    = resp_id_reg[p];
             lost_next[p]       = lost_reg[p];
             multi_next[p]      = multi_reg[p];
-            req_at_next[p]     = req_at_reg[p];
+            req_at_next[p]     = req_at_value[p];
             timeout_at_next[p] = timeout_at_reg[p];
             pause_at_next[p]   = pause_at_reg[p];
             req_epoch_next[p]  = req_epoch_reg[p];
@@ -374,11 +388,6 @@ module atw_pdelay_init #(
                 pend_next[p] = 1'b0;
             end
 
-            // Restart the request timers when the interval is rewritten
-            if (interval_write) begin
-                req_at_next[p] = now_reg + 32'd1;
-            end
-
             // Withdraw a request not yet taken when ENABLE is cleared, with the
             // cycle of the write, so none is taken while ENABLE is clear. The
             // withdrawn request was never sent and gives back its sequenceId
@@ -470,6 +479,7 @@ module atw_pdelay_init #(
             count_reg       <= {NP * NUM_CNT{1'b0}};
             irq_capable_reg <= 1'b0;
             irq_multi_reg   <= 1'b0;
+            restart_reg     <= 1'b0;
             for (p = 0; p < NP; p = p + 1) begin
                 ex_seq_reg[p]     <= 16'd0;
                 ex_slot_reg[p]    <= 4'd0;
@@ -496,6 +506,7 @@ module atw_pdelay_init #(
             count_reg       <= count_next;
             irq_capable_reg <= capable_reg != capable_next;
             irq_multi_reg   <= irq_multi_next;
+            restart_reg     <= interval_write;
             for (p = 0; p < NP; p = p + 1) begin
                 ex_seq_reg[p]     <= ex_seq_next[p];
                 ex_slot_reg[p]    <= ex_slot_next[p];
@@ -525,7 +536,7 @@ module atw_pdelay_init #(
             // Step the request grid
             atw_interval_step u_req_step (
                 .now          (now_reg),
-                .deadline     (req_at_reg[g]),
+                .deadline     (req_at_value[g]),
                 .interval     (cfg_interval),
                 .deadline_next(req_grid_next[g*32+:32])
             );
