@@ -11,17 +11,42 @@ contract between two units.
 Running a layout
 ----------------
 
-You lay out one unit with ``make pnr UNIT=<module>``, for example::
+You lay out every unit with ``make pnr``, for example::
 
-    make pnr UNIT=atw_mon BUILD=/path/to/build JOBS=2
+    make pnr BUILD=/path/to/build JOBS=8 PNR_AT_ONCE=4
 
-``JOBS`` sets the cores of the flow. ``SIZE=small`` builds the unit at 2 ports,
-1 domain and a FIFO depth of 8, and ``SIZE=large`` at 8, 4 and 64; the default
-is 4, 4 and 16. A unit of more than about 60,000 cells at the default size is
-laid out at ``SIZE=small``. The flow writes everything under
-``$(BUILD)/pnr`` (logs, reports and results by platform, unit and size), and
-the target ends with ``scripts/pnr_report.py``, which prints one table row per
-unit and fails when a report is missing or a line of it cannot be read.
+The target runs the flow of each unit, ``PNR_AT_ONCE`` units at a time (default
+1) on ``JOBS`` / ``PNR_AT_ONCE`` cores each, with each flow's output in
+``$(BUILD)/pnr/<unit>.log``. It then prints one table row per unit and fails
+when the flow of a unit stops or a unit misses routing or timing. A unit of
+more than 40,000 cells at the default size (4 ports, 4 domains, FIFO depth 16)
+is laid out at the small size (2 ports, 1 domain, FIFO depth 8):
+
+============== ======= ==================================================
+Unit           Size    Cells after synthesis (commit 07f1bf0)
+============== ======= ==================================================
+``atw_regs``   default 5,474 with the top-level glue
+``atw_mon``    default 13,463
+``atw_arith``  default 22,485
+``atw_trace``  default 21,665
+``atw_clk``    default 36,401
+``atw_servo``  small   26,993 (56,964 at the default size)
+``atw_io``     small   38,856 (55,322)
+``atw_bmca``   small   26,430 (53,473)
+``atw_sync``   small   54,009 (66,052)
+``atw_pdelay`` small   69,517 (79,197)
+``atw_port``   small   69,415 (one port, about 73,000)
+============== ======= ==================================================
+
+``atw_sync``, ``atw_pdelay`` and ``atw_port`` stay above 40,000 cells at the
+small size, the smallest that the design supports.
+
+``make pnr UNIT=<module>`` lays out one unit at ``SIZE=default`` (the
+default), ``small`` or ``large`` (8 ports, 4 domains, FIFO depth 64) on
+``JOBS`` cores. The flow writes everything under ``$(BUILD)/pnr`` (logs,
+reports and results by platform, unit and size), and ``scripts/pnr_report.py``
+prints the rows. It fails when a report is missing or a line of it cannot be
+read.
 
 The row gives the routed signal nets and those without wires, the violations
 left by the detailed router, the worst and total setup and hold slack at the
@@ -38,8 +63,9 @@ Setting                  Value
 Synthesis                As ``make synth``: slang front end, ``-noabc``, one ABC
                          run per unit of 2,000 cells or more, ABC area script
 Corners                  ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C)
-Floorplan                40 % core utilization, placement density 0.60, core
-                         20 um inside the die
+Floorplan                40 % core utilization and placement density 0.60
+                         for ``atw_mon``, ``atw_arith`` and ``atw_regs``, 32 %
+                         and 0.42 for the others, core 20 um inside the die
 Power grid               Platform grid and ring (syn/pnr_pdn.tcl). The macro
                          pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` on Metal4
                          join the grid through Metal5 stripes over each macro.
@@ -50,6 +76,15 @@ Hold                     Repaired with 0.35 ns of margin. For ``atw_regs``
                          come straight from flops
 Fill                     ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
                          the decap cells break rule M1.b
+Request clock            After clock tree synthesis, the flop that drives each
+                         client request (``mul_req_valid``, ``div_req_valid``
+                         of ``atw_port``, ``atw_pdelay``, ``atw_sync``,
+                         ``atw_servo`` and ``atw_io``) is clocked from the
+                         first clock buffer after the ``clk`` pin
+                         (syn/pnr_request_clock.tcl), because the request's
+                         1.875 ns share cannot hold a full clock tree of 1.1
+                         to 1.6 ns. Its input paths lose that much of the
+                         cycle, and the hold repair pads its output paths
 Reset                    ``rst_n`` is not timed in the floorplan step, because
                          it is one unbuffered net until placement, and is timed
                          as a data input from placement on
@@ -142,7 +177,9 @@ Unit           Inputs                                           Outputs reached
 
 The other ten units, ``atw_pdelay``, ``atw_sync``, ``atw_bmca``,
 ``atw_trace``, ``atw_port``, ``atw_mon``, ``atw_servo``, ``atw_clk``,
-``atw_regs`` and ``atw_io``, have no such path. The paths of ``atw_arith`` are
+``atw_regs`` and ``atw_io``, have no such path. The domain reset rise is
+formed in ``atw_regs`` from its own registers, because ``atw_clk`` formed it
+from its ``dom_rst`` input in the same cycle. The paths of ``atw_arith`` are
 in the handshake classes. The reset input reaches both grants through the
 reset buffer tree and one gate, and a data input leaves 3.125 ns before a
 grant output for it.
@@ -189,55 +226,103 @@ Results
 -------
 
 The rows below are the output of ``scripts/pnr_report.py`` at the end of
-``make pnr`` on the present RTL and the constraints above (setup uncertainty,
-the hold skew budget and the bound on the asynchronous inputs). Each run used
-two or three cores on a machine shared with other layouts and test builds. Slack is in ns, and
-the wall time is the sum of the flow's steps in h:mm. The rows were recorded
-in commit c1d6b9d, and the ``atw_mon`` row again in commit cd86dc8. The RTL
-these units read, their headers and the layout constraints are unchanged
-from those commits to commit 5c4e93a, so the rows hold for it.
+``make pnr UNIT=<module>``, one run per unit on this machine's 8 cores shared
+with the other runs and test builds. Slack is in ns, and the wall time is the
+sum of the flow's steps in h:mm. ``atw_regs`` was run on commit a22c5eb and
+the other rows on commit a05d441. The RTL that these units read is the same
+in both commits and in the commit that records these rows.
 
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 Unit          Size    Nets   Unrouted DRC   Setup    Hold     Setup    Hold     Cells  Util.   Wall
                                             slow     slow     fast     fast
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
-``atw_mon``   default 18,103 0        0     0.333    0.598    0.825    0.165    17,596 51.9 %  0:58
-``atw_arith`` default 26,166 0        0     0.312    0.767    1.787    0.123    25,331 46.3 %  1:01
-``atw_regs``  default 8,619  0        0     0.472    0.526    2.182    0.239    8,229  65.5 %  0:35
+``atw_regs``  default 8,610  0        0     0.538    0.535    2.214    0.216    8,220  65.8 %  2:02
+``atw_mon``   default 18,103 0        0     0.333    0.598    0.825    0.165    17,596 51.9 %  2:56
+``atw_arith`` default 26,166 0        0     0.312    0.767    1.787    0.123    25,331 46.3 %  3:10
 ============= ======= ====== ======== ===== ======== ======== ======== ======== ====== ======= ====
 
 The total negative slack is zero in every column. In ``atw_mon`` the path
 from ``pps_in`` to its first synchronizer flop takes 0.25 ns at the slow
 corner against its bound of 1.0 ns. The hold repair of ``atw_regs`` after
-clock tree synthesis (syn/pnr_regs_hold.tcl) inserted 1,721 hold buffers,
+clock tree synthesis (syn/pnr_regs_hold.tcl) inserts about 1,700 hold buffers,
 because most of its outputs (``unit_wdata``, ``unit_write``, ``cfg_*``,
 ``s_apb_prdata``) come straight from flops, and the minimum output delay of
 -0.6 ns plus the margin asks for about 0.95 ns after the clock edge on each of
 them at the fast corner. The resizer's own repair in clock tree synthesis
 stops at its limit on inserted buffers (RSZ-0060), so the unit skips it.
 
-Runs of ``atw_servo`` and ``atw_clk`` on earlier RTL were stopped in the
-first iteration of the detailed router, about an hour into it, with some
-38,000 and 54,000 violations open, to make room for test runs on the same
-machine. A run of ``atw_trace`` (eight SRAM macros) ended its first iteration
-with 45,438 violations, most of them Metal2 spacing and shorts, and was
-stopped in the second with 36,366 open, about an hour into the detailed
-router. A second run of ``atw_trace`` at 32 % utilization and placement density 0.42
-(syn/pnr.mk) routed every net with no router violation, and met hold at both
-corners (+0.343 ns slow, +0.128 ns fast) and setup at the fast corner
-(+2.535 ns), but missed setup at the slow corner by 0.556 ns (total -3.206 ns,
-32,227 cells, 8 macros, 34.5 % utilization, 2:42 of wall time). The failing
-paths run from the ``rd_port`` input into the address of a store's SRAM macro,
-so the builder port choice must be registered before the macro address. In
-the same batch ``atw_pdelay`` and ``atw_port`` at ``SIZE=small`` stopped in
-global routing (congestion, and a maze-routing heap underflow on a TX body
-memory output net of ``atw_port``), and ``atw_servo``, ``atw_clk``,
-``atw_io``, ``atw_bmca`` and ``atw_sync`` (small) were still in detailed
-routing, with 13,800 to 50,800 violations open, when the runs had to end.
+The other eight units have not been laid out to the end on the present RTL,
+so ``make pnr`` fails. ``atw_trace`` and ``atw_servo`` were run on commit
+a05d441 and stopped in detailed routing when the time for these runs ended.
+After global routing and its timing repair, whose slack the flow estimates
+from the global routes, ``atw_trace`` met setup at the slow corner (worst
+0.000 ns, total 0), and ``atw_servo`` met it with +0.005 ns. In that run the
+request clock moved the ``mul_req_valid`` flop to the first clock buffer, and
+the hold repair left -0.062 ns on ``mul_req_valid`` within its 0.35 ns margin.
+The other units were run on commit 07f1bf0 (``atw_trace`` also on a commit
+with the same RTL but its read address) with the settings above, except the
+request clock. The table gives the worst setup slack at the slow corner after
+global routing and where each run ended.
 
-The other units have not been laid out on the present RTL. The first run of
-``atw_servo``, on earlier RTL, missed setup by 1.63 ns after placement (the
-saturation of ``mul_rsp_product`` within the input's share of the cycle, and
-``mul_req_valid`` decoded from the engine state). ``atw_servo`` now drives
-``mul_req_valid`` and the gain operand from flops, registers the multiplier
-response, and forms the state change from the registered states.
+============== ======= ============================== ==============================================
+Unit           Size    Setup after global routing     End of the run and the mend since
+============== ======= ============================== ==============================================
+``atw_clk``    default -2.032 ns (``dom_rst_rise``)   Stopped in detailed routing with 51,302
+                                                      violations after its first iteration. The
+                                                      rise is now formed in ``atw_regs``.
+``atw_servo``  small   +0.002 ns                      Stopped in detailed routing with 17,967
+                                                      violations after its second iteration. The
+                                                      multiplier operands now leave from flops
+                                                      (run again on commit a05d441, see above).
+``atw_io``     small   -2.914 ns (``div_req_num``)    Stopped in detailed routing with 34,763
+                                                      violations after its first iteration. The
+                                                      divider request leaves from flops and the
+                                                      remainder is registered before the gap
+                                                      subtraction. ``div_req_valid`` missed
+                                                      by 0.75 ns, which the request clock is for.
+``atw_bmca``   small   -0.450 ns (``body_data``)      Stopped in detailed routing with 11,282
+                                                      violations after its third iteration. TX
+                                                      body words now leave from a register.
+``atw_sync``   small   -1.107 ns (``body_data``)      Stopped at the start of detailed routing.
+                                                      Body words as in ``atw_bmca``, and the
+                                                      roles, domain resets and domain epochs are
+                                                      registered at the input. ``mul_req_valid``
+                                                      missed by 0.46 ns after clock tree
+                                                      synthesis.
+``atw_pdelay`` small   not reached                    Global routing stopped in its incremental
+                                                      routing after the timing repair with a
+                                                      maze-routing heap underflow (GRT-0183) on
+                                                      a net of the state memory. After clock tree
+                                                      synthesis it missed by 1.35 ns on
+                                                      ``body_data``, 0.75 and 0.68 ns on the
+                                                      requests and up to 0.39 ns on inputs into
+                                                      the state memory, which are mended as in
+                                                      ``atw_sync`` and by a registered clock
+                                                      identity and request timer restart.
+``atw_port``   small   not reached                    Global routing ended with 186 overflows
+                                                      (Metal2 90, Metal5 54, Metal4 23, Metal3 19)
+                                                      and the flow stopped (GRT-0116).
+============== ======= ============================== ==============================================
+
+After clock tree synthesis ``atw_port`` missed setup at 1,005 endpoints, by up
+to 4.6 ns, and nothing of it is mended yet. The worst outputs are read data of
+SRAM macros that leave the unit without a register (``rec_valid``,
+``rec_data``, ``desc_word_data`` and ``reg_rdata``, 4.4 to 4.6 ns), so each
+needs an output register and one more cycle on its crossing. Register paths
+in the TX side (``u_tx``) and in the editor's rate unit miss by up to 2.8 ns,
+and ``txq_ready``, ``desc_valid``, ``s_mac_tx_ready``, ``desc_grant`` and
+``body_ready`` by 0.5 to 1.1 ns.
+
+Detailed routing of these units converges slowly on a loaded machine. A run
+of ``atw_trace`` on commit 07f1bf0 on 8 cores routed 33,333 nets to no violation
+in 25 minutes of detailed routing.
+
+The clock tree of a unit has an insertion delay of 1.1 to 1.6 ns at the slow
+corner, which is counted against every output and, through the hold repair
+of the 0.4 ns minimum input delay, against every input. Most of the misses
+above are outputs that did not come straight from a flop and inputs that feed
+deep logic. Tried on the ``atw_servo`` database of commit 07f1bf0 after
+clock tree synthesis, the request clock (syn/pnr_request_clock.tcl) raised
+the slack of ``mul_req_valid`` from +0.03 to +0.53 ns and left +0.07 ns on
+the path from ``mul_req_ready``. It has not yet run through a complete
+layout.

@@ -146,7 +146,7 @@ make lint elab formal test mutants
 | `make formal` | SymbiYosys proofs of the round-robin arbiter, arithmetic engine, LocalClock and domain clocks, editor framing and frame length, FIFO (flop and RAM variants), descriptor store, TX body memory, timestamp store, TSU two-step records and engine front end, one harness and .sby file per unit in dv/formal (scripts/run_formal.sh); a task passes only on PASS, and a listed known issue is reported instead of failing. The proofs and their assumptions are described in doc/verification.rst, section Formal proofs |
 | `make formal-long` | The proofs of dv/formal/long, which take too long for CI: the descriptor store's slot properties and data checks at the product sizes. It runs and reports like `make formal` and is not part of CI |
 | `make synth` | Yosys synthesis of the default build with the OpenROAD-flow-scripts step for IHP SG13G2 (syn/config.mk, one ABC run per unit with the area script), then OpenSTA at the slow corner and 80 MHz (syn/constraint.sdc, syn/sta.tcl), then a generic-gate size of each unit with its multipliers and flip-flop memories (syn/size.tcl, syn/size.py). It fails if Yosys or OpenSTA fails or a report is missing, and its last line gives the worst and total negative slack and the failing endpoints |
-| `make pnr UNIT=<module>` | Layout of one unit of atw_ptp with the OpenROAD-flow-scripts flow for IHP SG13G2 (syn/pnr.mk, syn/unit.sdc; `SIZE=small` for the 2/1/8 size), then scripts/pnr_report.py prints its row: routed and unrouted nets, router violations, setup and hold slack at the slow and fast corners, cells, area, utilization and wall time; it fails on a missing report or a violation. Budgets and flow settings are in doc/layout.rst. Not part of CI |
+| `make pnr` | Layout of every unit of atw_ptp with the OpenROAD-flow-scripts flow for IHP SG13G2 (syn/pnr.mk, syn/unit.sdc), `PNR_AT_ONCE` units at a time (default 1) on `JOBS` / `PNR_AT_ONCE` cores each: `atw_regs`, `atw_mon`, `atw_arith`, `atw_trace` and `atw_clk` at the default size, and `atw_servo`, `atw_io`, `atw_bmca`, `atw_sync`, `atw_pdelay` and `atw_port`, each over 40,000 cells at the default size, at the small size (2 ports, 1 domain, FIFO depth 8). Then scripts/pnr_report.py prints one row per unit: routed and unrouted nets, router violations, setup and hold slack at the slow and fast corners, cells, area, utilization and wall time. It fails when the flow of a unit stops, a report is missing or a unit has an unrouted net, a router violation or negative slack. `make pnr UNIT=<module>` lays out one unit (`SIZE=default`, `small` or `large`). Budgets, flow settings and results are in doc/layout.rst. Not part of CI |
 | `make gate` | Gate-level simulation of the small build (2 ports, 1 domain, FIFO depth 8). Yosys synthesis with the OpenROAD-flow-scripts step for IHP SG13G2 and syn/config_small.mk, which reuses syn/config.mk with the three sizes in `VERILOG_TOP_PARAMS` and the SRAM macros of that size, into `$(BUILD)/gate/synth` (no layout). Then Icarus runs the netlist with the PDK cell models (`-gno-specify`) and the SRAM models of dv/models: dv/gate/tb_gate_reset.v holds reset for 8 cycles, and in a second run for 4, from unknown state while PHY RX and MAC TX of every port are inside a frame. It fails on any unknown bit of a control output (MAC RX and PHY TX valid, sof and eof, MAC TX ready, PREADY, PSLVERR, irq, periodic outputs and gate starts) after release, on a MAC RX beat of the frame open at power-up, on a wrong repeat of the next PHY RX frame, on any PHY TX beat, and on a MAC TX tail that is not taken and counted in HEADLESS_DROP. The same run without a reset must fail. Then Verilator builds tb_top at the size of `passthrough_small` on the netlist flattened onto the Liberty cell functions (dv/gate/flatten.tcl), without the bound checkers, and `passthrough` must pass (`GATE_TEST=<name>` runs another test). It fails if a step fails or a report is missing (scripts/run_gate.sh, doc/verification.rst, section Gate-level simulation). Not part of CI, because of its cost: 30 to 40 min of wall time and 2,100 to 2,300 s of CPU with JOBS=2 on a loaded machine (synthesis 10 min, the Verilator build 15 to 23 min) and up to 5.1 GB in one process, which would take the two-core CI run past its 90-minute aim |
 | `make coverage` | Every build that dv/tests.list uses, again with Verilator `--coverage-line --coverage-user` into `$(BUILD)/coverage`, one run of the suite with a coverage file per run, `verilator_coverage --write` of them into `merged.dat`, then scripts/coverage_report.py: the lines and branches hit per rtl/ file and per unit against 90 %, and the count of every cover point. It fails when a run writes no coverage file, a test fails, a unit misses 90 % or a cover point is never hit, and the report is kept in `$(BUILD)/coverage/report.txt` |
 
@@ -263,16 +263,16 @@ Each figure is from one seed.
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
 | gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 5c4e93a, the present RTL (later commits change documents and tests only): 410,871 standard cells and 7.40 mm2. After an 8-cycle and a 4-cycle reset with PHY TX ready high and PHY RX and MAC TX inside a frame, every control output was known in the 256 cycles after release, MAC RX showed nothing of the frame open at power-up and repeated the next frame (32 of 32 beats on each port), PHY TX stayed idle and each port took its 29-beat MAC TX tail and counted it in HEADLESS_DROP. The check without a reset failed as it must, and `passthrough` seed 1 passed on the netlist (Verilator build 946 s and 4.9 GB, run 28 s), in 31 min of wall time with JOBS=2 beside a `make synth` and a `.ci/run` | `make gate` |
-| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_mon`, `atw_arith` and `atw_regs` pass at the default size on the present RTL and unit constraints (every net routed, 0 violations, worst setup / hold slack +0.333 / +0.165 ns, +0.312 / +0.123 ns and +0.472 / +0.239 ns, table in doc/layout.rst); the other ten units have not been laid out on the present RTL (see known issues) | `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith`, `make pnr UNIT=atw_regs` |
-| mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI runs of commits 4af9b7d and 5c4e93a. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
-| synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.693 ns on the 1 ns bound of `pps_in` and +1.708 ns on the clock (0 of 85,049 endpoints failing, total negative slack 0 ns) / 704,043 standard cells, 54,043 (8.3 %) over the budget, with 74,707 flip-flops and 61 SRAM macros / 9.19 mm2 standard cells and 4.49 mm2 macros, on commit 5c4e93a (see known issues). Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
+| unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_regs` and `atw_mon` pass at the default size on the present RTL (worst setup / hold slack +0.538 / +0.216 ns and +0.333 / +0.165 ns), and `atw_arith` (+0.312 / +0.123 ns); the other units have not been laid out to the end on the present RTL, so `make pnr` fails (table and causes in doc/layout.rst, Results) | `make pnr UNIT=atw_regs`, `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
+| mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI runs of commits 4af9b7d, 5c4e93a and a05d441. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
+| synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.695 ns on the 1 ns bound of `event_in` and +1.998 ns on the clock (0 of 85,515 endpoints failing, total negative slack 0 ns) / 704,804 standard cells, 54,804 (8.4 %) over the budget, with 75,100 flip-flops and 61 SRAM macros / 9.18 mm2 standard cells and 4.49 mm2 macros, on commit a05d441 (see known issues). On commit 5c4e93a: 704,043 cells with 74,707 flip-flops. Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
 | unit proofs (arbiter, arithmetic engine, clocks, editor framing and frame length, FIFO, descriptor store, TX body memory, timestamp store, TSU two-step records, engine front end) passed, all unbounded | all | 25 of 25 tasks, 259 s of CPU with JOBS=4 in the CI run of commit 4af9b7d, and 25 of 25 in that of commit 5c4e93a; the descriptor store's data checks and the TX body memory at small sizes only | `make formal` |
 | descriptor store at the product sizes, unbounded: slot properties, and data checks with words of 2 bits | all | 1 of 2 tasks: slots passed in 542 s of CPU; data undecided, its induction step unfinished after 15 minutes of wall time on a loaded machine (TIMEOUT, a known issue); not in CI | `make formal-long` |
 | rtl/ lines and branches hit in every unit | 90 % / 90 % | not measured on the present RTL. On the RTL before the release-form changes, met in all 16 units from 65 of the 71 runs: 94.5 % to 100 % of lines and 92.6 % to 100 % of branches, 98.4 % and 97.3 % over all (per unit below). Missed in the shared functions of rtl/atw_time_fn.vh, 12 of 16 lines (see known issues) | `make coverage` |
 | functional cover points hit (dv/checkers/atw_cover.sv and two test covers) | all | not met. Last full run, on the RTL before the release-form changes: 45 of 114, with every parser rejection, 3 of 5 descriptor drops, 8 of 10 full FIFOs and stores, 8 of 9 servo transitions, all 5 events, 12 of 74 reset landings and 1 of 3 editor request points. Since then the four `reset_sweep` lines reach all 77 reset landings and the ninth servo transition (a coverage build of those lines), two points are excluded as ruled out by the specification, and `make coverage` has not been rerun (see known issues) | `make coverage` |
 | `make coverage` CPU and wall time, JOBS=2 on a shared machine | none | about 9,800 s of CPU (builds 3,201 s, the default testbench 1,362 s against 1,180 s without coverage, unit rebuild 600 s) in 2 h 5 min of wall time, for 65 of the 71 runs (see known issues). A run took about 20 % more CPU than without coverage (`relay_small` 80 s against 68 s) | `make coverage` |
 | top-level runs that fail on seeds of their own (line seed x 1000 + *n*) | 0 | 287 runs of 46 lines, 6 failures, all `pdelay_resp_timing` before its transit-hold fix (seeds 93002, 93006, 93008, 93018, 93019 and 93020), and 0 of its 20 seeds after it. 11 lines on 20 seeds, 12 on 2 and 23 on 1, the ten lines above about 180 s of CPU not run (see known issues) | `make regress SEEDS=20`, `SEEDS=2` and `SEEDS=1`, each with `TEST` |
-| CI wall time, 8 cores / 2 cores | 20 / 90 min | met on 2 cores for commit 4af9b7d, not shown for the present tree, and not met on 8. Two `.ci/run` of commit 4af9b7d (clean clones, empty HOME) ran side by side. Held to two cores of the eight-core machine with `taskset` and JOBS=2, one took 87 min 56 s and 10,196 s of CPU: lint 32 s, elab 18 s, formal 124 s, test 4,670 s (95 passed, 1 known), mutants 432 s (173 killed, 2 proved). The other, on four cores with JOBS=4, took 49 min 40 s and 10,561 s of CPU (test 2,597 s, mutants 240 s). A `.ci/run` of commit 5c4e93a (clean clone, empty HOME), held to four cores with JOBS=4 while `make synth` and `make gate` ran on the other four, took 55 min 39 s and 11,730 s of CPU: lint 29 s, elab 20 s, formal 142 s, test 2,849 s (100 passed, 1 known), mutants 299 s (173 killed, 2 proved). Its five new test lines took about 25 s of CPU, so most of the 1,169 s more CPU than the four-core run of 4af9b7d is the load of the other runs; the two-core run of the present tree has not been timed and may pass the 90-minute aim (see known issues) | `.ci/run` |
+| CI wall time, 8 cores / 2 cores | 20 / 90 min | met on 2 cores for commit 4af9b7d, not shown for the present tree, and not met on 8. Two `.ci/run` of commit 4af9b7d (clean clones, empty HOME) ran side by side. Held to two cores of the eight-core machine with `taskset` and JOBS=2, one took 87 min 56 s and 10,196 s of CPU: lint 32 s, elab 18 s, formal 124 s, test 4,670 s (95 passed, 1 known), mutants 432 s (173 killed, 2 proved). The other, on four cores with JOBS=4, took 49 min 40 s and 10,561 s of CPU (test 2,597 s, mutants 240 s). A `.ci/run` of commit 5c4e93a (clean clone, empty HOME), held to four cores with JOBS=4 while `make synth` and `make gate` ran on the other four, took 55 min 39 s and 11,730 s of CPU: lint 29 s, elab 20 s, formal 142 s, test 2,849 s (100 passed, 1 known), mutants 299 s (173 killed, 2 proved). Its five new test lines took about 25 s of CPU, so most of the 1,169 s more CPU than the four-core run of 4af9b7d is the load of the other runs. A `.ci/run` of commit a05d441 (clean clone, empty HOME) with JOBS=6 on the eight-core machine, beside `make synth`, `make gate` and two unit layouts, took 53 min 52 s and 13,216 s of CPU: lint 31 s, elab 20 s, formal 144 s, test 2,708 s (100 passed, 1 known), mutants 329 s (173 killed, 2 proved). The two-core run of the present tree has not been timed and may pass the 90-minute aim (see known issues) | `.ci/run` |
 
 Lines and branches hit per unit, from `make coverage` on the RTL before the
 release-form changes (65 of the 71 runs of the suite, see known issues). The
@@ -303,7 +303,7 @@ summed. Both pairs of columns come from syn/units.py on the mapped netlist of
 `make synth`. Before is the RTL with the peer delay and sync records and the
 peer delay, sync and BMCA counters in SRAM, one edge-time datapath in the
 timing I/O, one step and slew unit in the clocks, one adder per TSU and the
-registered register bus (754,078 cells). After is the present RTL (commit 5c4e93a), which adds
+registered register bus (754,078 cells). After is commit 5c4e93a, which adds
 the smaller editor rate unit, the shared BMCA receipt, comparison and interval
 datapath, the registers that cut the same-cycle paths between units, the
 epoch flags of the descriptor stores (82 flip-flops per port) and the TSU
@@ -328,11 +328,12 @@ captures and sums that give every ingress `sof` its own MAC RX timestamp
 | register bus (`atw_regs`) and top level | 5,458 | 864 | 5,474 | 884 | 0 |
 | total | 754,078 | 72,676 | 704,043 | 74,707 | 61 |
 
-The worst clock path after synthesis runs from the registered unit address
-of the register bus through 81 levels of logic into a port TX counter, with
-+1.708 ns of slack after the 0.3 ns setup uncertainty. The BMCA comparison,
-from a vector SRAM macro into its comparison register, follows with
-+2.284 ns.
+On commit a05d441, which registers unit outputs and inputs for the unit
+layouts, the total is 704,804 cells and 75,100 flip-flops. Its worst clock
+path after synthesis runs from the registered unit address of the register
+bus through 83 levels of logic into a port TX register, with +1.998 ns of
+slack after the 0.3 ns setup uncertainty. The BMCA comparison, from a vector
+SRAM macro into its comparison register, follows with +2.296 ns.
 
 The largest stores still built of flip-flops in the present RTL, from the
 list that syn/units.py prints, are these.
@@ -482,15 +483,17 @@ not measured with threads.
   take about as much area as the flip-flops they replaced. Folding a record
   into four words of one macro would trade that for a read of four cycles.
 - The synthesis cell budget is missed after two attempts. `make synth` gives
-  704,043 standard cells against 650,000, which is 54,043 (8.3 %) over, with
-  74,707 flip-flops against 90,000 and +1.708 ns of setup slack on the clock. The second
+  704,804 standard cells against 650,000, which is 54,804 (8.4 %) over, with
+  75,100 flip-flops against 90,000 and +1.998 ns of setup slack on the clock
+  (commit a05d441). The second
   attempt cut the editor rate unit (22,348 cells for four ports: one phase
   multiple, the run counted in 2^11 units, no product registers) and shared
   the BMCA receipt, comparison and interval logic (43,365 cells), and the
   registers that cut the same-cycle unit paths took about 4,000 back, and
   the epoch flags of the four descriptor stores about 4,700 more, and the
   TSU captures and sums that give every ingress `sof` its own MAC RX
-  timestamp about 8,100 more. The
+  timestamp about 8,100 more, and the output and input registers for the
+  unit layouts about 760 more. The
   editor rate unit stays in each port: on an untagged layer-2 Sync the
   correctionField reaches the edit stage 10 cycles after the `sof` leaves,
   and a multiply shared across ports would answer too late. The largest
@@ -550,23 +553,24 @@ not measured with threads.
   ideal clocks and no wire load, using the ABC area script with one ABC run
   per unit. Its worst clock path runs from a BMCA vector SRAM macro into the
   comparison register.
-- Layout. `atw_mon`, `atw_arith` and `atw_regs` are laid out on the present
-  RTL and unit constraints (0.3 ns setup uncertainty, a hold budget of 0.2 ns
-  for clock skew between units, and the 1 ns bound on `pps_in` and
-  `event_in`) and pass at the default size. A second `atw_trace` run
-  (`make pnr UNIT=atw_trace`, spread placement, earlier constraints) routed
-  cleanly with hold met but missed slow-corner setup by 0.556 ns on `rd_port`
-  into the SRAM address, and `atw_pdelay` and `atw_port` at the 2/1/8 size
-  stopped in global routing (doc/layout.rst). The other units have not been
-  laid out on the present RTL: each run took over an hour for these small
-  units on a shared machine. Runs of `atw_servo`, `atw_clk` and `atw_trace`
-  were stopped in detailed routing. Which of the larger units need the 2/1/8
-  size has not been settled; at the default size the per-port `atw_port` is
-  about 70,000 cells and `atw_pdelay`, `atw_sync` and `atw_bmca` are 53,000
-  to 79,000. `atw_regs` needs 1,721 hold buffers, because most of its outputs
-  come straight from flops and the minimum output delay of -0.6 ns with the
-  0.35 ns repair margin holds each of them to about 0.95 ns after the clock
-  edge.
+- Layout. `make pnr` fails. `atw_regs`, `atw_mon` and `atw_arith` pass on the present RTL at the
+  default size. The other units have not been laid out to the end on it.
+  `atw_trace` and `atw_servo` were stopped in detailed routing on it, after
+  meeting setup in global routing. `atw_clk`, `atw_servo`, `atw_io`, `atw_bmca` and `atw_sync` were stopped in
+  detailed routing on commit 07f1bf0 and their timing misses after global
+  routing have been mended in the RTL since, `atw_pdelay` stopped in global
+  routing with a heap underflow of the maze router (GRT-0183), and `atw_port`
+  ended global routing with 186 overflows and misses setup after clock tree
+  synthesis by up to 4.6 ns, mostly on SRAM read data that leaves the unit
+  without a register (doc/layout.rst, Results). `atw_sync`, `atw_pdelay` and
+  `atw_port` stay above 40,000 cells at the 2/1/8 size. The request clock of
+  syn/pnr_request_clock.tcl has run only in the stopped `atw_servo` layout,
+  whose hold repair left -0.062 ns on `mul_req_valid` after global routing. Each unit's
+  clock tree has 1.1 to 1.6 ns of insertion delay, which is counted against
+  every output budget and, through the hold repair of the 0.4 ns minimum input
+  delay, against every input. The glue logic of the top level (the interrupt
+  OR and the TX request and body decodes in atw_ptp) is not laid out on its
+  own and takes its delay from the wire's share.
 - Same-cycle paths across unit boundaries (DR-22) are cut, and
   scripts/pnr_paths.py finds none at the default size except the multiplier
   and divider request-to-grant paths of `atw_arith`, which are in the
