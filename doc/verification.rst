@@ -2823,8 +2823,9 @@ for a netlist of 438,302 standard cells, 43,769 flip-flops and 28 SRAM macros.
 That netlist is of the RTL before the engine records, counters, shared
 datapaths and register bus of the release form. A netlist of 413,833 cells
 passed ``passthrough`` (Verilator build 1,157 s and 4.9 GB, run 31 s). On the
-present RTL (commit 5c4e93a, 410,871 cells and 7.40 mm2) every run of the
-table passed, with a Verilator build of 946 s and 4.9 GB and a
+present RTL (commit a05d441, 412,191 cells and 7.42 mm2) every run of the
+table passed, with a Verilator build of 1,376 s and 4.8 GB. On commit 5c4e93a
+(410,871 cells) it passed as well, with a build of 946 s and a
 ``passthrough`` run of 28 s.
 
 ============================ ============== ================ ===========

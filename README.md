@@ -262,7 +262,7 @@ Each figure is from one seed.
 | published meanLinkDelay and neighborRateRatio and the first relayed correction after core and port resets equal to the model's after-reset values (DR-24) | all | met: port resets 4 to 40 cycles after a Pdelay_Resp_Follow_Up and 16 and 17 resets in a row, and core resets 6 cycles after a Pdelay_Resp_Follow_Up and 30 cycles after a Follow_Up, 36 published exchanges and 16 first relayed Follow_Ups equal to the model, seed 241. The earlier failure was the testbench's APB master, which let one read return with another process's completion | `make test TEST=records_reset` |
 | resets landing in every state of the peer delay calculator, sync sequencer, sync relay, servo engine, servo domain, timing I/O engine, divider, TX builder and engine front end, with the results after each equal to the models | all 77 reset landings | met: 30, 33 and 12 core resets, 6 port and 3 domain resets; 264 published exchanges and 70 first relayed Follow_Ups equal to the models, 234 I/O output starts accepted, every relock within 34 Sync intervals, counters balanced, seeds 251 to 254 | `make test TEST="reset_sweep_pdelay reset_sweep_sync reset_sweep_io reset_sweep_domain"` |
 | Follow_Ups or Pdelay_Resp_Follow_Ups carrying the time of a frame cut by a port reset, two-step Syncs and Pdelay_Resps cut at 131 of 132 beat positions at both speeds | 0 | 0: no Follow_Up or Pdelay_Resp_Follow_Up for a cut frame in 160 cuts (1 beat position not reached), 326 Pdelay_Resp_Follow_Ups exact, 123 relayed Follow_Ups of port 1 equal to the relay model and no peer delay exchange of port 0 lost, seed 245 | `make test TEST=egress_commit` |
-| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit 5c4e93a, the present RTL (later commits change documents and tests only): 410,871 standard cells and 7.40 mm2. After an 8-cycle and a 4-cycle reset with PHY TX ready high and PHY RX and MAC TX inside a frame, every control output was known in the 256 cycles after release, MAC RX showed nothing of the frame open at power-up and repeated the next frame (32 of 32 beats on each port), PHY TX stayed idle and each port took its 29-beat MAC TX tail and counted it in HEADLESS_DROP. The check without a reset failed as it must, and `passthrough` seed 1 passed on the netlist (Verilator build 946 s and 4.9 GB, run 28 s), in 31 min of wall time with JOBS=2 beside a `make synth` and a `.ci/run` | `make gate` |
+| gate-level netlist of the 2/1/8 build: control outputs known after reset from unknown state (Icarus), one top-level test (Verilator) | pass | pass on commit a05d441, the present RTL (later commits change documents only): 412,191 standard cells and 7.42 mm2 (410,871 and 7.40 mm2 on commit 5c4e93a, which also passed). After an 8-cycle and a 4-cycle reset with PHY TX ready high and PHY RX and MAC TX inside a frame, every control output was known in the 256 cycles after release, MAC RX showed nothing of the frame open at power-up and repeated the next frame (32 of 32 beats on each port), PHY TX stayed idle and each port took its 29-beat MAC TX tail and counted it in HEADLESS_DROP. The check without a reset failed as it must, and `passthrough` seed 1 passed on the netlist (Verilator build 1,376 s and 4.8 GB), in 78 min of wall time with JOBS=2 beside a `make synth`, a `.ci/run` and unit layouts | `make gate` |
 | unit layouts: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners at 80 MHz | all units | not met: `atw_regs` and `atw_mon` pass at the default size on the present RTL (worst setup / hold slack +0.538 / +0.216 ns and +0.333 / +0.165 ns), and `atw_arith` (+0.312 / +0.123 ns); the other units have not been laid out to the end on the present RTL, so `make pnr` fails (table and causes in doc/layout.rst, Results) | `make pnr UNIT=atw_regs`, `make pnr UNIT=atw_mon`, `make pnr UNIT=atw_arith` |
 | mutants killed or proved equivalent | all | 173 of 175 rows killed and 2 (rows 1 and 26) proved equivalent by their SymbiYosys miters, none waived and none survived, in the CI runs of commits 4af9b7d, 5c4e93a and a05d441. Since the last table, row 128 (peer delay timeout halved), 755 (BMCA grandmaster change at the close of a sweep), 770 (window valid bits over a core reset), 709 to 715 (editor rate unit), 750 to 754 (shared BMCA datapath) and 780 to 785 (landing buffer and grants chosen a cycle ahead) were added; ids 8, 12, 22, 28 and 82 to 89 are unused | `make mutants` |
 | synthesis at 80 MHz, slow corner, with 0.3 ns setup uncertainty: worst setup slack / cells / area | 0 ns or more / 650,000 cells and 90,000 flip-flops / none | cell budget not met after the second attempt: +0.695 ns on the 1 ns bound of `event_in` and +1.998 ns on the clock (0 of 85,515 endpoints failing, total negative slack 0 ns) / 704,804 standard cells, 54,804 (8.4 %) over the budget, with 75,100 flip-flops and 61 SRAM macros / 9.18 mm2 standard cells and 4.49 mm2 macros, on commit a05d441 (see known issues). On commit 5c4e93a: 704,043 cells with 74,707 flip-flops. Before the release-form storage: 889,301 cells with 88,908 flip-flops and 52 macros / 11.38 and 4.03 mm2. Before the SRAM stores: 1,179,942 cells with 147,551 flip-flops / 16.41 and 0.60 mm2 | `make synth` |
