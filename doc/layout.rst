@@ -253,7 +253,9 @@ stops at its limit on inserted buffers (RSZ-0060), so the unit skips it.
 
 The other eight units have not been laid out to the end on the present RTL,
 so ``make pnr`` fails. ``atw_trace`` and ``atw_servo`` were run on commit
-a05d441 and stopped in detailed routing when the time for these runs ended.
+a05d441 and were still in detailed routing, with 16,485 and 16,197
+violations after their second iteration, when the time for these runs
+ended.
 After global routing and its timing repair, whose slack the flow estimates
 from the global routes, ``atw_trace`` met setup at the slow corner (worst
 0.000 ns, total 0), and ``atw_servo`` met it with +0.005 ns. In that run the
